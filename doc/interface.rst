@@ -1,0 +1,686 @@
+Aachen-MLP interface specification
+===================================
+
+Aachen-MLP is the digital core of a calorimeter trigger concentrator. In every
+bunch crossing it takes twelve 32-bit link words carrying 48 compressed cell
+energies, calibrates the cells, finds up to three clusters on a hexagonal grid,
+computes 24 features per cluster, evaluates a 24-32-16-2 integer network, corrects
+the cluster energy through an exponential stage and sends four 32-bit words
+exactly ten crossings later. Configuration and control state are held three
+times and voted. Slow control is an I2C target, and a fast-command word arrives
+with every crossing.
+
+This document is the authority for everything seen at the ports and registers.
+Where it departs from the architecture plan, the reason is given in place. The
+arithmetic of the exponential stage is given in the exponential stage document
+(:doc:`exp`), which is part of this specification.
+
+Clock, crossing and latency
+---------------------------
+
+The block has one clock domain. The core clock ``clk`` runs at 560 MHz, and a
+bunch crossing is fourteen cycles of it. The crossing exists only as the strobe
+``s_strobe``, which is high for one cycle per crossing.
+
+Cycles are counted from the strobe of crossing *n*: the strobe cycle is cycle 0.
+The phase of a cycle is its cycle number modulo 14. The link words and the
+fast-command word are sampled in cycle 0. The four output words of crossing *n*
+appear on ``m_data`` in cycle 140 (phase 0 of crossing *n* + 10), ``m_valid`` is
+high in cycle 140 only, and the words are held through cycle 153.
+
+Ports of aa_top
+^^^^^^^^^^^^^^^
+
+=================  =====  =====  ===========================================================
+Port               Dir    Width  Description
+=================  =====  =====  ===========================================================
+``clk``            in     1      core clock, 560 MHz
+``rst``            in     1      hardware reset, active high, may be asynchronous to ``clk``
+``s_strobe``       in     1      crossing strobe, one cycle per crossing
+``s_link_data``    in     384    twelve link words, link *L* in bits 32L+31 to 32L
+``s_fcmd``         in     8      fast-command word, sampled with the strobe
+``i2c_scl``        in     1      I2C clock pin level
+``i2c_sda``        in     1      I2C data pin level
+``i2c_sda_oe``     out    1      pull SDA low when high (open drain)
+``m_data``         out    128    output words, word *k* in bits 32k+31 to 32k
+``m_valid``        out    1      high for one cycle when new words appear
+=================  =====  =====  ===========================================================
+
+The parameter ``I2C_ADDR`` (default ``7'h2C``) sets the 7-bit I2C device address.
+
+All inputs are sampled at the rising edge of ``clk``. ``s_link_data``,
+``s_fcmd`` and ``s_strobe`` must be valid in the cycle of the strobe; their
+values in other cycles are ignored, except that a strobe at an unexpected phase
+is examined as described below. ``m_data`` and ``m_valid`` come straight from
+registers and their vote, so they change only just after a rising edge.
+
+Reset
+^^^^^
+
+``rst`` passes through three reset synchronizers of two flip-flops each, which
+drive three reset trees. The block is in reset from the second edge after
+``rst`` rises until the second edge after it falls. Hardware reset returns every
+register to its default in the register tables, clears the link delay lines to
+all-zero words, unlocks the phase and clears the fill counter. During reset and
+until the phase locks, ``m_valid`` is low, ``m_data`` is zero, ``i2c_sda_oe`` is
+low and the I2C target ignores the bus. The block has a single clock domain, so
+a reset of one clock domain alone is this hardware reset.
+
+Phase lock
+^^^^^^^^^^
+
+After reset the phase is unlocked. The first strobe locks it: that strobe's
+cycle becomes cycle 0 of a crossing, and its link words and fast-command word
+are taken. From then on the phase counter runs freely, and a crossing starts at
+every phase 0 whether or not a strobe arrives.
+
+Every strobe is examined, whatever its phase:
+
+* A strobe at phase 0 is normal.
+* A strobe at another phase whose fast-command word is valid and carries resync
+  relocks the phase. Its cycle becomes cycle 0 of a new crossing, and its link
+  words and whole fast-command word are taken.
+* Any other strobe at another phase is ignored and counted in ``CNT_STROBE``.
+* A phase 0 without a strobe is counted in ``CNT_STROBE``. The crossing still
+  runs with the link words of that cycle and no fast command.
+
+A relock departs from the architecture plan, which sampled fast commands only at
+the old phase 0. A deserializer whose strobe has moved could then never deliver
+the resync that realigns the block.
+
+Fill
+^^^^
+
+The first lock after reset and every relock that moves the phase restart the
+fill counter. The crossing taken at that strobe is the first valid one. The
+outputs sent in the nine crossing slots after it, before its own output leaves,
+belong to crossings that started on the old phase or before reset and are four
+zero words with ``m_valid`` high. Crossings from the relock on are sent
+normally. A resync at phase 0 does not move the phase and leaves the fill
+counter alone. ``STATUS.FILL_DONE`` is set once the counter has reached ten.
+
+Link input
+----------
+
+Link word
+^^^^^^^^^
+
+=========  =====================================================================
+Bits       Field
+=========  =====================================================================
+31:29      BC[2:0], low bits of the bunch count of the crossing whose cells it carries
+28         parity, chosen so that the 32-bit word has odd parity
+27:0       cells, cell *k* of the word in bits 7k+6 to 7k (*k* = 0 to 3)
+=========  =====================================================================
+
+Cell *k* of link *L* is cell 4L + *k*.
+
+Delay, mask and test pattern
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each link has a delay *d* of 0 to 7 crossings (``LINK_DELAY``). For crossing *n*
+the link contributes the word that it presented at the strobe of crossing
+*n* - *d*. The delay lines hold the words of the last seven crossings and are
+cleared to zero words by hardware reset and by link reset. A zero word fails
+parity, so a link with delay *d* reports a parity error in the first *d*
+crossings after either reset.
+
+A link whose ``LINK_MASK`` bit is set contributes zero cells, is never checked,
+raises no error and is never misaligned. Its misalignment state is cleared.
+
+When ``CTRL.TP_EN`` is set, every link whose ``TP_LINKS`` bit is set presents,
+after its delay, the word formed from ``TP_CELLS`` with a header carrying the
+crossing's BC[2:0] and correct parity. Masking takes precedence over the test
+pattern. The header bit ``TEST_PATTERN`` is set for a crossing in which at
+least one link was substituted.
+
+Checks
+^^^^^^
+
+The bunch count is synchronized by the first BC0 command after hardware reset
+(``STATUS.BC_SYNCED``). The checks on each unmasked link's delayed word in
+crossing *n* are, in order:
+
+1. Parity. A word with even parity has a parity error.
+2. BC0 alignment. In a crossing that carries BC0, a word with good parity whose
+   BC field differs from BC[2:0] of the crossing marks the link misaligned and
+   records the offset (header BC minus crossing BC, modulo 8). A word with good
+   parity whose BC field matches clears the link's misalignment. A word with
+   a parity error leaves the misalignment state alone.
+3. BC. Once synchronized, in a crossing without BC0, a word with good parity
+   whose BC field differs from BC[2:0] has a BC error.
+
+A link is bad in crossing *n* if it has a parity error or a BC error, or it is
+misaligned after step 2. The four cells of a bad link are zero for the crossing.
+Parity and BC errors are counted per link (``CNT_LINK``), set the link's bit in
+``LINK_ERR_STICKY`` and set the header bit ``LINK_ERROR``. A misaligned link
+sets the header bit ``MISALIGNED`` but is not counted again in every crossing.
+Every cluster whose footprint holds a cell of a bad link carries the link-error
+flag.
+
+Bunch counter
+^^^^^^^^^^^^^
+
+The bunch counter gives each crossing a 12-bit BC. After hardware reset the first
+crossing has BC 0. Each further crossing has the previous BC plus one, or 0 after
+``ORBIT_LAST``. A crossing that carries BC0 has BC = ``BC0_PRESET`` instead. The
+counter therefore wraps by itself at the programmed orbit length, and a lost BC0
+command costs only its own alignment check. A relock does not change the counter.
+
+Cell calibration
+----------------
+
+A cell code *c* has exponent *e* = c[6:3] and mantissa *m* = c[2:0]. Its raw value
+is *m* when *e* = 0 and (8 + *m*) << (*e* - 1) otherwise, at most 245,760. Cells of
+bad or masked links have code 0.
+
+With the cell's gain *g* (12-bit unsigned, 11 fraction bits) the calibrated
+energy is ``E = rhe(raw * g, 11)``. If *E* exceeds 262,143 it is set to 262,143
+and the cell's saturation bit is set. If *E* is below the cell's threshold it is
+set to zero (the saturation bit is kept). The crossing total is the 24-bit sum
+of all 48 calibrated energies. The header bit ``CELL_SAT`` is set when any cell
+saturated.
+
+Rounding and saturation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``rhe(p, S)`` divides the signed integer *p* by 2^S and rounds half to even. With
+*q* = floor(p / 2^S) and *r* = p - q·2^S, the result is *q* + 1 when
+*r* > 2^(S-1), or when *r* = 2^(S-1) and *q* is odd, and *q* otherwise. For
+*S* = 0 the result is *p*. ``sat(x, lo, hi)`` clips *x* to the range and
+reports whether it clipped. Every requantization in this document is
+``sat(rhe(p, S), lo, hi)``.
+
+Cell grid
+---------
+
+The 48 cells lie on a hexagonal grid in sheared coordinates *u* and *v* (0 to 7).
+Cells are numbered row by row. Row *v* holds the cells with
+max(0, v - 4) <= u <= min(7, v + 3), in increasing *u*:
+
+====  ===========  =====================
+Row   Cells        *u* range
+====  ===========  =====================
+0     0 to 3       0 to 3
+1     4 to 8       0 to 4
+2     9 to 14      0 to 5
+3     15 to 21     0 to 6
+4     22 to 29     0 to 7
+5     30 to 36     1 to 7
+6     37 to 42     2 to 7
+7     43 to 47     3 to 7
+====  ===========  =====================
+
+The default neighbor table links each cell to the cells at (u±1, v), (u, v±1),
+(u+1, v+1) and (u-1, v-1) that exist. The table is programmable per bank, and
+nothing requires it to be symmetric.
+
+Seeding
+-------
+
+Cell *i* is a seed candidate when its energy is non-zero and at least
+``SEED_THR``, and for every cell *j* ≠ *i* whose bit is set in row *i* of the
+neighbor table, E_i > E_j, or E_i = E_j and *i* < *j*. All comparisons are on the
+full 18-bit energies.
+
+Candidates are ranked by energy, higher first, and equal energies by lower cell
+index. The first three are the seeds of ranks 0, 1 and 2. Slots without a seed
+are empty. When there are more than three candidates the crossing's seed
+overflow is set, which sets the header bit ``SEED_OVERFLOW`` and the
+seed-overflow flag of every valid cluster.
+
+Clustering
+----------
+
+The footprint of the seed *s* of a valid slot has three rings. Ring 0 is the seed
+cell. Ring 1 holds the cells of row *s* of the neighbor table other than *s*.
+Ring 2 holds the cells set in the rows of the ring 1 cells that are in neither
+ring 0 nor ring 1.
+
+A seed cell always belongs to its own cluster. Every other cell that lies in
+one or more footprints belongs to the valid cluster of lowest rank among them,
+with that footprint's ring label. Cells in no footprint are unclustered.
+
+Per cluster the block forms the sum *E* of its cells' energies, the ring sums
+E0, E1 and E2, the counts N, N1 and N2 of its cells with non-zero energy (in all
+rings, in ring 1 and in ring 2), and the count Nsat of its saturated cells. All
+sums are 24 bits. The unclustered energy is the crossing total minus the three
+cluster sums, so cluster sums plus unclustered energy equal the crossing total.
+
+Features
+--------
+
+Raw features
+^^^^^^^^^^^^
+
+For a valid cluster the 24 raw features are signed integers that fit in 16 bits.
+``L(x)`` is a piecewise-linear log2 with four fraction bits: ``L(0) = 0``, and for
+*x* ≥ 1 with *p* = floor(log2 x), ``L(x) = 16·(p + 1) + m`` where *m* is the four
+bits below the leading one of *x* (zero-filled on the right when *p* < 4). Its
+largest value, for a 24-bit *x*, is 399.
+
+The weighted sums run over the cluster's cells with their grid coordinates:
+SU = Σ E_i·u_i, SV = Σ E_i·v_i, SUU = Σ E_i·u_i², SVV = Σ E_i·v_i²,
+SUV = Σ E_i·u_i·v_i.
+
+Divisions by *E* use one reciprocal per cluster. With *s* = floor(log2 E),
+R = floor(2^(s+16) / E), which lies in 2^15 < R <= 2^16. The ratio with *F*
+fraction bits is ``ratio(A, F) = floor(A·R / 2^(s+16-F))``.
+
+====  ================  =====================================================
+Idx   Name              Raw value
+====  ================  =====================================================
+0     log_e             L(E)
+1     log_seed          L(E0)
+2     log_ring1         L(E1)
+3     log_ring2         L(E2)
+4     u_mean            ubar = ratio(SU, 6)
+5     v_mean            vbar = ratio(SV, 6)
+6     var_u             ratio(SUU, 6) - floor(ubar² / 64)
+7     var_v             ratio(SVV, 6) - floor(vbar² / 64)
+8     cov_uv            ratio(SUV, 6) - floor(ubar·vbar / 64)
+9     frac_seed         ratio(E0, 10)
+10    frac_ring1        ratio(E1, 10)
+11    frac_ring2        ratio(E2, 10)
+12    n_cells           N
+13    n_ring1           N1
+14    n_ring2           N2
+15    seed_u            u of the seed cell
+16    seed_v            v of the seed cell
+17    rank              slot index 0, 1 or 2
+18    n_seeds           number of valid slots (0 to 3)
+19    overflow          seed overflow of the crossing (0 or 1)
+20    link_error        cluster link-error flag (0 or 1)
+21    log_total         L(crossing total)
+22    log_unclustered   L(unclustered energy)
+23    n_saturated       Nsat
+====  ================  =====================================================
+
+Features 6 to 11 are the shape features.
+
+Standardization
+^^^^^^^^^^^^^^^
+
+Feature *i* enters the network as
+``f_i = sat(rhe((x_i - o_i)·g_i, S_i), -512, 511)`` with the offset *o_i*
+(signed 16-bit), the scale *g_i* (unsigned 12-bit) and the shift *S_i* (0 to 31)
+of the FEAT section. A clip sets the cluster's FEAT saturation flag. An empty
+slot has all 24 features zero and raises no flag. In the AA_NO_SHAPE build the
+shape features are zero for every cluster and never clip.
+
+The cluster centroid sent in the output word is ``ubar >> 3`` and ``vbar >> 3``
+(three integer and three fraction bits).
+
+Network
+-------
+
+Weights are signed 8-bit (legal range -127 to 127), biases signed 16-bit at the
+accumulator LSB, multipliers *M* unsigned 12-bit and shifts *S* 0 to 31.
+Accumulations are exact and fit in 24 bits for every legal weight set.
+
+=========  ======================================================  =================
+Layer      Output                                                  Saturation flag
+=========  ======================================================  =================
+Layer 1    a1_j = max(0, sat(rhe(acc·M_j, S_j), -512, 511)),       L1
+           acc = b_j + Σ_{i<24} w_ji·f_i, *j* < 32
+Layer 2    a2_j = max(0, sat(rhe(acc·M_j, S_j), -512, 511)),       L2
+           acc = b_j + Σ_{i<32} w_ji·a1_i, *j* < 16
+Head 0     z = sat(rhe(acc·M_0, S_0), -32768, 32767),              exp clamp
+           acc = b_0 + Σ_{i<16} w_0i·a2_i
+Head 1     q = sat(rhe(acc·M_1, S_1), -512, 511),                  HEAD
+           acc = b_1 + Σ_{i<16} w_1i·a2_i
+=========  ======================================================  =================
+
+*z* is the log correction in signed Q15 (-1 to 1 - 2^-15), and *q* the quality
+score. Flags of empty slots are never raised.
+
+Energy correction
+-----------------
+
+The corrected energy of a valid cluster is ``Eout = sat(rhe(E·Y, FY + k), 0,
+65535)``, where *Y* is the exponential stage's approximation of exp(z) with *FY*
+fraction bits, both defined in :doc:`exp`, and *k* is ``ESHIFT`` of the OUT
+section. A clip sets the cluster's OUT saturation flag. In the AA_NO_EXP build
+``Y = 32768 + z`` and ``FY = 15``, a linear correction factor 1 + z. Empty slots
+have Eout = 0.
+
+Output words
+------------
+
+Word 0 is the header, and words 1 to 3 carry one cluster each.
+
+Header
+^^^^^^
+
+=====  ==================  ============================================================
+Bits   Field               Meaning
+=====  ==================  ============================================================
+31:20  BC                  bunch count of the crossing
+19     VALID               fill complete, the words belong to a valid crossing
+18     BANK                bank used by the crossing (0 = A, 1 = B)
+17:16  NCLUS               number of cluster words that carry a cluster
+15     LINK_ERROR          a parity or BC error on any link
+14     MISALIGNED          any link misaligned
+13     CELL_SAT            any cell saturated
+12     SEED_OVERFLOW       more than three seed candidates
+11     LAYER_SAT           layer saturation on any valid cluster
+10     EXP_CLAMP           exp clamp on any valid cluster
+9      QUALITY_CUT         any valid cluster cut by the quality threshold
+8      TEST_PATTERN        a link was replaced by the test pattern
+7      BC0                 the crossing carried BC0
+6:0    reserved            zero
+=====  ==================  ============================================================
+
+While the fill is incomplete all four words are zero.
+
+Cluster word
+^^^^^^^^^^^^
+
+=====  ==================  ============================================================
+Bits   Field               Meaning
+=====  ==================  ============================================================
+31:16  ENERGY              corrected energy Eout
+15:10  U                   centroid u, 3 integer and 3 fraction bits
+9:4    V                   centroid v
+3      LAYER_SAT           FEAT, L1, L2, HEAD or OUT saturation of this cluster
+2      EXP_CLAMP           the log correction saturated
+1      SEED_OVERFLOW       seed overflow of the crossing
+0      LINK_ERROR          the footprint holds a cell of a bad link
+=====  ==================  ============================================================
+
+A valid cluster is kept when q >= ``QTHR`` and cut otherwise. Kept clusters are
+sent in words 1 upward in order of decreasing Eout, equal Eout by lower rank.
+The remaining words are zero. A cut cluster sets ``QUALITY_CUT``.
+
+Temporal triple sampling
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The packed words are formed combinationally from registers that hold crossing
+*n*'s results from cycle 133 through cycle 138. Three staging copies capture
+them at the ends of cycles 136, 137 and 138. The three output registers load
+together at the end of cycle 139, each from its own staging copy, and the port
+is their bitwise majority. A single-cycle glitch anywhere between the result
+registers and the output registers spoils at most one copy, which is outvoted
+for the whole crossing, including cycle 140 when ``m_valid`` is high.
+
+This departs from the architecture plan, which had one hold register sampled
+three times and output registers loading at cycles 138 to 140. A glitch at the
+hold register's load was then copied into all three samples, and in cycle 140
+the vote still held the previous crossing's word in one copy.
+
+Fast commands
+-------------
+
+=====  =============  ==========================================================
+Bit    Command        Action for the crossing that carries it
+=====  =============  ==========================================================
+0      BC0            BC = ``BC0_PRESET``, BC0 alignment check, synchronizes BC
+1      RESYNC         relock the phase, clear misalignment and ``LINK_ERR_STICKY``
+2      LINK_RESET     clear the delay lines, misalignment state and ``CNT_LINK``
+3      BANK_SWAP      execute an armed swap
+6:4    reserved       must be zero
+7      parity         odd parity over all eight bits
+=====  =============  ==========================================================
+
+A word with even parity or a reserved bit set is ignored and counted in
+``CNT_FCMD``. Several commands can share a word. Within one crossing link reset
+and resync act first, so the crossing's own words are pushed into cleared delay
+lines and checked against cleared misalignment state. The BC0 check then runs,
+and a bank swap makes the new bank active for this crossing. No command stops or
+shifts the pipeline.
+
+Bank swap
+^^^^^^^^^
+
+A swap is armed by writing 1 to ``CTRL.ARM``. A bank-swap command in crossing *n*
+while armed makes the other bank active from crossing *n* on, disarms, and
+counts in ``CNT_SWAP``. A bank-swap command while not armed is ignored and
+counted in ``CNT_UNARMED``. Every crossing is computed wholly with the bank that
+was active when it started, whatever later swaps do.
+
+I2C target
+----------
+
+The target implements the standard I2C protocol with 7-bit addressing, a 16-bit
+register pointer that is sent high byte first, and auto-increment. It does not
+stretch the clock and does not answer a general call.
+
+* Write: START, address with R/W = 0, pointer high, pointer low, then data bytes.
+  Each data byte is written to the pointer, which then increments.
+* Read: START, address with R/W = 1, then data bytes from the pointer, which
+  increments after each byte. A write of only the two pointer bytes followed by a
+  repeated START sets the pointer for a read.
+* The target does not acknowledge another device address and then ignores the
+  bus until the next START or STOP.
+
+The pointer wraps from 0xFFFF to 0x0000. A data byte that is refused (see the
+bank rules) is not acknowledged, and the pointer still increments.
+
+SCL and SDA pass through a two-flop synchronizer and a spike filter that accepts a
+new level once it has been stable for 32 cycles. The target samples SDA and
+drives it only through the filtered levels. The bus controller must therefore
+hold SCL low and high for at least 96 cycles each (about 171 ns) and keep SDA
+stable for at least 48 cycles before and after each SCL edge.
+A written data byte commits exactly ``I2C_COMMIT`` = 40 cycles after the first
+rising edge of ``clk`` at which the ``i2c_scl`` pin is high for the byte's eighth
+data bit. Register state read by the links is sampled in cycle 1 of every
+crossing, so a write that commits at the end of cycle 0 of crossing *n* or
+earlier applies from crossing *n*.
+
+Register map
+------------
+
+Addresses are 16 bits. The control space 0x0000 to 0x00FF holds 8-bit registers
+of aa_ctl. The bank space 0x8000 to 0xBFFF holds the two banks. Unused addresses
+read as zero, and writes to them are acknowledged and dropped. Bits above a
+register's width read as zero and are ignored on write.
+
+A register wider than eight bits occupies consecutive addresses, least
+significant byte first. Writes to its bytes collect in a holding register and
+the whole value commits when its most significant byte is written. A read of a
+counter's low byte captures its high byte, which the next read of the high byte
+returns, so a counter read low byte first is consistent.
+
+Control space
+^^^^^^^^^^^^^
+
+======  =====================  ====  ======  =======  ==================================================
+Addr    Name                   Acc   Width   Reset    Description
+======  =====================  ====  ======  =======  ==================================================
+0x0000  ID                     RO    8       0xA7     block identifier
+0x0001  REVISION               RO    8       0x01     register map revision
+0x0002  CTRL                   RW    2       0        bit 0 ARM (write 1 arms, 0 disarms, reads armed),
+                                                      bit 1 TP_EN
+0x0003  STATUS                 RO    8       -        see below
+0x0004  CLEAR                  WO    2       -        bit 0 clears all counters, bit 1 clears sticky
+                                                      status (``LINK_ERR_STICKY``, STATUS bits 6 and 7)
+0x0010  LINK_DELAY0 to 11      RW    3       0        delay of link 0 to 11, at 0x0010 to 0x001B
+0x001C  LINK_MASK              RW    12      0        bit *L* masks link *L*
+0x001E  BC0_PRESET             RW    12      0        BC given to a crossing with BC0
+0x0020  ORBIT_LAST             RW    12      3563     last BC of the orbit
+0x0022  TP_LINKS               RW    12      0        links replaced by the test pattern
+0x0024  TP_CELLS               RW    28      0        four test-pattern cell codes, cell *k* in bits 7k+6:7k
+0x0030  MISALIGN0 to 11        RO    8       0        bit 7 misaligned, bits 2:0 offset, 0x0030 to 0x003B
+0x003C  LINK_ERR_STICKY        RO    12      0        links with a parity or BC error since resync or clear
+0x0040  counters               RO    16      0        see below, two bytes each
+======  =====================  ====  ======  =======  ==================================================
+
+STATUS bits: 0 LOCKED, 1 BC_SYNCED, 2 FILL_DONE, 3 ACTIVE_BANK, 4 ARMED,
+5 WRITE_BLOCKED (armed, or within ten crossings after a swap), 6 WRITE_REFUSED
+(sticky, a bank write was refused), 7 UNARMED_SWAP (sticky).
+
+Counters are 16 bits, saturate at 0xFFFF and are cleared by ``CLEAR`` bit 0,
+by hardware reset, and for ``CNT_LINK`` also by link reset. Counter *k* sits
+at 0x0040 + 2k.
+
+====  ==================  ============================================================
+*k*   Name                Counts
+====  ==================  ============================================================
+0-11  CNT_LINK0 to 11     parity and BC errors of link 0 to 11, one per crossing
+12    CNT_STROBE          strobes at a wrong phase and missing strobes
+13    CNT_FCMD            fast-command words with bad parity or a reserved bit
+14    CNT_UNARMED         bank-swap commands while not armed
+15    CNT_REFUSED         refused bank writes
+16    CNT_CELL_SAT        valid crossings with a saturated cell
+17    CNT_SEED_OVF        valid crossings with seed overflow
+18    CNT_FEAT_SAT        valid clusters with FEAT saturation
+19    CNT_L1_SAT          valid clusters with L1 saturation
+20    CNT_L2_SAT          valid clusters with L2 saturation
+21    CNT_HEAD_SAT        valid clusters with HEAD saturation
+22    CNT_OUT_SAT         valid clusters with OUT saturation
+23    CNT_EXP_CLAMP       valid clusters with exp clamp
+24    CNT_QCUT            valid clusters cut by the quality threshold
+25    CNT_UPSET_WTS       cycles with a copy disagreement in the weight banks
+26    CNT_UPSET_REG       cycles with a copy disagreement in the register file
+27    CNT_UPSET_CTL       cycles with a copy disagreement in control state
+28    CNT_RESYNC          resync commands executed
+29    CNT_SWAP            swaps executed
+====  ==================  ============================================================
+
+Counters 16 to 24 count only crossings whose output is sent with VALID set. They
+count when the output is sent, and the new value can be read from cycle 144 of
+the crossing, so the data of flushed crossings never reaches a counter.
+Counters 0 to 15, 28 and 29 count from the first lock on, within eight cycles of
+their event.
+
+Bank space
+^^^^^^^^^^
+
+Bank A occupies 0x8000 to 0x9FFF and bank B 0xA000 to 0xBFFF. Offsets below are
+from the bank's base. Each constant is little endian over the bytes shown, and
+commits on its last byte.
+
+=======  =========  ========  =====  ====================  ==========================
+Section  Offset     Stride    Bytes  Constant              Format, reset value
+=======  =========  ========  =====  ====================  ==========================
+CAL      0x0000+2i  cell i    2      GAIN[i]               unsigned 12, 11 fraction bits, 2048
+CAL      0x0060+3i  cell i    3      THR[i]                unsigned 18, 0
+CLU      0x00F0               3      SEED_THR              unsigned 18, 0
+CLU      0x0100+6i  cell i    6      NBR[i]                48-bit row, bit j = cell j, hexagonal table
+FEAT     0x0220+5k  feat k    2      OFFSET[k]             signed 16, 0
+FEAT     +2                   2      SCALE[k]              unsigned 12, 0
+FEAT     +4                   1      SHIFT[k]              unsigned 5, 0
+L1W      0x0300+24j+i         1      W1[j][i]              signed 8, 0
+L1R      0x0600+5j            2      B1[j]                 signed 16, 0
+L1R      +2                   2      M1[j]                 unsigned 12, 0
+L1R      +4                   1      S1[j]                 unsigned 5, 0
+L2W      0x0700+32j+i         1      W2[j][i]              signed 8, 0
+L2R      0x0900+5j            5      B2[j], M2[j], S2[j]   as L1R
+HW       0x0980+16o+i         1      WH[o][i]              signed 8, 0
+HR       0x09A0+5o            5      BH[o], MH[o], SH[o]   as L1R
+OUT      0x09B0               2      QTHR                  signed 10, 0
+OUT      0x09B2               1      ESHIFT                unsigned 4, 0
+=======  =========  ========  =====  ====================  ==========================
+
+Both banks reset to these values, and bank A is active after reset. With the
+reset values the correction is exp(0) and the block reports cluster energies
+as calibrated.
+
+A bank write is refused when it addresses the active bank, when a swap is
+armed, or while ``STATUS.WRITE_BLOCKED`` holds after a swap. The blocked window
+after a swap in crossing *n* ends at the start of crossing *n* + 10, because
+crossings started before the swap still read the old bank until then. A refused
+byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
+``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
+bank are always allowed and return the committed values.
+
+Redundancy and upsets
+---------------------
+
+Every register of configuration and control state is held in three copies, and
+each copy is rewritten at every clock edge from its own majority voter, so a
+single upset is outvoted at once and repaired at the next edge: the copies agree
+again within one cycle. A write replaces all three copies. A comparison of the
+copies raises at most one correction event per cycle and group, which is
+counted in the group's upset counter a fixed number of cycles later.
+
+========  ===============================================================================
+Group     Contents
+========  ===============================================================================
+WTS       both banks, the bank-write holding register, swap and bank-history state
+REG       control-space registers, counters and the I2C pointer and holding register
+CTL       phase, BC and fill counters, lock, I2C target FSM, link misalignment state,
+          output valid, and every other FSM
+========  ===============================================================================
+
+Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
+register, so an upset in one reset synchronizer resets one copy, which the other
+two outvote. The data path is not triplicated. An upset in it can corrupt only
+the crossing that holds it.
+
+Concurrent requests
+-------------------
+
+=================================================  ===================================================
+Requests                                           Outcome
+=================================================  ===================================================
+I2C write and upset of the same copy in one cycle  the write wins in all three copies; the correction
+                                                   event may or may not be counted
+Counter increment and clear in one cycle           the clear wins, the increment is lost
+Bank swap and resync in one crossing               the swap executes for the relocked crossing
+Bank swap and ``CTRL.ARM`` write in one cycle      the command sees the armed state before the write
+Bank write inside the blocked window               refused as above
+Register write and crossing start                  the write applies from the first crossing whose
+                                                   cycle 1 follows the commit
+Resync and link reset in one crossing              both act, then the crossing's words are taken
+Two strobes closer than 14 cycles                  the second is examined as a strobe at another phase
+=================================================  ===================================================
+
+Internal schedule
+-----------------
+
+The units form a static pipeline driven by the voted phase. The table gives the
+cycle at whose end each unit's result for crossing *n* is registered, and how
+long it stays valid. Interfaces per cluster give the cycle for cluster *c*.
+
+=============  ===================  ==============  =============================================
+Unit           Registered at end    Valid through   Contents
+=============  ===================  ==============  =============================================
+aa_rx          3                    17              48 cell codes, bad-link bits, BC, status
+aa_cal         7                    21              48 energies, saturation bits, total
+aa_seed        27                   41              seeds, valid slots, overflow, record
+aa_clus        35                   49              ring labels, sums, counts, unclustered
+aa_feat        62                   76              3 x 24 features, flags, sideband
+aa_l1          74 + 4c              78 + 4c         32 activations and flags of cluster c
+aa_l23         94 + 4c              98 + 4c         z, q and flags of cluster c
+aa_exp         116 + 4c             129 + 4c        Eout, q and flags of cluster c
+aa_out         132                  138             packing inputs
+staging        136, 137, 138        139             three staging copies
+output regs    139                  153             voted to the port
+=============  ===================  ==============  =============================================
+
+Layer one multiplies beat *b* of cluster *c* in cycle 63 + 4c + b, layer two in
+cycle 75 + 4c + b and the head in cycle 87 + 4c. The per-cluster sideband
+(raw energy, centroid, link-error flag, slot valid, overflow, BC and status)
+leaves aa_feat with the features and reaches aa_exp (valid cycles 91 to 104) and
+aa_out (valid cycles 119 to 132) through a delay line in aa_top that shifts at
+phase 6.
+
+Each bank section is read by one unit inside one window of at most fourteen
+cycles. During the window the section bus carries the bank of the crossing
+that the window serves.
+
+==============================  ==========
+Section bus                     Window
+==============================  ==========
+CAL                             4 to 17
+CLU for aa_seed                 8 to 21
+CLU neighbor table for aa_clus  28 to 41
+FEAT                            49 to 62
+L1W, L1 biases                  63 to 76
+L1 multipliers and shifts       67 to 80
+L2W, L2 biases                  75 to 88
+L2 multipliers and shifts       79 to 92
+HW, head biases                 87 to 100
+Head multipliers and shifts     89 to 102
+OUT ESHIFT                      111 to 124
+OUT QTHR and the crossing bank  117 to 130
+==============================  ==========
+
+Builds
+------
+
+The default build has every feature. The define ``AA_NO_EXP`` replaces the
+exponential stage by the linear factor given above, and ``AA_NO_SHAPE`` removes
+the moments and ring fractions and drives the six shape features to zero. Both
+keep every port, register, address and the 140-cycle latency.

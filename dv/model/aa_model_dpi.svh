@@ -1,0 +1,51 @@
+// Reference model imports
+
+// Model instance
+import "DPI-C" function chandle aa_model_new();
+import "DPI-C" function void aa_model_free(input chandle model);
+
+// Hardware reset: registers to defaults, unlocked, fill cleared
+import "DPI-C" function void aa_model_reset(input chandle model);
+
+// A crossing that starts at phase 0 of the locked grid; has_strobe is 0 when the
+// strobe was missing. words are the four output words of this crossing, which
+// leave 140 cycles after its cycle 0.
+import "DPI-C" function void aa_model_crossing(
+  input chandle model,
+  input bit [383:0] links,
+  input bit [7:0] fcmd,
+  input bit has_strobe,
+  output bit [127:0] words
+);
+
+// A strobe at any other phase, or any strobe while unlocked. Returns 1 when it
+// was taken (first lock or relock) and then fills words for that crossing.
+import "DPI-C" function bit aa_model_offphase_strobe(
+  input chandle model,
+  input bit [383:0] links,
+  input bit [7:0] fcmd,
+  output bit [127:0] words
+);
+
+// Register access as seen at the commit of each I2C data byte
+import "DPI-C" function bit aa_model_i2c_write(input chandle model, input int addr, input int data);
+import "DPI-C" function int aa_model_i2c_read(input chandle model, input int addr);
+
+// Bank byte written by the testbench behind the I2C rules (bank space address)
+import "DPI-C" function void aa_model_backdoor_write(input chandle model, input int addr, input int data);
+
+// Standardized features (24 x 10 bits, feature i in bits 10i+9:10i), raw
+// energy, log correction and quality of one slot of the last crossing
+import "DPI-C" function void aa_model_slot_info(
+  input chandle model,
+  input int slot,
+  output bit [239:0] features,
+  output int raw_energy,
+  output int corr,
+  output int quality,
+  output int valid
+);
+
+// Exponential stage alone: Y for a log correction z, as defined in the
+// exponential stage document
+import "DPI-C" function longint aa_model_exp(input int z);

@@ -1,0 +1,1 @@
+rtl/cal/aa_cal.v

@@ -1,0 +1,1 @@
+rtl/clus/aa_clus.v

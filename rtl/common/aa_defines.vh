@@ -1,0 +1,248 @@
+// Aachen-MLP shared definitions
+`ifndef AA_DEFINES_VH
+`define AA_DEFINES_VH
+
+// Crossing and phase
+`define AA_CYCLES           14
+`define AA_PHASE_W          4
+`define AA_LATENCY          140
+
+// Links and cells
+`define AA_NUM_LINKS        12
+`define AA_LINK_W           32
+`define AA_LINKS_W          384
+`define AA_CELLS_PER_LINK   4
+`define AA_NUM_CELLS        48
+`define AA_CELL_IDX_W       6
+`define AA_CODE_W           7
+`define AA_CODES_W          336
+`define AA_DELAY_W          3
+`define AA_DELAYS_W         36
+`define AA_MAX_DELAY        7
+`define AA_TP_CELLS_W       28
+
+// Link word fields
+`define AA_LW_BC_MSB        31
+`define AA_LW_BC_LSB        29
+`define AA_LW_PARITY        28
+`define AA_LW_CELLS_MSB     27
+
+// Fast command bits
+`define AA_FCMD_W           8
+`define AA_FCMD_BC0         0
+`define AA_FCMD_RESYNC      1
+`define AA_FCMD_LINK_RESET  2
+`define AA_FCMD_BANK_SWAP   3
+`define AA_FCMD_RSVD_MSB    6
+`define AA_FCMD_RSVD_LSB    4
+`define AA_FCMD_PARITY      7
+
+// Bunch counter
+`define AA_BC_W             12
+`define AA_ORBIT_LAST_RESET 12'd3563
+
+// Crossing status bits carried with the record
+`define AA_XST_W            8
+`define AA_XST_LINK_ERR     0
+`define AA_XST_MISALIGNED   1
+`define AA_XST_BC0          2
+`define AA_XST_TEST_PATTERN 3
+`define AA_XST_CELL_SAT     4
+`define AA_XST_SEED_OVF     5
+
+// Energies and sums
+`define AA_RAW_W            18
+`define AA_E_W              18
+`define AA_E_MAX            18'h3FFFF
+`define AA_ES_W             864
+`define AA_SUM_W            24
+`define AA_GAIN_W           12
+`define AA_GAIN_FRAC        11
+`define AA_GAIN_ONE         12'd2048
+`define AA_THR_W            18
+`define AA_COUNT_W          6
+
+// Clusters and rings
+`define AA_NUM_CLUS         3
+`define AA_RING_W           2
+`define AA_RING_NONE        2'd0
+`define AA_RING_0           2'd1
+`define AA_RING_1           2'd2
+`define AA_RING_2           2'd3
+`define AA_RINGS_W          96
+`define AA_NBR_W            2304
+`define AA_COORD_W          3
+`define AA_CENTROID_W       6
+
+// Features
+`define AA_NUM_FEAT         24
+`define AA_RAW_FEAT_W       16
+`define AA_ACT_W            10
+`define AA_FEATS_W          240
+`define AA_FEAT_OFFSET_W    16
+`define AA_FEAT_SCALE_W     12
+`define AA_SHIFT_W          5
+`define AA_SHAPE_FIRST      6
+`define AA_SHAPE_LAST       11
+`define AA_RECIP_W          17
+`define AA_RECIP_FRAC       16
+
+// Network
+`define AA_WGT_W            8
+`define AA_ACC_W            24
+`define AA_BIAS_W           16
+`define AA_MULT_W           12
+`define AA_L1_N             32
+`define AA_L1_IN            24
+`define AA_L1_LANES         6
+`define AA_L2_N             16
+`define AA_L2_IN            32
+`define AA_L2_LANES         8
+`define AA_HEAD_N           2
+`define AA_HEAD_IN          16
+`define AA_BEATS            4
+`define AA_L1W_W            6144
+`define AA_L2W_W            4096
+`define AA_HW_W             256
+`define AA_L1_ACTS_W        320
+`define AA_L2_ACTS_W        160
+`define AA_CORR_W           16
+`define AA_CORR_FRAC        15
+`define AA_QUAL_W           10
+`define AA_ESHIFT_W         4
+`define AA_EOUT_W           16
+
+// Per-cluster flags travelling with the cluster
+`define AA_FLAG_W           6
+`define AA_FLAG_FEAT_SAT    0
+`define AA_FLAG_L1_SAT      1
+`define AA_FLAG_L2_SAT      2
+`define AA_FLAG_HEAD_SAT    3
+`define AA_FLAG_EXP_CLAMP   4
+`define AA_FLAG_OUT_SAT     5
+
+// Output words
+`define AA_WORD_W           32
+`define AA_OUT_W            128
+`define AA_HDR_BC_LSB       20
+`define AA_HDR_VALID        19
+`define AA_HDR_BANK         18
+`define AA_HDR_NCLUS_LSB    16
+`define AA_HDR_LINK_ERR     15
+`define AA_HDR_MISALIGNED   14
+`define AA_HDR_CELL_SAT     13
+`define AA_HDR_SEED_OVF     12
+`define AA_HDR_LAYER_SAT    11
+`define AA_HDR_EXP_CLAMP    10
+`define AA_HDR_QCUT         9
+`define AA_HDR_TEST_PATTERN 8
+`define AA_HDR_BC0          7
+`define AA_CW_ENERGY_LSB    16
+`define AA_CW_U_LSB         10
+`define AA_CW_V_LSB         4
+`define AA_CW_LAYER_SAT     3
+`define AA_CW_EXP_CLAMP     2
+`define AA_CW_SEED_OVF      1
+`define AA_CW_LINK_ERR      0
+
+// Unit boundaries: cycle at whose end the result of crossing n is registered
+`define AA_T_RX             3
+`define AA_T_CAL            7
+`define AA_T_SEED           27
+`define AA_T_CLUS           35
+`define AA_T_FEAT           62
+`define AA_T_L1             74
+`define AA_T_L1_BEAT0       63
+`define AA_T_L2_BEAT0       75
+`define AA_T_HEAD           87
+`define AA_T_L23            94
+`define AA_T_EXP            116
+`define AA_T_OUT            132
+`define AA_T_STAGE0         136
+`define AA_T_OUTREG         139
+`define AA_CLUS_STRIDE      4
+`define AA_T_SB_SHIFT_PHASE 6
+
+// Section read windows (first cycle, fourteen cycles long)
+`define AA_WIN_CAL          4
+`define AA_WIN_CLU_SEED     8
+`define AA_WIN_CLU_CLUS     28
+`define AA_WIN_FEAT         49
+`define AA_WIN_L1           63
+`define AA_WIN_L1_REQ       67
+`define AA_WIN_L2           75
+`define AA_WIN_L2_REQ       79
+`define AA_WIN_HEAD         87
+`define AA_WIN_HEAD_REQ     89
+`define AA_WIN_OUT_K        111
+`define AA_WIN_OUT_Q        117
+`define AA_BANK_HIST        10
+`define AA_BLOCK_CROSSINGS  10
+
+// I2C
+`define AA_I2C_FILTER       32
+`define AA_I2C_COMMIT       40
+`define AA_REG_ADDR_W       16
+`define AA_BANK_OFFSET_W    13
+
+// Control-space addresses
+`define AA_ADDR_ID              16'h0000
+`define AA_ADDR_REVISION        16'h0001
+`define AA_ADDR_CTRL            16'h0002
+`define AA_ADDR_STATUS          16'h0003
+`define AA_ADDR_CLEAR           16'h0004
+`define AA_ADDR_LINK_DELAY      16'h0010
+`define AA_ADDR_LINK_MASK       16'h001C
+`define AA_ADDR_BC0_PRESET      16'h001E
+`define AA_ADDR_ORBIT_LAST      16'h0020
+`define AA_ADDR_TP_LINKS        16'h0022
+`define AA_ADDR_TP_CELLS        16'h0024
+`define AA_ADDR_MISALIGN        16'h0030
+`define AA_ADDR_LINK_ERR_STICKY 16'h003C
+`define AA_ADDR_COUNTERS        16'h0040
+`define AA_ID_VALUE             8'hA7
+`define AA_REVISION_VALUE       8'h01
+`define AA_NUM_COUNTERS         30
+`define AA_CNT_W                16
+
+// Counter indices
+`define AA_CNT_LINK0        0
+`define AA_CNT_STROBE       12
+`define AA_CNT_FCMD         13
+`define AA_CNT_UNARMED      14
+`define AA_CNT_REFUSED      15
+`define AA_CNT_CELL_SAT     16
+`define AA_CNT_SEED_OVF     17
+`define AA_CNT_FEAT_SAT     18
+`define AA_CNT_L1_SAT       19
+`define AA_CNT_L2_SAT       20
+`define AA_CNT_HEAD_SAT     21
+`define AA_CNT_OUT_SAT      22
+`define AA_CNT_EXP_CLAMP    23
+`define AA_CNT_QCUT         24
+`define AA_CNT_UPSET_WTS    25
+`define AA_CNT_UPSET_REG    26
+`define AA_CNT_UPSET_CTL    27
+`define AA_CNT_RESYNC       28
+`define AA_CNT_SWAP         29
+
+// Bank space
+`define AA_BANK_A_BASE      16'h8000
+`define AA_BANK_B_BASE      16'hA000
+`define AA_OFS_GAIN         13'h0000
+`define AA_OFS_THR          13'h0060
+`define AA_OFS_SEED_THR     13'h00F0
+`define AA_OFS_NBR          13'h0100
+`define AA_OFS_FEAT         13'h0220
+`define AA_OFS_L1W          13'h0300
+`define AA_OFS_L1R          13'h0600
+`define AA_OFS_L2W          13'h0700
+`define AA_OFS_L2R          13'h0900
+`define AA_OFS_HW           13'h0980
+`define AA_OFS_HR           13'h09A0
+`define AA_OFS_QTHR         13'h09B0
+`define AA_OFS_ESHIFT       13'h09B2
+`define AA_OFS_END          13'h09B3
+`define AA_REQ_STRIDE       5
+
+`endif

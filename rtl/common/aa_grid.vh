@@ -1,0 +1,64 @@
+// Cell grid geometry, included inside a module body
+
+// Coordinate u of cell index
+function automatic [2:0] aa_cell_u;
+  input integer cell;
+  integer row;
+  integer col;
+  integer index;
+  begin
+    aa_cell_u = 3'd0;
+    index = 0;
+    for (row = 0; row < 8; row = row + 1) begin
+      for (col = 0; col < 8; col = col + 1) begin
+        if ((col - row >= -4) && (col - row <= 3)) begin
+          if (index == cell) begin
+            aa_cell_u = col[2:0];
+          end
+          index = index + 1;
+        end
+      end
+    end
+  end
+endfunction
+
+// Coordinate v of cell index
+function automatic [2:0] aa_cell_v;
+  input integer cell;
+  integer row;
+  integer col;
+  integer index;
+  begin
+    aa_cell_v = 3'd0;
+    index = 0;
+    for (row = 0; row < 8; row = row + 1) begin
+      for (col = 0; col < 8; col = col + 1) begin
+        if ((col - row >= -4) && (col - row <= 3)) begin
+          if (index == cell) begin
+            aa_cell_v = row[2:0];
+          end
+          index = index + 1;
+        end
+      end
+    end
+  end
+endfunction
+
+// Default neighbor row of a cell on the hexagonal grid
+function automatic [47:0] aa_hex_row;
+  input integer cell;
+  integer other;
+  integer du;
+  integer dv;
+  begin
+    aa_hex_row = 48'd0;
+    for (other = 0; other < 48; other = other + 1) begin
+      du = aa_cell_u(other) - aa_cell_u(cell);
+      dv = aa_cell_v(other) - aa_cell_v(cell);
+      if (((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
+          (du == dv && (du == 1 || du == -1))) begin
+        aa_hex_row[other] = 1'b1;
+      end
+    end
+  end
+endfunction

@@ -1,0 +1,42 @@
+// Pipelined OR reduction
+module aa_or_tree #(
+    parameter integer WIDTH = 2,
+    parameter integer FANIN = 16
+) (
+    input  wire             clk,
+    input  wire [WIDTH-1:0] d,
+    output wire             q
+);
+
+  localparam integer GROUPS = (WIDTH + FANIN - 1) / FANIN;
+  localparam integer PADDED = GROUPS * FANIN;
+
+  wire [PADDED-1:0] padded;
+  reg  [GROUPS-1:0] group_reg;
+
+  assign padded = {{(PADDED - WIDTH) {1'b0}}, d};
+
+  // Reduce each group and register it
+  integer g;
+  always @(posedge clk) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_reg[g] <= |padded[g*FANIN+:FANIN];
+    end
+  end
+
+  generate
+    if (GROUPS == 1) begin : g_last
+      assign q = group_reg[0];
+    end else begin : g_next
+      aa_or_tree #(
+          .WIDTH(GROUPS),
+          .FANIN(FANIN)
+      ) u_next (
+          .clk(clk),
+          .d  (group_reg),
+          .q  (q)
+      );
+    end
+  endgenerate
+
+endmodule

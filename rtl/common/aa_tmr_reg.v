@@ -1,0 +1,76 @@
+// Triple-redundant register
+module aa_tmr_reg #(
+    parameter integer WIDTH = 1,
+    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+) (
+    input  wire             clk,
+    input  wire [      2:0] rst_tree,
+    input  wire             we,
+    input  wire [WIDTH-1:0] d,
+    output wire [WIDTH-1:0] q,
+    output wire             mismatch
+);
+
+  wire [WIDTH-1:0] copy0;
+  wire [WIDTH-1:0] copy1;
+  wire [WIDTH-1:0] copy2;
+  wire [WIDTH-1:0] voted0;
+  wire [WIDTH-1:0] voted1;
+  wire [WIDTH-1:0] voted2;
+  reg              mismatch_reg;
+
+  // Three copies, each with its own voter and reset tree
+  aa_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy0 (
+      .clk   (clk),
+      .rst   (rst_tree[0]),
+      .we    (we),
+      .d     (d),
+      .copy_a(copy0),
+      .copy_b(copy1),
+      .copy_c(copy2),
+      .voted (voted0),
+      .q     (copy0)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy1 (
+      .clk   (clk),
+      .rst   (rst_tree[1]),
+      .we    (we),
+      .d     (d),
+      .copy_a(copy1),
+      .copy_b(copy2),
+      .copy_c(copy0),
+      .voted (voted1),
+      .q     (copy1)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy2 (
+      .clk   (clk),
+      .rst   (rst_tree[2]),
+      .we    (we),
+      .d     (d),
+      .copy_a(copy2),
+      .copy_b(copy0),
+      .copy_c(copy1),
+      .voted (voted2),
+      .q     (copy2)
+  );
+
+  // Compare the copies, one event per cycle of disagreement
+  always @(posedge clk) begin
+    mismatch_reg <= (copy0 != copy1) || (copy1 != copy2);
+  end
+
+  assign q        = voted0;
+  assign mismatch = mismatch_reg;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ctl/aa_ctl.v

@@ -1,0 +1,1 @@
+rtl/exp/aa_exp.v

@@ -1,0 +1,1 @@
+rtl/feat/aa_feat.v

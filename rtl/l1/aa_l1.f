@@ -1,0 +1,1 @@
+rtl/l1/aa_l1.v

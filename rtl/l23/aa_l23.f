@@ -1,0 +1,1 @@
+rtl/l23/aa_l23.v

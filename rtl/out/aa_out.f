@@ -1,0 +1,1 @@
+rtl/out/aa_out.v

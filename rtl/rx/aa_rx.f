@@ -1,0 +1,1 @@
+rtl/rx/aa_rx.v

@@ -1,0 +1,1 @@
+rtl/seed/aa_seed.v

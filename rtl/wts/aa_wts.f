@@ -1,0 +1,1 @@
+rtl/wts/aa_wts.v
