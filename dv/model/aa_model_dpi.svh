@@ -35,7 +35,8 @@ import "DPI-C" function int aa_model_i2c_read(input chandle model, input int add
 import "DPI-C" function void aa_model_backdoor_write(input chandle model, input int addr, input int data);
 
 // Standardized features (24 x 10 bits, feature i in bits 10i+9:10i), raw
-// energy, log correction and quality of one slot of the last crossing
+// energy, log correction, quality and output word (1 to 3, or 0 when not
+// sent) of one slot of the crossing passed last
 import "DPI-C" function void aa_model_slot_info(
   input chandle model,
   input int slot,
@@ -43,7 +44,8 @@ import "DPI-C" function void aa_model_slot_info(
   output int raw_energy,
   output int corr,
   output int quality,
-  output int valid
+  output int valid,
+  output int word_index
 );
 
 // Exponential stage alone: Y for a log correction z, as defined in the
