@@ -1,1 +1,2 @@
+rtl/l1/aa_requant.v
 rtl/l1/aa_l1.v
