@@ -2,22 +2,22 @@
 `include "aa_defines.vh"
 
 module aa_out (
-    input  wire clk,
-    input  wire [2:0] rst_tree,
-    input  wire [`AA_PHASE_W-1:0] phase,
-    input  wire locked,
-    input  wire fill_done,
-    input  wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
-    input  wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
-    input  wire [`AA_NUM_CLUS-1:0] exp_valid,
-    input  wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
-    input  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
-    input  wire [`AA_NUM_CLUS-1:0] sb_link_err,
-    input  wire [`AA_BC_W-1:0] sb_bc,
-    input  wire [`AA_XST_W-1:0] sb_status,
-    input  wire [`AA_QUAL_W-1:0] out_qthr,
-    input  wire out_bank,
+    input wire clk,
+    input wire [2:0] rst_tree,
+    input wire [`AA_PHASE_W-1:0] phase,
+    input wire locked,
+    input wire fill_done,
+    input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
+    input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
+    input wire [`AA_NUM_CLUS-1:0] exp_valid,
+    input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [`AA_NUM_CLUS-1:0] sb_link_err,
+    input wire [`AA_BC_W-1:0] sb_bc,
+    input wire [`AA_XST_W-1:0] sb_status,
+    input wire [`AA_QUAL_W-1:0] out_qthr,
+    input wire out_bank,
     output wire [`AA_OUT_W-1:0] m_data,
     output wire m_valid,
     output wire out_evt_valid,
@@ -26,11 +26,274 @@ module aa_out (
     output wire out_upset
 );
 
-  assign m_data = {(`AA_OUT_W){1'b0}};
-  assign m_valid = 1'b0;
-  assign out_evt_valid = 1'b0;
-  assign out_evt_crossing = {(2){1'b0}};
-  assign out_evt_clusters = {(14){1'b0}};
-  assign out_upset = 1'b0;
+  localparam integer NUM_CLUS = `AA_NUM_CLUS;
+  localparam integer EVT_CLUSTER_W = 14;
+
+  // Cycles of crossing n at whose end each step loads
+  localparam integer T_CAPTURE = `AA_T_OUT - 3;
+  localparam integer T_ORDER = `AA_T_OUT - 2;
+  localparam integer T_SELECT = `AA_T_OUT - 1;
+  localparam integer CYCLE_CAPTURE = T_CAPTURE % `AA_CYCLES;
+  localparam integer CYCLE_ORDER = T_ORDER % `AA_CYCLES;
+  localparam integer CYCLE_SELECT = T_SELECT % `AA_CYCLES;
+  localparam integer CYCLE_PACK = `AA_T_OUT % `AA_CYCLES;
+  localparam integer CYCLE_OUTREG = `AA_T_OUTREG % `AA_CYCLES;
+  localparam [`AA_PHASE_W-1:0] PH_CAPTURE = CYCLE_CAPTURE[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_ORDER = CYCLE_ORDER[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_SELECT = CYCLE_SELECT[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_PACK = CYCLE_PACK[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_OUTREG = CYCLE_OUTREG[`AA_PHASE_W-1:0];
+
+  wire                           rst_voted;
+
+  // Captured cluster results
+  reg  [NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
+  reg  [NUM_CLUS*`AA_FLAG_W-1:0] flags_reg;
+  reg  [           NUM_CLUS-1:0] valid_reg;
+  reg  [           NUM_CLUS-1:0] keep_reg;
+  reg                            bank_reg;
+  wire [           NUM_CLUS-1:0] keep;
+
+  // Order and slot selection
+  reg                            before01_reg;
+  reg                            before02_reg;
+  reg                            before12_reg;
+  reg  [  NUM_CLUS*NUM_CLUS-1:0] select_reg;
+  wire [  NUM_CLUS*NUM_CLUS-1:0] select;
+  wire [                    1:0] position0;
+  wire [                    1:0] position1;
+  wire [                    1:0] position2;
+
+  // Per-cluster summaries
+  wire [           NUM_CLUS-1:0] layer_sat;
+  wire [           NUM_CLUS-1:0] exp_clamp;
+  wire [           NUM_CLUS-1:0] cut;
+  wire [NUM_CLUS*`AA_WORD_W-1:0] cluster_word;
+  wire [                    1:0] kept_count;
+
+  // Packing inputs
+  reg  [          `AA_OUT_W-1:0] pack_reg;
+  wire [          `AA_OUT_W-1:0] pack_next;
+  reg                            pack_fill_reg;
+  reg  [                    1:0] evt_crossing_reg;
+  reg  [      EVT_CLUSTER_W-1:0] evt_clusters_reg;
+  wire [      EVT_CLUSTER_W-1:0] evt_clusters_next;
+  wire [          `AA_OUT_W-1:0] packed_words;
+
+  // Output copies and vote
+  wire [          `AA_OUT_W-1:0] word0;
+  wire [          `AA_OUT_W-1:0] word1;
+  wire [          `AA_OUT_W-1:0] word2;
+  reg                            evt_valid_reg;
+  wire                           m_valid_reg;
+
+  // Status bits 7:6 carry nothing for the output words
+  wire                           unused_status;
+  assign unused_status = &{1'b0, sb_status[`AA_XST_W-1:`AA_XST_SEED_OVF+1]};
+
+  assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                     (rst_tree[0] & rst_tree[2]);
+
+  // Keep valid clusters at or above the quality threshold
+  genvar clus;
+  generate
+    for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_keep
+      assign keep[clus] = exp_valid[clus] && ($signed(
+          exp_quality[`AA_QUAL_W*clus+:`AA_QUAL_W]
+      ) >= $signed(
+          out_qthr
+      ));
+    end
+  endgenerate
+
+  // Capture the three clusters
+  always @(posedge clk) begin
+    if (phase == PH_CAPTURE) begin
+      energy_reg <= exp_energy;
+      flags_reg  <= exp_flags;
+      valid_reg  <= exp_valid;
+      keep_reg   <= keep;
+      bank_reg   <= out_bank;
+    end
+  end
+
+  // Compare pairs, ties to the lower slot
+  always @(posedge clk) begin
+    if (phase == PH_ORDER) begin
+      before01_reg <= keep_reg[0] && (!keep_reg[1] ||
+                      (energy_reg[0+:`AA_EOUT_W] >= energy_reg[`AA_EOUT_W+:`AA_EOUT_W]));
+      before02_reg <= keep_reg[0] && (!keep_reg[2] ||
+                      (energy_reg[0+:`AA_EOUT_W] >= energy_reg[2*`AA_EOUT_W+:`AA_EOUT_W]));
+      before12_reg <= keep_reg[1] && (!keep_reg[2] ||
+                      (energy_reg[`AA_EOUT_W+:`AA_EOUT_W] >=
+                       energy_reg[2*`AA_EOUT_W+:`AA_EOUT_W]));
+    end
+  end
+
+  // Count the kept clusters ahead of each one
+  assign position0 = {1'b0, keep_reg[1] && !before01_reg} + {1'b0, keep_reg[2] && !before02_reg};
+  assign position1 = {1'b0, before01_reg} + {1'b0, keep_reg[2] && !before12_reg};
+  assign position2 = {1'b0, before02_reg} + {1'b0, before12_reg};
+
+  generate
+    for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_select
+      assign select[NUM_CLUS*clus+0] = keep_reg[0] && (position0 == clus);
+      assign select[NUM_CLUS*clus+1] = keep_reg[1] && (position1 == clus);
+      assign select[NUM_CLUS*clus+2] = keep_reg[2] && (position2 == clus);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (phase == PH_SELECT) begin
+      select_reg <= select;
+    end
+  end
+
+  // Form each cluster word and its flags
+  generate
+    for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_word
+      wire [`AA_FLAG_W-1:0] flags;
+      assign flags = flags_reg[`AA_FLAG_W*clus+:`AA_FLAG_W];
+      assign layer_sat[clus] = valid_reg[clus] &&
+          (flags[`AA_FLAG_FEAT_SAT] || flags[`AA_FLAG_L1_SAT] || flags[`AA_FLAG_L2_SAT] ||
+           flags[`AA_FLAG_HEAD_SAT] || flags[`AA_FLAG_OUT_SAT]);
+      assign exp_clamp[clus] = valid_reg[clus] && flags[`AA_FLAG_EXP_CLAMP];
+      assign cut[clus] = valid_reg[clus] && !keep_reg[clus];
+      assign cluster_word[`AA_WORD_W*clus+:`AA_WORD_W] = {
+        energy_reg[`AA_EOUT_W*clus+:`AA_EOUT_W],
+        sb_u[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
+        sb_v[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
+        layer_sat[clus],
+        exp_clamp[clus],
+        sb_status[`AA_XST_SEED_OVF],
+        sb_link_err[clus]
+      };
+    end
+  endgenerate
+
+  // Place the kept clusters into words 1 to 3
+  generate
+    for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_slot
+      assign pack_next[`AA_WORD_W*(clus+1)+:`AA_WORD_W] =
+          ({`AA_WORD_W{select_reg[NUM_CLUS*clus+0]}} & cluster_word[0+:`AA_WORD_W]) |
+          ({`AA_WORD_W{select_reg[NUM_CLUS*clus+1]}} & cluster_word[`AA_WORD_W+:`AA_WORD_W]) |
+          ({`AA_WORD_W{select_reg[NUM_CLUS*clus+2]}} & cluster_word[2*`AA_WORD_W+:`AA_WORD_W]);
+    end
+  endgenerate
+
+  // Build the header
+  assign kept_count = {1'b0, keep_reg[0]} + {1'b0, keep_reg[1]} + {1'b0, keep_reg[2]};
+  assign pack_next[`AA_WORD_W-1:0] = {
+    sb_bc,
+    1'b1,
+    bank_reg,
+    kept_count,
+    sb_status[`AA_XST_LINK_ERR],
+    sb_status[`AA_XST_MISALIGNED],
+    sb_status[`AA_XST_CELL_SAT],
+    sb_status[`AA_XST_SEED_OVF],
+    |layer_sat,
+    |exp_clamp,
+    |cut,
+    sb_status[`AA_XST_TEST_PATTERN],
+    sb_status[`AA_XST_BC0],
+    7'd0
+  };
+
+  // Count flagged clusters for the counters
+  generate
+    for (clus = 0; clus < EVT_CLUSTER_W / 2; clus = clus + 1) begin : g_event
+      localparam integer FLAG = (clus == 0) ? `AA_FLAG_FEAT_SAT :
+                                (clus == 1) ? `AA_FLAG_L1_SAT :
+                                (clus == 2) ? `AA_FLAG_L2_SAT :
+                                (clus == 3) ? `AA_FLAG_HEAD_SAT :
+                                (clus == 4) ? `AA_FLAG_OUT_SAT : `AA_FLAG_EXP_CLAMP;
+      wire [NUM_CLUS-1:0] hit;
+      if (clus == 6) begin : g_cut
+        assign hit = cut;
+      end else begin : g_flag
+        assign hit = valid_reg & {flags_reg[2*`AA_FLAG_W+FLAG], flags_reg[`AA_FLAG_W+FLAG],
+                                  flags_reg[FLAG]};
+      end
+      assign evt_clusters_next[2*clus+:2] = {1'b0, hit[0]} + {1'b0, hit[1]} + {1'b0, hit[2]};
+    end
+  endgenerate
+
+  // Hold the packing inputs for the staging copies
+  always @(posedge clk) begin
+    if (phase == PH_PACK) begin
+      pack_reg         <= pack_next;
+      evt_crossing_reg <= {sb_status[`AA_XST_SEED_OVF], sb_status[`AA_XST_CELL_SAT]};
+      evt_clusters_reg <= evt_clusters_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_voted) begin
+      pack_fill_reg <= 1'b0;
+    end else if (phase == PH_PACK) begin
+      pack_fill_reg <= fill_done;
+    end
+  end
+
+  assign packed_words = pack_fill_reg ? pack_reg : {`AA_OUT_W{1'b0}};
+
+  // Sample three times, then load the output copies together
+  genvar copy;
+  generate
+    for (copy = 0; copy < 3; copy = copy + 1) begin : g_copy
+      localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
+      localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
+      reg [`AA_OUT_W-1:0] stage_reg;
+      reg [`AA_OUT_W-1:0] word_reg;
+
+      always @(posedge clk) begin
+        if (rst_tree[copy]) begin
+          stage_reg <= {`AA_OUT_W{1'b0}};
+        end else if (phase == PH_STAGE) begin
+          stage_reg <= packed_words;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_tree[copy]) begin
+          word_reg <= {`AA_OUT_W{1'b0}};
+        end else if (phase == PH_OUTREG) begin
+          word_reg <= stage_reg;
+        end
+      end
+    end
+  endgenerate
+
+  assign word0  = g_copy[0].word_reg;
+  assign word1  = g_copy[1].word_reg;
+  assign word2  = g_copy[2].word_reg;
+  assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
+
+  // Flag each new output
+  aa_tmr_reg #(
+      .WIDTH(1)
+  ) u_m_valid (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (locked && (phase == PH_OUTREG)),
+      .q       (m_valid_reg),
+      .mismatch(out_upset)
+  );
+
+  // Report the sent crossing to the counters
+  always @(posedge clk) begin
+    if (rst_voted) begin
+      evt_valid_reg <= 1'b0;
+    end else begin
+      evt_valid_reg <= pack_fill_reg && (phase == PH_OUTREG);
+    end
+  end
+
+  assign m_valid          = m_valid_reg;
+  assign out_evt_valid    = evt_valid_reg;
+  assign out_evt_crossing = evt_crossing_reg;
+  assign out_evt_clusters = evt_clusters_reg;
 
 endmodule
