@@ -24,9 +24,12 @@ TOP_TESTS  :=
 -include $(sort $(wildcard dv/unit/*/bench.mk))
 -include $(sort $(wildcard dv/top/*.mk))
 
-.PHONY: all lint elab test unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint elab test unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
+
+# Everything CI runs
+ci: lint elab test
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
