@@ -1,24 +1,170 @@
 // Energy correction
 `include "aa_defines.vh"
+`include "aa_exp_tables.vh"
 
 module aa_exp (
-    input  wire clk,
-    input  wire [`AA_PHASE_W-1:0] phase,
-    input  wire [`AA_CORR_W-1:0] l23_corr,
-    input  wire [`AA_QUAL_W-1:0] l23_quality,
-    input  wire l23_valid,
-    input  wire [`AA_FLAG_W-1:0] l23_flags,
-    input  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
-    input  wire [`AA_ESHIFT_W-1:0] out_eshift,
+    input  wire                               clk,
+    input  wire [            `AA_PHASE_W-1:0] phase,
+    input  wire [             `AA_CORR_W-1:0] l23_corr,
+    input  wire [             `AA_QUAL_W-1:0] l23_quality,
+    input  wire                               l23_valid,
+    input  wire [             `AA_FLAG_W-1:0] l23_flags,
+    input  wire [ `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
+    input  wire [           `AA_ESHIFT_W-1:0] out_eshift,
     output wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
     output wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
-    output wire [`AA_NUM_CLUS-1:0] exp_valid,
+    output wire [           `AA_NUM_CLUS-1:0] exp_valid,
     output wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags
 );
 
-  assign exp_energy = {(`AA_NUM_CLUS*`AA_EOUT_W){1'b0}};
-  assign exp_quality = {(`AA_NUM_CLUS*`AA_QUAL_W){1'b0}};
-  assign exp_valid = {(`AA_NUM_CLUS){1'b0}};
-  assign exp_flags = {(`AA_NUM_CLUS*`AA_FLAG_W){1'b0}};
+  localparam integer SUM_W = `AA_SUM_W;
+  localparam integer EOUT_W = `AA_EOUT_W;
+  localparam integer QUAL_W = `AA_QUAL_W;
+  localparam integer FLAG_W = `AA_FLAG_W;
+  localparam integer Y_W = `AA_EXP_Y_W;
+  localparam integer PHASE_W = `AA_PHASE_W;
+
+  // Schedule: inputs are taken in ENTRY + 4c, outputs load at the end of EXIT + 4c
+  localparam integer ENTRY = `AA_T_L23 + 1;
+  localparam integer EXIT = `AA_T_EXP;
+  localparam integer STRIDE = `AA_CLUS_STRIDE;
+  localparam integer Y_READY = ENTRY + 18;
+  localparam integer ENERGY_DELAY = Y_READY - ENTRY;
+  localparam integer SIDE_DELAY = EXIT - ENTRY;
+  localparam integer ENTRY_CYCLE_0 = ENTRY % `AA_CYCLES;
+  localparam integer ENTRY_CYCLE_1 = (ENTRY + STRIDE) % `AA_CYCLES;
+  localparam [PHASE_W-1:0] ENTRY_PHASE_0 = ENTRY_CYCLE_0[PHASE_W-1:0];
+  localparam [PHASE_W-1:0] ENTRY_PHASE_1 = ENTRY_CYCLE_1[PHASE_W-1:0];
+  localparam SIDE_W = QUAL_W + 1 + FLAG_W;
+
+`ifdef AA_NO_EXP
+  localparam integer Y_FRAC = `AA_CORR_FRAC;
+`else
+  localparam integer Y_FRAC = `AA_EXP_Y_FRAC;
+`endif
+
+  reg  [             SUM_W-1:0] entry_energy;
+  wire [             SUM_W-1:0] energy_at_y;
+  wire [ENERGY_DELAY*SUM_W-1:0] unused_energy_taps;
+  wire [ SIDE_DELAY*SIDE_W-1:0] unused_side_taps;
+  wire [               Y_W-1:0] y;
+  wire [            SIDE_W-1:0] side_in;
+  wire [            SIDE_W-1:0] side_out;
+  wire [            QUAL_W-1:0] side_quality;
+  wire                          side_valid;
+  wire [            FLAG_W-1:0] side_flags;
+  wire [            EOUT_W-1:0] scaled_energy;
+  wire                          scaled_clip;
+
+  // Pick the raw energy of the cluster entering this cycle
+  always @(*) begin
+    case (phase)
+      ENTRY_PHASE_0: entry_energy = sb_energy[0*SUM_W+:SUM_W];
+      ENTRY_PHASE_1: entry_energy = sb_energy[1*SUM_W+:SUM_W];
+      default:       entry_energy = sb_energy[2*SUM_W+:SUM_W];
+    endcase
+  end
+
+  // Hold the energy until the factor is ready
+  aa_delay #(
+      .WIDTH(SUM_W),
+      .DEPTH(ENERGY_DELAY)
+  ) u_energy_delay (
+      .clk (clk),
+      .en  (1'b1),
+      .d   (entry_energy),
+      .taps(unused_energy_taps),
+      .q   (energy_at_y)
+  );
+
+  // Carry quality, valid and flags alongside
+  assign side_in = {l23_quality, l23_valid, l23_flags};
+
+  aa_delay #(
+      .WIDTH(SIDE_W),
+      .DEPTH(SIDE_DELAY)
+  ) u_side_delay (
+      .clk (clk),
+      .en  (1'b1),
+      .d   (side_in),
+      .taps(unused_side_taps),
+      .q   (side_out)
+  );
+
+  assign {side_quality, side_valid, side_flags} = side_out;
+
+`ifdef AA_NO_EXP
+  // Linear factor 1 + z, delayed to the CORDIC latency
+  wire [`AA_CORR_W-1:0] linear_y;
+  wire [ENERGY_DELAY*`AA_CORR_W-1:0] unused_linear_taps;
+
+  assign linear_y = {~l23_corr[`AA_CORR_W-1], l23_corr[`AA_CORR_W-2:0]};
+
+  aa_delay #(
+      .WIDTH(`AA_CORR_W),
+      .DEPTH(ENERGY_DELAY)
+  ) u_linear_delay (
+      .clk (clk),
+      .en  (1'b1),
+      .d   (linear_y),
+      .taps(unused_linear_taps),
+      .q   (y[`AA_CORR_W-1:0])
+  );
+
+  assign y[Y_W-1:`AA_CORR_W] = {(Y_W - `AA_CORR_W) {1'b0}};
+`else
+  // Hyperbolic CORDIC and gain removal
+  aa_exp_cordic u_cordic (
+      .clk(clk),
+      .s_z(l23_corr),
+      .m_y(y)
+  );
+`endif
+
+  // Energy times factor, shift by k, round and saturate
+  aa_exp_scale #(
+      .Y_FRAC(Y_FRAC)
+  ) u_scale (
+      .clk     (clk),
+      .s_y     (y),
+      .s_energy(energy_at_y),
+      .s_shift (out_eshift),
+      .m_energy(scaled_energy),
+      .m_clip  (scaled_clip)
+  );
+
+  // One set of result registers per cluster
+  genvar clus;
+  generate
+    for (clus = 0; clus < `AA_NUM_CLUS; clus = clus + 1) begin : g_clus
+      localparam integer LOAD_CYCLE = (EXIT + STRIDE * clus) % `AA_CYCLES;
+      localparam [PHASE_W-1:0] LOAD_PHASE = LOAD_CYCLE[PHASE_W-1:0];
+
+      reg [EOUT_W-1:0] energy_reg;
+      reg [QUAL_W-1:0] quality_reg;
+      reg              valid_reg;
+      reg [FLAG_W-1:0] flags_reg;
+
+      // Load the cluster's result, zero for an empty slot
+      always @(posedge clk) begin
+        if (phase == LOAD_PHASE) begin
+          quality_reg <= side_quality;
+          valid_reg   <= side_valid;
+          if (side_valid) begin
+            energy_reg <= scaled_energy;
+            flags_reg  <= side_flags | ({{(FLAG_W - 1) {1'b0}}, scaled_clip} << `AA_FLAG_OUT_SAT);
+          end else begin
+            energy_reg <= {EOUT_W{1'b0}};
+            flags_reg  <= {FLAG_W{1'b0}};
+          end
+        end
+      end
+
+      assign exp_energy[clus*EOUT_W+:EOUT_W]  = energy_reg;
+      assign exp_quality[clus*QUAL_W+:QUAL_W] = quality_reg;
+      assign exp_valid[clus]                  = valid_reg;
+      assign exp_flags[clus*FLAG_W+:FLAG_W]   = flags_reg;
+    end
+  endgenerate
 
 endmodule
