@@ -51,3 +51,12 @@ import "DPI-C" function void aa_model_slot_info(
 // Exponential stage alone: Y for a log correction z, as defined in the
 // exponential stage document
 import "DPI-C" function longint aa_model_exp(input int z);
+
+// Correction event of one storage group (0 WTS, 1 REG, 2 CTL), counted in the
+// group's upset counter
+import "DPI-C" function void aa_model_upset_event(input chandle model, input int group);
+
+// Shower generator: mode 0 physics-like, 1 full occupancy, 2 empty, 3 maximum
+// exponent, 4 random codes. Cell i is in bits 7i+6:7i.
+import "DPI-C" function chandle aa_shower_new(input int seed, input int mode);
+import "DPI-C" function void aa_shower_next(input chandle gen, output bit [335:0] codes);

@@ -1,0 +1,89 @@
+/* Reference model DPI layer */
+#include <stdint.h>
+
+#include "aa_model.h"
+#include "svdpi.h"
+
+/* Bit i of a packed vector is bit i % 32 of word i / 32 */
+static void unpack_words(const svBitVecVal *packed, uint32_t *words, int count) {
+  int k;
+  for (k = 0; k < count; k++) words[k] = (uint32_t)packed[k];
+}
+
+static void pack_words(const uint32_t *words, svBitVecVal *packed, int count) {
+  int k;
+  for (k = 0; k < count; k++) packed[k] = (svBitVecVal)words[k];
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void *aa_model_new(void) { return aa_ref_new(); }
+
+void aa_model_free(void *model) { aa_ref_free((aa_ref *)model); }
+
+void aa_model_reset(void *model) { aa_ref_reset((aa_ref *)model); }
+
+void aa_model_crossing(void *model, const svBitVecVal *links, const svBitVecVal *fcmd,
+                       svBit has_strobe, svBitVecVal *words) {
+  uint32_t link_words[AA_NUM_LINKS];
+  uint32_t out[4];
+  unpack_words(links, link_words, AA_NUM_LINKS);
+  aa_ref_crossing((aa_ref *)model, link_words, (uint8_t)(fcmd[0] & 0xFF), has_strobe & 1, out);
+  pack_words(out, words, 4);
+}
+
+svBit aa_model_offphase_strobe(void *model, const svBitVecVal *links, const svBitVecVal *fcmd,
+                               svBitVecVal *words) {
+  uint32_t link_words[AA_NUM_LINKS];
+  uint32_t out[4];
+  int taken;
+  unpack_words(links, link_words, AA_NUM_LINKS);
+  taken = aa_ref_offphase_strobe((aa_ref *)model, link_words, (uint8_t)(fcmd[0] & 0xFF), out);
+  pack_words(out, words, 4);
+  return (svBit)(taken != 0);
+}
+
+svBit aa_model_i2c_write(void *model, int addr, int data) {
+  return (svBit)(aa_ref_i2c_write((aa_ref *)model, addr, data) != 0);
+}
+
+int aa_model_i2c_read(void *model, int addr) { return aa_ref_i2c_read((aa_ref *)model, addr); }
+
+void aa_model_backdoor_write(void *model, int addr, int data) {
+  aa_ref_backdoor_write((aa_ref *)model, addr, data);
+}
+
+void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_energy, int *corr,
+                        int *quality, int *valid, int *word_index) {
+  const aa_slot *s;
+  int k;
+  for (k = 0; k < 8; k++) features[k] = 0;
+  *raw_energy = 0;
+  *corr = 0;
+  *quality = 0;
+  *valid = 0;
+  *word_index = 0;
+  if (slot < 0 || slot >= AA_NUM_CLUS) return;
+  s = &((aa_ref *)model)->last.slot[slot];
+  for (k = 0; k < AA_NUM_FEAT; k++) {
+    uint32_t value = (uint32_t)s->feat[k] & 0x3FF;
+    int bit = 10 * k;
+    features[bit / 32] |= value << (bit % 32);
+    if (bit % 32 > 22) features[bit / 32 + 1] |= value >> (32 - bit % 32);
+  }
+  *raw_energy = (int)s->energy;
+  *corr = s->z;
+  *quality = s->q;
+  *valid = s->valid;
+  *word_index = s->word_index;
+}
+
+long long aa_model_exp(int z) { return (long long)aa_exp_y(z); }
+
+void aa_model_upset_event(void *model, int group) { aa_ref_upset_event((aa_ref *)model, group); }
+
+#ifdef __cplusplus
+}
+#endif
