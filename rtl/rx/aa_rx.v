@@ -2,21 +2,21 @@
 `include "aa_defines.vh"
 
 module aa_rx (
-    input  wire clk,
-    input  wire rst,
-    input  wire [2:0] rst_tree,
-    input  wire [`AA_LINKS_W-1:0] s_link_data,
-    input  wire [`AA_PHASE_W-1:0] phase,
-    input  wire [`AA_BC_W-1:0] xs_bc,
-    input  wire xs_bc_synced,
-    input  wire xs_cmd_bc0,
-    input  wire xs_cmd_resync,
-    input  wire xs_cmd_link_reset,
-    input  wire [`AA_DELAYS_W-1:0] cfg_link_delay,
-    input  wire [`AA_NUM_LINKS-1:0] cfg_link_mask,
-    input  wire cfg_tp_enable,
-    input  wire [`AA_NUM_LINKS-1:0] cfg_tp_links,
-    input  wire [`AA_TP_CELLS_W-1:0] cfg_tp_cells,
+    input wire clk,
+    input wire rst,
+    input wire [2:0] rst_tree,
+    input wire [`AA_LINKS_W-1:0] s_link_data,
+    input wire [`AA_PHASE_W-1:0] phase,
+    input wire [`AA_BC_W-1:0] xs_bc,
+    input wire xs_bc_synced,
+    input wire xs_cmd_bc0,
+    input wire xs_cmd_resync,
+    input wire xs_cmd_link_reset,
+    input wire [`AA_DELAYS_W-1:0] cfg_link_delay,
+    input wire [`AA_NUM_LINKS-1:0] cfg_link_mask,
+    input wire cfg_tp_enable,
+    input wire [`AA_NUM_LINKS-1:0] cfg_tp_links,
+    input wire [`AA_TP_CELLS_W-1:0] cfg_tp_cells,
     output wire [`AA_CODES_W-1:0] rx_codes,
     output wire [`AA_NUM_LINKS-1:0] rx_link_bad,
     output wire [`AA_BC_W-1:0] rx_bc,
@@ -27,13 +27,209 @@ module aa_rx (
     output wire rx_upset
 );
 
-  assign rx_codes = {(`AA_CODES_W){1'b0}};
-  assign rx_link_bad = {(`AA_NUM_LINKS){1'b0}};
-  assign rx_bc = {(`AA_BC_W){1'b0}};
-  assign rx_status = {(`AA_XST_W){1'b0}};
-  assign rx_link_err = {(`AA_NUM_LINKS){1'b0}};
-  assign rx_misaligned = {(`AA_NUM_LINKS){1'b0}};
-  assign rx_offset = {(`AA_DELAYS_W){1'b0}};
-  assign rx_upset = 1'b0;
+  localparam integer LINE_WORDS = `AA_MAX_DELAY;
+  localparam integer LINE_W = LINE_WORDS * `AA_LINK_W;
+  localparam integer TAPS_W = LINE_W + `AA_LINK_W;
+  localparam integer HDR_BC_W = `AA_LW_BC_MSB - `AA_LW_BC_LSB + 1;
+  localparam integer CELLS_W = `AA_LW_CELLS_MSB + 1;
+  localparam integer STATE_W = `AA_NUM_LINKS + `AA_DELAYS_W;
+
+  localparam [`AA_PHASE_W-1:0] PH_SELECT = 1;
+  localparam [`AA_PHASE_W-1:0] PH_CHECK = 2;
+  localparam [`AA_PHASE_W-1:0] PH_OUT = `AA_T_RX % `AA_CYCLES;
+
+  wire select_en;
+  wire check_en;
+  wire out_en;
+
+  // Crossing fields taken with the words
+  reg [`AA_BC_W-1:0] bc_reg;
+  reg bc0_reg;
+  reg synced_reg;
+  reg clear_reg;
+
+  // Input flops
+  reg [`AA_LINKS_W-1:0] link_in_reg;
+
+  // Misalignment state
+  wire [STATE_W-1:0] state_q;
+  wire [STATE_W-1:0] state_d;
+  wire [`AA_NUM_LINKS-1:0] misaligned_q;
+  wire [`AA_DELAYS_W-1:0] offset_q;
+  wire [`AA_NUM_LINKS-1:0] misaligned_d;
+  wire [`AA_DELAYS_W-1:0] offset_d;
+  wire state_mismatch;
+
+  // Per-link results
+  wire [`AA_NUM_LINKS-1:0] substituted;
+  wire [`AA_NUM_LINKS-1:0] parity_err;
+  wire [`AA_NUM_LINKS-1:0] bc_err;
+  wire [`AA_NUM_LINKS-1:0] bad;
+  wire [`AA_CODES_W-1:0] codes_next;
+  reg [`AA_NUM_LINKS-1:0] masked_reg;
+  reg [`AA_NUM_LINKS-1:0] substituted_reg;
+  reg [`AA_NUM_LINKS-1:0] parity_err_reg;
+  reg [`AA_NUM_LINKS-1:0] bc_err_reg;
+
+  // Record
+  wire [`AA_XST_W-1:0] status_next;
+  reg [`AA_CODES_W-1:0] codes_out_reg;
+  reg [`AA_NUM_LINKS-1:0] link_bad_out_reg;
+  reg [`AA_BC_W-1:0] bc_out_reg;
+  reg [`AA_XST_W-1:0] status_out_reg;
+  reg [`AA_NUM_LINKS-1:0] link_err_reg;
+
+  assign select_en = (phase == PH_SELECT);
+  assign check_en = (phase == PH_CHECK);
+  assign out_en = (phase == PH_OUT);
+
+  // Sample the links every cycle
+  always @(posedge clk) begin
+    link_in_reg <= s_link_data;
+  end
+
+  // Take the crossing fields
+  always @(posedge clk) begin
+    if (select_en) begin
+      bc_reg          <= xs_bc;
+      bc0_reg         <= xs_cmd_bc0;
+      synced_reg      <= xs_bc_synced;
+      clear_reg       <= xs_cmd_resync | xs_cmd_link_reset;
+      masked_reg      <= cfg_link_mask;
+      substituted_reg <= substituted;
+    end
+  end
+
+  genvar link;
+  generate
+    for (link = 0; link < `AA_NUM_LINKS; link = link + 1) begin : g_link
+      wire [`AA_LINK_W-1:0] word_now;
+      wire [`AA_DELAY_W-1:0] delay;
+      reg [LINE_W-1:0] line_reg;
+      wire [LINE_W-1:0] line_kept;
+      wire [LINE_W-1:0] line_next;
+      wire [TAPS_W-1:0] taps;
+      wire [`AA_LINK_W-1:0] delayed;
+      wire [`AA_LINK_W-1:0] pattern;
+      reg [`AA_LINK_W-1:0] word_reg;
+      wire [HDR_BC_W-1:0] header_bc;
+      wire [HDR_BC_W-1:0] crossing_bc;
+      wire parity_ok;
+      wire bc_match;
+      wire align_check;
+      wire keep_state;
+
+      assign word_now = link_in_reg[`AA_LINK_W*link+:`AA_LINK_W];
+      assign delay = cfg_link_delay[`AA_DELAY_W*link+:`AA_DELAY_W];
+
+      // Clear on link reset before the push
+      assign line_kept = xs_cmd_link_reset ? {LINE_W{1'b0}} : line_reg;
+      assign line_next = {line_kept[LINE_W-`AA_LINK_W-1:0], word_now};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          line_reg <= {LINE_W{1'b0}};
+        end else if (select_en) begin
+          line_reg <= line_next;
+        end
+      end
+
+      // Pick the word of crossing n - d
+      assign taps = {line_kept, word_now};
+      assign delayed = taps[`AA_LINK_W*delay+:`AA_LINK_W];
+
+      // Substitute the test pattern
+      assign pattern = {xs_bc[HDR_BC_W-1:0], ~^{xs_bc[HDR_BC_W-1:0], cfg_tp_cells}, cfg_tp_cells};
+      assign substituted[link] = cfg_tp_enable & cfg_tp_links[link] & ~cfg_link_mask[link];
+
+      always @(posedge clk) begin
+        if (select_en) begin
+          word_reg <= substituted[link] ? pattern : delayed;
+        end
+      end
+
+      // Check parity and bunch count
+      assign header_bc = word_reg[`AA_LW_BC_MSB:`AA_LW_BC_LSB];
+      assign crossing_bc = bc_reg[HDR_BC_W-1:0];
+      assign parity_ok = ^word_reg;
+      assign bc_match = (header_bc == crossing_bc);
+      assign parity_err[link] = ~masked_reg[link] & ~parity_ok;
+      assign bc_err[link] = ~masked_reg[link] & parity_ok & synced_reg & ~bc0_reg & ~bc_match;
+
+      // Update the alignment at BC0
+      assign align_check = ~masked_reg[link] & parity_ok & bc0_reg;
+      assign keep_state = ~masked_reg[link] & ~clear_reg;
+      assign misaligned_d[link] = align_check ? ~bc_match : (keep_state & misaligned_q[link]);
+      assign offset_d[`AA_DELAY_W*link+:`AA_DELAY_W] =
+          align_check ? (header_bc - crossing_bc) :
+          (keep_state ? offset_q[`AA_DELAY_W*link+:`AA_DELAY_W] : {`AA_DELAY_W{1'b0}});
+
+      // Zero the cells of bad and masked links
+      assign bad[link] = ~masked_reg[link] & (parity_err_reg[link] | bc_err_reg[link] |
+                                              misaligned_q[link]);
+      assign codes_next[CELLS_W*link+:CELLS_W] = (bad[link] | masked_reg[link]) ?
+                                                 {CELLS_W{1'b0}} : word_reg[CELLS_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (check_en) begin
+      parity_err_reg <= parity_err;
+      bc_err_reg     <= bc_err;
+    end
+  end
+
+  // Hold the misalignment state in three copies
+  assign state_d = {offset_d, misaligned_d};
+
+  aa_tmr_reg #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (check_en),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  assign misaligned_q = state_q[`AA_NUM_LINKS-1:0];
+  assign offset_q = state_q[STATE_W-1:`AA_NUM_LINKS];
+
+  // Register the record
+  assign status_next = ({{(`AA_XST_W - 1) {1'b0}}, |(parity_err_reg | bc_err_reg)} <<
+                        `AA_XST_LINK_ERR) |
+                       ({{(`AA_XST_W - 1) {1'b0}}, |misaligned_q} << `AA_XST_MISALIGNED) |
+                       ({{(`AA_XST_W - 1) {1'b0}}, bc0_reg} << `AA_XST_BC0) |
+                       ({{(`AA_XST_W - 1) {1'b0}}, |substituted_reg} << `AA_XST_TEST_PATTERN);
+
+  always @(posedge clk) begin
+    if (out_en) begin
+      codes_out_reg    <= codes_next;
+      link_bad_out_reg <= bad;
+      bc_out_reg       <= bc_reg;
+      status_out_reg   <= status_next;
+    end
+  end
+
+  // Pulse the link errors for one cycle
+  always @(posedge clk) begin
+    if (rst) begin
+      link_err_reg <= {`AA_NUM_LINKS{1'b0}};
+    end else if (out_en) begin
+      link_err_reg <= parity_err_reg | bc_err_reg;
+    end else begin
+      link_err_reg <= {`AA_NUM_LINKS{1'b0}};
+    end
+  end
+
+  assign rx_codes = codes_out_reg;
+  assign rx_link_bad = link_bad_out_reg;
+  assign rx_bc = bc_out_reg;
+  assign rx_status = status_out_reg;
+  assign rx_link_err = link_err_reg;
+  assign rx_misaligned = misaligned_q;
+  assign rx_offset = offset_q;
+  assign rx_upset = state_mismatch;
 
 endmodule
