@@ -281,9 +281,11 @@ void aa_features(const uint8_t *bank, const aa_crossing *x, aa_slot *s);
 void aa_network(const uint8_t *bank, aa_slot *s);
 void aa_pack(const uint8_t *bank, aa_crossing *x);
 
-/* Exponential stage: Y for z, with AA_EXP_FY fraction bits */
+/* Exponential stage: Y with aa_exp_fraction_bits() fraction bits */
 int aa_exp_fraction_bits(void);
 int64_t aa_exp_y(int z);
+int64_t aa_exp_angle(int shift);
+int64_t aa_exp_gain(void);
 
 /* Transaction-level model */
 aa_ref *aa_ref_new(void);

@@ -68,8 +68,9 @@ aa_shower *aa_shower_create(uint32_t seed, int mode) {
 void aa_shower_destroy(aa_shower *g) { free(g); }
 
 /* Add one shower whose cell energy decays with hexagonal distance */
-static void add_shower(aa_shower *g, double energy[AA_NUM_CELLS], int centre, double total) {
-  double decay = 0.45 + 0.45 * uniform(g);
+static void add_shower(aa_shower *g, double energy[AA_NUM_CELLS], int centre, double total,
+                       double widest) {
+  double decay = 0.45 + (widest - 0.45) * uniform(g);
   double norm = 1.0 + 6.0 * exp(-1.0 / decay) + 12.0 * exp(-2.0 / decay) + 18.0 * exp(-3.0 / decay);
   int i;
   for (i = 0; i < AA_NUM_CELLS; i++) {
@@ -101,19 +102,23 @@ void aa_shower_codes(aa_shower *g, uint8_t codes[AA_NUM_CELLS]) {
   double energy[AA_NUM_CELLS];
   int centre[4];
   int i, k, count;
+  double base;
 
   memset(energy, 0, sizeof(energy));
   g->events++;
   switch (g->mode) {
     case MODE_PHYSICS:
       count = 1 + below(g, 3);
-      for (k = 0; k < count; k++) add_shower(g, energy, below(g, AA_NUM_CELLS), log_uniform(g, 40.0, 150000.0));
+      for (k = 0; k < count; k++)
+        add_shower(g, energy, below(g, AA_NUM_CELLS), log_uniform(g, 40.0, 150000.0), 0.9);
       add_noise_and_pileup(g, energy);
       break;
 
     case MODE_FULL:
+      /* Keep the showers within a factor of three, so no tail buries another centre */
       count = place_centres(g, centre, 3 + below(g, 2));
-      for (k = 0; k < count; k++) add_shower(g, energy, centre[k], log_uniform(g, 2000.0, 100000.0));
+      base = log_uniform(g, 5000.0, 60000.0);
+      for (k = 0; k < count; k++) add_shower(g, energy, centre[k], base * (0.6 + uniform(g)), 0.7);
       add_noise_and_pileup(g, energy);
       for (i = 0; i < AA_NUM_CELLS; i++)
         if (energy[i] < 1.0) energy[i] = 1.0 + below(g, 4);

@@ -1,0 +1,529 @@
+/* Reference model self-test */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "aa_model.h"
+#include "svdpi.h"
+
+/* DPI entry points exercised for their packing */
+void *aa_model_new(void);
+void aa_model_free(void *model);
+void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_energy, int *corr,
+                        int *quality, int *valid, int *word_index);
+void aa_model_crossing(void *model, const svBitVecVal *links, const svBitVecVal *fcmd,
+                       svBit has_strobe, svBitVecVal *words);
+svBit aa_model_offphase_strobe(void *model, const svBitVecVal *links, const svBitVecVal *fcmd,
+                               svBitVecVal *words);
+void *aa_shower_new(int seed, int mode);
+void aa_shower_next(void *gen, svBitVecVal *codes);
+
+static int failures;
+static int checks;
+
+static void expect(int condition, const char *what, long long got, long long want) {
+  checks++;
+  if (!condition) {
+    failures++;
+    if (failures <= 50) printf("  MISMATCH %s: got %lld, expected %lld\n", what, got, want);
+  }
+}
+
+static void expect_eq(const char *what, long long got, long long want) {
+  expect(got == want, what, got, want);
+}
+
+/* Link words with good parity, BC field and the given cell codes */
+static uint32_t link_word(int bc, const uint8_t *codes) {
+  uint32_t word = ((uint32_t)(bc & 7) << 29) | codes[0] | ((uint32_t)codes[1] << 7) |
+                  ((uint32_t)codes[2] << 14) | ((uint32_t)codes[3] << 21);
+  if (!aa_odd_parity32(word)) word |= 1u << 28;
+  return word;
+}
+
+static void make_links(int bc, const uint8_t codes[AA_NUM_CELLS], uint32_t links[AA_NUM_LINKS]) {
+  int link;
+  for (link = 0; link < AA_NUM_LINKS; link++) links[link] = link_word(bc, &codes[4 * link]);
+}
+
+/* Fast-command word with odd parity */
+static uint8_t fcmd_word(int commands) {
+  uint8_t word = (uint8_t)(commands & 0x7F);
+  if (!aa_odd_parity8(word)) word |= 0x80;
+  return word;
+}
+
+/* Crossing from cell energies given directly, default bank */
+static void run_energies(const uint8_t *bank, aa_crossing *x, const int64_t *energy) {
+  int i;
+  memset(x, 0, sizeof(*x));
+  for (i = 0; i < AA_NUM_CELLS; i++) {
+    x->energy[i] = energy[i];
+    x->total += energy[i];
+  }
+  aa_seed(bank, x);
+  aa_cluster(bank, x);
+  for (i = 0; i < AA_NUM_CLUS; i++) aa_features(bank, x, &x->slot[i]);
+}
+
+static void test_decode(void) {
+  static const int code[] = {0x00, 0x07, 0x08, 0x0F, 0x10, 0x32, 0x24, 0x7F};
+  static const long long value[] = {0, 7, 8, 15, 16, 320, 96, 245760};
+  int k;
+  printf("test: cell decode\n");
+  for (k = 0; k < 8; k++) expect_eq("decode", aa_decode_cell(code[k]), value[k]);
+  for (k = 0; k < 128; k++) expect_eq("encode round trip", aa_encode_cell(aa_decode_cell(k)), k);
+}
+
+static void test_rounding(void) {
+  printf("test: round half to even and saturation\n");
+  expect_eq("rhe(5,1)", aa_rhe(5, 1), 2);
+  expect_eq("rhe(7,1)", aa_rhe(7, 1), 4);
+  expect_eq("rhe(-5,1)", aa_rhe(-5, 1), -2);
+  expect_eq("rhe(-7,1)", aa_rhe(-7, 1), -4);
+  expect_eq("rhe(6,2)", aa_rhe(6, 2), 2);
+  expect_eq("rhe(10,2)", aa_rhe(10, 2), 2);
+  expect_eq("rhe(-6,2)", aa_rhe(-6, 2), -2);
+  expect_eq("rhe(-10,2)", aa_rhe(-10, 2), -2);
+  expect_eq("rhe(9,2)", aa_rhe(9, 2), 2);
+  expect_eq("rhe(11,2)", aa_rhe(11, 2), 3);
+  expect_eq("rhe(-9,2)", aa_rhe(-9, 2), -2);
+  expect_eq("rhe(-11,2)", aa_rhe(-11, 2), -3);
+  expect_eq("rhe(-3,0)", aa_rhe(-3, 0), -3);
+  expect_eq("rhe(3<<30,31)", aa_rhe(3LL << 30, 31), 2);
+  {
+    int clipped = 0;
+    expect_eq("sat high", aa_sat(600, -512, 511, &clipped), 511);
+    expect_eq("sat high flag", clipped, 1);
+    clipped = 0;
+    expect_eq("sat inside", aa_sat(-512, -512, 511, &clipped), -512);
+    expect_eq("sat inside flag", clipped, 0);
+  }
+}
+
+static void test_plog(void) {
+  printf("test: piecewise-linear log L(x)\n");
+  expect_eq("L(0)", aa_plog(0), 0);
+  expect_eq("L(1)", aa_plog(1), 16);
+  expect_eq("L(2)", aa_plog(2), 32);
+  expect_eq("L(3)", aa_plog(3), 40);
+  expect_eq("L(16)", aa_plog(16), 80);
+  expect_eq("L(17)", aa_plog(17), 81);
+  expect_eq("L(31)", aa_plog(31), 95);
+  expect_eq("L(400)", aa_plog(400), 153);
+  expect_eq("L(2^24-1)", aa_plog(0xFFFFFF), 399);
+}
+
+static void test_grid(void) {
+  uint64_t want0 = (1ull << 1) | (1ull << 4) | (1ull << 5);
+  uint64_t want29 = (1ull << 21) | (1ull << 28) | (1ull << 36);
+  uint8_t bank[AA_BANK_SIZE];
+  printf("test: grid and default neighbour table\n");
+  expect_eq("cell 29 u", aa_cell_u(29), 7);
+  expect_eq("cell 29 v", aa_cell_v(29), 4);
+  expect_eq("cell 43 u", aa_cell_u(43), 3);
+  expect_eq("cell 47 v", aa_cell_v(47), 7);
+  expect_eq("row of cell 0", (long long)aa_hex_row(0), (long long)want0);
+  expect_eq("row of cell 29", (long long)aa_hex_row(29), (long long)want29);
+  aa_bank_reset(bank);
+  expect_eq("bank NBR[0]", aa_bank_const(bank, AA_OFS_NBR), (long long)want0);
+  expect_eq("bank NBR[29]", aa_bank_const(bank, AA_OFS_NBR + 6 * 29), (long long)want29);
+  expect_eq("bank GAIN[47]", aa_bank_const(bank, AA_OFS_GAIN + 2 * 47), 2048);
+}
+
+/* Seed 320 in cell 0, 96 in cell 1, worked by hand */
+static void test_two_cell_features(void) {
+  static const int want[AA_NUM_FEAT] = {154, 148, 120, 0, 14, 0, 11, 0, 0, 787, 236, 0,
+                                        2,   1,   0,   0, 0,  0, 1,  0, 0, 154, 0,   0};
+  uint8_t bank[AA_BANK_SIZE];
+  aa_crossing x;
+  int i;
+  char name[32];
+  printf("test: two-cell cluster features\n");
+  aa_bank_reset(bank);
+  memset(&x, 0, sizeof(x));
+  x.code[0] = 0x32;
+  x.code[1] = 0x24;
+  aa_datapath(bank, &x);
+  expect_eq("seeds", x.n_seeds, 1);
+  expect_eq("seed cell", x.slot[0].seed, 0);
+  expect_eq("cluster E", x.slot[0].energy, 416);
+  for (i = 0; i < AA_NUM_FEAT; i++) {
+#ifdef AA_NO_SHAPE
+    if (i >= AA_SHAPE_FIRST && i <= AA_SHAPE_LAST) continue;
+#endif
+    snprintf(name, sizeof(name), "raw feature %d", i);
+    expect_eq(name, x.slot[0].raw_feat[i], want[i]);
+  }
+  expect_eq("centroid u word", (x.slot[0].word >> 10) & 63, 1);
+  expect_eq("energy word, exp(0) with E = 416", x.slot[0].word >> 16, 416);
+  expect_eq("header NCLUS", (x.words[0] >> AA_HDR_NCLUS_LSB) & 3, 1);
+}
+
+static void test_equal_seeds(void) {
+  uint8_t bank[AA_BANK_SIZE];
+  int64_t energy[AA_NUM_CELLS];
+  aa_crossing x;
+  printf("test: two equal adjacent seeds and ring assignment\n");
+  aa_bank_reset(bank);
+
+  /* Adjacent equal cells: only the lower index is a local maximum */
+  memset(energy, 0, sizeof(energy));
+  energy[24] = 1000;
+  energy[25] = 1000;
+  run_energies(bank, &x, energy);
+  expect_eq("adjacent: candidates", x.candidates, 1);
+  expect_eq("adjacent: seed", x.slot[0].seed, 24);
+  expect_eq("adjacent: owner of 25", x.owner[25], 0);
+  expect_eq("adjacent: ring of 25", x.ring[25], 1);
+
+  /* Equal seeds two steps apart share cells, which go to rank 0 */
+  memset(energy, 0, sizeof(energy));
+  energy[24] = 1000;
+  energy[26] = 1000;
+  energy[25] = 10;
+  energy[18] = 20;
+  energy[27] = 60;
+  energy[33] = 40;
+  energy[28] = 50;
+  run_energies(bank, &x, energy);
+  expect_eq("apart: candidates", x.candidates, 2);
+  expect_eq("apart: rank 0 seed", x.slot[0].seed, 24);
+  expect_eq("apart: rank 1 seed", x.slot[1].seed, 26);
+  expect_eq("apart: owner 26", x.owner[26], 1);
+  expect_eq("apart: ring 26", x.ring[26], 0);
+  expect_eq("apart: owner 25", x.owner[25], 0);
+  expect_eq("apart: ring 25", x.ring[25], 1);
+  expect_eq("apart: owner 18", x.owner[18], 0);
+  expect_eq("apart: ring 18", x.ring[18], 2);
+  expect_eq("apart: owner 33", x.owner[33], 0);
+  expect_eq("apart: ring 33", x.ring[33], 2);
+  expect_eq("apart: owner 27", x.owner[27], 1);
+  expect_eq("apart: ring 27", x.ring[27], 1);
+  expect_eq("apart: owner 28", x.owner[28], 1);
+  expect_eq("apart: ring 28", x.ring[28], 2);
+  expect_eq("apart: E rank 0", x.slot[0].energy, 1000 + 10 + 20 + 40);
+  expect_eq("apart: E rank 1", x.slot[1].energy, 1000 + 60 + 50);
+}
+
+/* Random neighbour table, not necessarily symmetric */
+static void random_neighbours(uint8_t *bank, unsigned *state) {
+  aa_field f;
+  int i, k;
+  for (i = 0; i < AA_NUM_CELLS; i++) {
+    uint64_t row = aa_hex_row(i);
+    for (k = 0; k < 3; k++) {
+      *state = *state * 1103515245u + 12345u;
+      row ^= 1ull << ((*state >> 16) % AA_NUM_CELLS);
+    }
+    aa_bank_field(AA_OFS_NBR + 6 * i, &f);
+    aa_bank_put(bank, &f, row);
+  }
+}
+
+static void test_invariants(void) {
+  uint8_t bank[AA_BANK_SIZE];
+  unsigned state = 12345u;
+  int mode, event, i, k;
+  printf("test: cluster invariants over random crossings\n");
+  for (mode = 0; mode <= 4; mode++) {
+    aa_shower *g = aa_shower_create(100 + mode, mode);
+    int bad = 0, reported = 0;
+    for (event = 0; event < 4000; event++) {
+      aa_crossing x;
+      int64_t sum = 0;
+      int nonzero = 0, counted = 0;
+      aa_bank_reset(bank);
+      if (event & 1) random_neighbours(bank, &state);
+      memset(&x, 0, sizeof(x));
+      aa_shower_codes(g, x.code);
+      if (mode == 1)
+        for (i = 0; i < AA_NUM_CELLS; i++) bad |= x.code[i] == 0;
+      aa_datapath(bank, &x);
+      for (k = 0; k < AA_NUM_CLUS; k++) {
+        sum += x.slot[k].energy;
+        counted += x.slot[k].n_cells;
+        if (x.slot[k].valid) bad |= x.owner[x.slot[k].seed] != k;
+      }
+      for (i = 0; i < AA_NUM_CELLS; i++) nonzero += x.energy[i] != 0;
+      bad |= sum + x.unclustered != x.total;
+      bad |= counted > nonzero;
+      if (mode == 1 && !(event & 1)) bad |= (x.n_seeds != 3) << 1;
+      if (mode == 2) bad |= (x.n_seeds != 0 || x.words[1] != 0) << 2;
+      if (bad && !reported) {
+        printf("  mode %d event %d: check mask %d\n", mode, event, bad);
+        reported = 1;
+      }
+    }
+    expect_eq("invariants hold", bad, 0);
+    aa_shower_destroy(g);
+  }
+}
+
+static void test_exp(void) {
+  double worst = 0.0;
+  int worst_z = 0, z;
+  printf("test: exp stage against C library exp over 65,536 inputs\n");
+  expect_eq("A(1)", aa_exp_angle(1), 9215828);
+  expect_eq("A(5)", aa_exp_angle(5), 524459);
+  expect_eq("A(17)", aa_exp_angle(17), 128);
+  expect_eq("G", aa_exp_gain(), 2532305);
+  for (z = -32768; z <= 32767; z++) {
+    double y = ldexp((double)aa_exp_y(z), -aa_exp_fraction_bits());
+    double error = fabs(y / exp(ldexp((double)z, -15)) - 1.0);
+    if (error > worst) {
+      worst = error;
+      worst_z = z;
+    }
+    if (aa_exp_y(z) >= (1 << 22)) expect_eq("Y below 2^22", aa_exp_y(z), (1 << 22) - 1);
+  }
+  printf("  worst relative error %.3g (2^%.2f) at z = %d\n", worst, log2(worst), worst_z);
+  expect(worst <= ldexp(1.0, -14), "exp relative error within 2^-14", (long long)(worst * 1e9),
+         (long long)(ldexp(1.0, -14) * 1e9));
+}
+
+/* Lock the model and run a number of empty crossings */
+static void run_empty(aa_ref *m, int crossings, uint32_t words[4]) {
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS];
+  int k;
+  memset(codes, 0, sizeof(codes));
+  for (k = 0; k < crossings; k++) {
+    make_links(m->bc + 1, codes, links);
+    aa_ref_crossing(m, links, 0x80, 1, words);
+  }
+}
+
+static void test_registers(void) {
+  aa_ref *m = aa_ref_new();
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  int k;
+  printf("test: register rules\n");
+  memset(codes, 0, sizeof(codes));
+  make_links(0, codes, links);
+  expect_eq("first strobe locks", aa_ref_offphase_strobe(m, links, 0x80, words), 1);
+  expect_eq("ID", aa_ref_i2c_read(m, AA_ADDR_ID), 0xA7);
+  expect_eq("ORBIT_LAST low", aa_ref_i2c_read(m, AA_ADDR_ORBIT_LAST), 3563 & 0xFF);
+  expect_eq("ORBIT_LAST high", aa_ref_i2c_read(m, AA_ADDR_ORBIT_LAST + 1), 3563 >> 8);
+
+  /* Commit on the last byte */
+  expect_eq("bank B byte 0 ack", aa_ref_i2c_write(m, AA_BANK_B_BASE + 0, 0x34), 1);
+  expect_eq("held byte not visible", aa_ref_i2c_read(m, AA_BANK_B_BASE + 0), 0x00);
+  expect_eq("bank B byte 1 ack", aa_ref_i2c_write(m, AA_BANK_B_BASE + 1, 0xF2), 1);
+  expect_eq("committed low", aa_ref_i2c_read(m, AA_BANK_B_BASE + 0), 0x34);
+  expect_eq("committed high, bits above width dropped", aa_ref_i2c_read(m, AA_BANK_B_BASE + 1), 0x02);
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 0, 0x11);
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 1, 0x22);
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 4, 0x55);
+  expect_eq("NBR still old after five bytes", aa_bank_const(m->bank[1], AA_OFS_NBR), (long long)aa_hex_row(0));
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 5, 0x00);
+  expect_eq("NBR row committed from holding lanes", aa_bank_const(m->bank[1], AA_OFS_NBR),
+            0x5500002211LL);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK, 0xAB);
+  expect_eq("LINK_MASK held", aa_ref_i2c_read(m, AA_ADDR_LINK_MASK), 0);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK + 1, 0xFF);
+  expect_eq("LINK_MASK committed", m->link_mask, 0xFAB);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK, 0x00);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK + 1, 0x00);
+
+  /* Active bank refused */
+  expect_eq("bank A write refused", aa_ref_i2c_write(m, AA_BANK_A_BASE + 4, 0x01), 0);
+  expect_eq("CNT_REFUSED", m->counter[AA_CNT_REFUSED], 1);
+  expect_eq("WRITE_REFUSED", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 6) & 1, 1);
+  expect_eq("unused control address acknowledged", aa_ref_i2c_write(m, 0x0090, 0x5A), 1);
+
+  /* Armed, then swap in crossing n, blocked for ten crossing starts */
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  expect_eq("armed refuses inactive bank", aa_ref_i2c_write(m, AA_BANK_B_BASE + 4, 0x01), 0);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("swap crossing uses bank B", (words[0] >> AA_HDR_BANK) & 1, 1);
+  expect_eq("active bank B", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 3) & 1, 1);
+  expect_eq("disarmed", aa_ref_i2c_read(m, AA_ADDR_CTRL) & 1, 0);
+  expect_eq("CNT_SWAP", m->counter[AA_CNT_SWAP], 1);
+  for (k = 0; k < 10; k++) {
+    expect_eq("bank A refused inside the window", aa_ref_i2c_write(m, AA_BANK_A_BASE + 4, 0x01), 0);
+    expect_eq("WRITE_BLOCKED inside the window", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 5) & 1, 1);
+    run_empty(m, 1, words);
+  }
+  expect_eq("WRITE_BLOCKED after ten crossings", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 5) & 1, 0);
+  expect_eq("bank A accepted after ten crossings", aa_ref_i2c_write(m, AA_BANK_A_BASE + 4, 0x01), 1);
+  expect_eq("bank B now refused", aa_ref_i2c_write(m, AA_BANK_B_BASE + 4, 0x01), 0);
+  expect_eq("CNT_REFUSED total", m->counter[AA_CNT_REFUSED], 13);
+
+  /* Unarmed swap */
+  run_empty(m, 0, words);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("unarmed swap ignored", (words[0] >> AA_HDR_BANK) & 1, 1);
+  expect_eq("CNT_UNARMED", m->counter[AA_CNT_UNARMED], 1);
+  expect_eq("UNARMED_SWAP", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 7) & 1, 1);
+
+  /* Counter low byte captures the high byte */
+  m->counter[AA_CNT_STROBE] = 0x1234;
+  expect_eq("counter low", aa_ref_i2c_read(m, AA_ADDR_COUNTERS + 2 * AA_CNT_STROBE), 0x34);
+  m->counter[AA_CNT_STROBE] = 0x5678;
+  expect_eq("counter high from snapshot", aa_ref_i2c_read(m, AA_ADDR_COUNTERS + 2 * AA_CNT_STROBE + 1), 0x12);
+  aa_ref_i2c_write(m, AA_ADDR_CLEAR, 3);
+  expect_eq("cleared counter", m->counter[AA_CNT_STROBE], 0);
+  expect_eq("cleared sticky status", aa_ref_i2c_read(m, AA_ADDR_STATUS) & 0xC0, 0);
+  aa_ref_free(m);
+}
+
+/* Counters of sent crossings: ten crossings late, dropped by a relock */
+static void test_sent_counters(void) {
+  aa_ref *m = aa_ref_new();
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  int k;
+  printf("test: counters of sent crossings and the fill\n");
+  memset(codes, 0, sizeof(codes));
+  make_links(0, codes, links);
+  aa_ref_offphase_strobe(m, links, 0x80, words);
+  for (k = 0; k < AA_NUM_CELLS; k++) {
+    aa_ref_i2c_write(m, AA_BANK_B_BASE + 2 * k, 0xFF);
+    aa_ref_i2c_write(m, AA_BANK_B_BASE + 2 * k + 1, 0x0F);
+  }
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  memset(codes, 0x7F, sizeof(codes));
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("header CELL_SAT", (words[0] >> AA_HDR_CELL_SAT) & 1, 1);
+  for (k = 0; k < 9; k++) {
+    run_empty(m, 1, words);
+    expect_eq("CNT_CELL_SAT before send", m->counter[AA_CNT_CELL_SAT], 0);
+    expect_eq("FILL_DONE once the lock crossing is sent",
+              (aa_ref_i2c_read(m, AA_ADDR_STATUS) & AA_STATUS_FILL_DONE) != 0, k == 8);
+  }
+  run_empty(m, 1, words);
+  expect_eq("CNT_CELL_SAT at send", m->counter[AA_CNT_CELL_SAT], 1);
+
+  /* A relock flushes the crossings in flight */
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  run_empty(m, 3, words);
+  make_links(m->bc + 1, codes, links);
+  expect_eq("relock taken", aa_ref_offphase_strobe(m, links, fcmd_word(AA_FCMD_RESYNC), words), 1);
+  expect_eq("CNT_RESYNC", m->counter[AA_CNT_RESYNC], 1);
+  expect_eq("FILL_DONE cleared", aa_ref_i2c_read(m, AA_ADDR_STATUS) & AA_STATUS_FILL_DONE, 0);
+  run_empty(m, 20, words);
+  expect_eq("flushed crossing never counted, relock crossing counted", m->counter[AA_CNT_CELL_SAT], 2);
+  make_links(m->bc + 1, codes, links);
+  expect_eq("wrong-phase strobe ignored", aa_ref_offphase_strobe(m, links, 0x80, words), 0);
+  expect_eq("CNT_STROBE", m->counter[AA_CNT_STROBE], 1);
+  aa_ref_crossing(m, links, 0x00, 0, words);
+  expect_eq("missing strobe counted", m->counter[AA_CNT_STROBE], 2);
+  aa_ref_crossing(m, links, 0x00, 1, words);
+  expect_eq("bad fast-command parity counted", m->counter[AA_CNT_FCMD], 1);
+  aa_ref_free(m);
+}
+
+/* Link checks: delay, parity, misalignment at BC0 */
+static void test_links(void) {
+  aa_ref *m = aa_ref_new();
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  printf("test: link delay, parity and misalignment\n");
+  memset(codes, 0x11, sizeof(codes));
+  make_links(0, codes, links);
+  aa_ref_offphase_strobe(m, links, 0x80, words);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_DELAY + 3, 2);
+  make_links(1, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  expect_eq("delay 2 reads a cleared word", (words[0] >> AA_HDR_LINK_ERR) & 1, 1);
+  expect_eq("CNT_LINK3", m->counter[AA_CNT_LINK0 + 3], 1);
+  make_links(2, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  expect_eq("delayed word from crossing 0", (words[0] >> AA_HDR_LINK_ERR) & 1, 0);
+  expect_eq("CNT_LINK3 after sync-free crossing", m->counter[AA_CNT_LINK0 + 3], 1);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_DELAY + 3, 0);
+
+  /* BC0 with preset 5 while the words carry BC 3 */
+  aa_ref_i2c_write(m, AA_ADDR_BC0_PRESET, 5);
+  aa_ref_i2c_write(m, AA_ADDR_BC0_PRESET + 1, 0);
+  make_links(3, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BC0), 1, words);
+  expect_eq("BC0 crossing BC", words[0] >> AA_HDR_BC_LSB, 5);
+  expect_eq("misaligned header", (words[0] >> AA_HDR_MISALIGNED) & 1, 1);
+  expect_eq("MISALIGN0", aa_ref_i2c_read(m, AA_ADDR_MISALIGN), 0x80 | ((3 - 5) & 7));
+  expect_eq("misaligned cells zero", m->last.total, 0);
+  make_links(6, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  expect_eq("BC follows the preset", words[0] >> AA_HDR_BC_LSB, 6);
+  expect_eq("still misaligned", (words[0] >> AA_HDR_MISALIGNED) & 1, 1);
+  make_links(7, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_RESYNC), 1, words);
+  expect_eq("resync at phase 0 clears misalignment", (words[0] >> AA_HDR_MISALIGNED) & 1, 0);
+  expect_eq("cells back", m->last.total != 0, 1);
+  make_links(3, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  expect_eq("BC error once synchronized", (words[0] >> AA_HDR_LINK_ERR) & 1, 1);
+  aa_ref_free(m);
+}
+
+/* DPI packing of slot features and shower codes */
+static void test_dpi_packing(void) {
+  void *model = aa_model_new();
+  void *gen = aa_shower_new(3, 4);
+  svBitVecVal links[12], fcmd[1], words[4], features[8], codes[11];
+  uint8_t cells[AA_NUM_CELLS];
+  uint32_t link_words[AA_NUM_LINKS];
+  int raw, corr, quality, valid, index, i, k;
+  aa_shower *twin = aa_shower_create(3, 4);
+  printf("test: DPI packing\n");
+  aa_shower_next(gen, codes);
+  aa_shower_codes(twin, cells);
+  for (i = 0; i < AA_NUM_CELLS; i++) {
+    int bit = 7 * i, value = 0;
+    for (k = 0; k < 7; k++) value |= (int)((codes[(bit + k) / 32] >> ((bit + k) % 32)) & 1) << k;
+    expect_eq("shower code packing", value, cells[i]);
+  }
+  for (i = 0; i < AA_NUM_FEAT; i++) {
+    aa_ref_backdoor_write((aa_ref *)model, AA_BANK_A_BASE + AA_OFS_FEAT + 5 * i + 2, 0xFF);
+    aa_ref_backdoor_write((aa_ref *)model, AA_BANK_A_BASE + AA_OFS_FEAT + 5 * i + 3, 0x0F);
+    aa_ref_backdoor_write((aa_ref *)model, AA_BANK_A_BASE + AA_OFS_FEAT + 5 * i + 4, 8 + i % 4);
+  }
+  make_links(0, cells, link_words);
+  for (i = 0; i < 12; i++) links[i] = link_words[i];
+  fcmd[0] = 0x80;
+  aa_model_offphase_strobe(model, links, fcmd, words);
+  for (k = 0; k < AA_NUM_CLUS; k++) {
+    const aa_slot *s = &((aa_ref *)model)->last.slot[k];
+    aa_model_slot_info(model, k, features, &raw, &corr, &quality, &valid, &index);
+    expect_eq("slot valid", valid, s->valid);
+    expect_eq("slot word index", index, s->word_index);
+    for (i = 0; i < AA_NUM_FEAT; i++) {
+      int bit = 10 * i, value = 0, j;
+      for (j = 0; j < 10; j++) value |= (int)((features[(bit + j) / 32] >> ((bit + j) % 32)) & 1) << j;
+      if (value & 512) value -= 1024;
+      expect_eq("feature packing", value, s->feat[i]);
+    }
+  }
+  aa_shower_destroy(twin);
+  aa_model_free(model);
+}
+
+int main(void) {
+  printf("model self-test\n");
+  test_decode();
+  test_rounding();
+  test_plog();
+  test_grid();
+  test_two_cell_features();
+  test_equal_seeds();
+  test_invariants();
+  test_exp();
+  test_registers();
+  test_sent_counters();
+  test_links();
+  test_dpi_packing();
+  printf("%d checks, %d failed\n", checks, failures);
+  if (failures) {
+    printf("FAIL model\n");
+    return 1;
+  }
+  printf("PASS model\n");
+  return 0;
+}

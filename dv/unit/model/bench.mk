@@ -1,0 +1,19 @@
+# Reference model self-test, one binary per build
+UNIT_TESTS += model
+
+MODEL_TEST_DIR  := $(BUILD)/model
+MODEL_TEST_SRCS := dv/unit/model/aa_model_selftest.c $(addprefix dv/model/,aa_common.c \
+                   aa_cluster.c aa_network.c aa_exp.c aa_control.c aa_regs.c aa_model_dpi.c aa_shower.c)
+MODEL_TEST_INC   = -Idv/model -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+.PHONY: run-model
+run-model:
+	@mkdir -p $(MODEL_TEST_DIR)
+	@set -e; for build in default no_exp no_shape; do \
+	  case $$build in no_exp) define=-DAA_NO_EXP ;; no_shape) define=-DAA_NO_SHAPE ;; *) define= ;; esac; \
+	  echo "model: building the $$build self-test"; \
+	  gcc -std=c99 -O2 -Wall -Wextra -Werror $$define $(MODEL_TEST_INC) $(MODEL_TEST_SRCS) -lm \
+	    -o $(MODEL_TEST_DIR)/selftest_$$build; \
+	  echo "model: running the $$build self-test"; \
+	  $(MODEL_TEST_DIR)/selftest_$$build; \
+	done
