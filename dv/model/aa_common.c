@@ -1,4 +1,5 @@
 /* Rounding, grid and bank layout */
+#include <stdio.h>
 #include <string.h>
 
 #include "aa_model.h"
@@ -247,4 +248,29 @@ void aa_bank_reset(uint8_t *bank) {
     aa_bank_field(AA_OFS_NBR + 6 * i, &f);
     aa_bank_put(bank, &f, aa_hex_row(i));
   }
+}
+
+/* Bank image file: "OFFSET VALUE" in hex per constant, # starts a comment */
+int aa_bank_load_file(uint8_t *bank, const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int constants = 0;
+  if (!file) return -1;
+  aa_bank_reset(bank);
+  while (fgets(line, sizeof(line), file)) {
+    unsigned offset;
+    unsigned long long value;
+    aa_field f;
+    char extra;
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (sscanf(line, "%x %llx %c", &offset, &value, &extra) != 2 || !aa_bank_field((int)offset, &f) ||
+        f.start != (int)offset) {
+      fclose(file);
+      return -1;
+    }
+    aa_bank_put(bank, &f, value);
+    constants++;
+  }
+  fclose(file);
+  return constants;
 }

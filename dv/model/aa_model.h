@@ -165,6 +165,7 @@ typedef struct {
   int feat[AA_NUM_FEAT];
   int act1[AA_L1_N];
   int act2[AA_L2_N];
+  int64_t acc_peak; /* largest accumulator magnitude of any layer */
   int z;
   int q;
   int64_t y;
@@ -271,6 +272,7 @@ uint64_t aa_bank_get(const uint8_t *bank, int offset, int bytes);
 int64_t aa_bank_const(const uint8_t *bank, int offset);
 void aa_bank_reset(uint8_t *bank);
 void aa_bank_put(uint8_t *bank, const aa_field *field, uint64_t value);
+int aa_bank_load_file(uint8_t *bank, const char *path);
 
 /* Data path of one crossing after aa_rx */
 void aa_datapath(const uint8_t *bank, aa_crossing *x);

@@ -69,9 +69,11 @@ void aa_features(const uint8_t *bank, const aa_crossing *x, aa_slot *s) {
 }
 
 /* Requantize one accumulator */
-static int64_t requantize(const uint8_t *bank, int group, int64_t acc, int64_t lo, int64_t hi,
+static int64_t requantize(const uint8_t *bank, aa_slot *s, int group, int64_t acc, int64_t lo, int64_t hi,
                           int *clipped) {
   int64_t mult = aa_bank_const(bank, group + 2);
+  if (acc > s->acc_peak) s->acc_peak = acc;
+  if (-acc > s->acc_peak) s->acc_peak = -acc;
   int shift = (int)aa_bank_const(bank, group + 4);
   return aa_sat(aa_rhe(acc * mult, shift), lo, hi, clipped);
 }
@@ -85,6 +87,7 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
   memset(s->act2, 0, sizeof(s->act2));
   s->z = 0;
   s->q = 0;
+  s->acc_peak = 0;
   if (!s->valid) return;
 
   /* Layer one */
@@ -94,7 +97,7 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
     int64_t value;
     acc = aa_bank_const(bank, group);
     for (i = 0; i < AA_L1_IN; i++) acc += aa_bank_const(bank, AA_OFS_L1W + 24 * j + i) * s->feat[i];
-    value = requantize(bank, group, acc, -512, 511, &clipped);
+    value = requantize(bank, s, group, acc, -512, 511, &clipped);
     s->act1[j] = value > 0 ? (int)value : 0;
   }
   if (clipped) s->flags |= AA_FLAG_L1_SAT;
@@ -106,7 +109,7 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
     int64_t value;
     acc = aa_bank_const(bank, group);
     for (i = 0; i < AA_L2_IN; i++) acc += aa_bank_const(bank, AA_OFS_L2W + 32 * j + i) * s->act1[i];
-    value = requantize(bank, group, acc, -512, 511, &clipped);
+    value = requantize(bank, s, group, acc, -512, 511, &clipped);
     s->act2[j] = value > 0 ? (int)value : 0;
   }
   if (clipped) s->flags |= AA_FLAG_L2_SAT;
@@ -118,10 +121,10 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
     for (i = 0; i < AA_HEAD_IN; i++) acc += aa_bank_const(bank, AA_OFS_HW + 16 * j + i) * s->act2[i];
     clipped = 0;
     if (j == 0) {
-      s->z = (int)requantize(bank, group, acc, -32768, 32767, &clipped);
+      s->z = (int)requantize(bank, s, group, acc, -32768, 32767, &clipped);
       if (clipped) s->flags |= AA_FLAG_EXP_CLAMP;
     } else {
-      s->q = (int)requantize(bank, group, acc, -512, 511, &clipped);
+      s->q = (int)requantize(bank, s, group, acc, -512, 511, &clipped);
       if (clipped) s->flags |= AA_FLAG_HEAD_SAT;
     }
   }

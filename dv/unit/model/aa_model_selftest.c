@@ -505,6 +505,67 @@ static void test_dpi_packing(void) {
   aa_model_free(model);
 }
 
+static int compare_int(const void *a, const void *b) {
+  return (*(const int *)a > *(const int *)b) - (*(const int *)a < *(const int *)b);
+}
+
+/* Weight sets on physics-like showers: ranges used, clipping rare */
+static void test_weight_sets(void) {
+  static const char *names[] = {"zero", "pm127", "random_s1", "random_s2"};
+  static uint8_t bank[AA_BANK_SIZE];
+  static int zs[3 * 3000];
+  int set, event, k;
+  char path[128];
+  printf("test: weight sets on physics-like showers\n");
+  for (set = 0; set < 4; set++) {
+    aa_shower *g = aa_shower_create(77, 0);
+    int clusters = 0, feat_sat = 0, l1_sat = 0, l2_sat = 0, clamp = 0, kept = 0, out_sat = 0;
+    int64_t peak = 0;
+    snprintf(path, sizeof(path), "dv/tests/cases/%s.bank", names[set]);
+    expect_eq("bank file loads with every constant", aa_bank_load_file(bank, path), 1681);
+    for (event = 0; event < 3000; event++) {
+      aa_crossing x;
+      memset(&x, 0, sizeof(x));
+      aa_shower_codes(g, x.code);
+      aa_datapath(bank, &x);
+      for (k = 0; k < AA_NUM_CLUS; k++) {
+        const aa_slot *s = &x.slot[k];
+        if (!s->valid) continue;
+        zs[clusters++] = s->z;
+        feat_sat += (s->flags & AA_FLAG_FEAT_SAT) != 0;
+        l1_sat += (s->flags & AA_FLAG_L1_SAT) != 0;
+        l2_sat += (s->flags & AA_FLAG_L2_SAT) != 0;
+        out_sat += (s->flags & AA_FLAG_OUT_SAT) != 0;
+        clamp += (s->flags & AA_FLAG_EXP_CLAMP) != 0;
+        kept += s->kept;
+        if (s->acc_peak > peak) peak = s->acc_peak;
+      }
+    }
+    qsort(zs, (size_t)clusters, sizeof(int), compare_int);
+    printf("  %-9s %d clusters, FEAT %.3f L1 %.3f L2 %.3f OUT %.3f clamp %.3f kept %.3f, z 5%% %.3f 95%% %.3f, "
+           "peak accumulator %lld\n",
+           names[set], clusters, (double)feat_sat / clusters, (double)l1_sat / clusters,
+           (double)l2_sat / clusters, (double)out_sat / clusters, (double)clamp / clusters,
+           (double)kept / clusters, zs[clusters / 20] / 32768.0, zs[clusters - 1 - clusters / 20] / 32768.0,
+           (long long)peak);
+    expect(peak < (1 << 23), "accumulator inside 24 bits", (long long)peak, (1 << 23) - 1);
+    if (set == 1) {
+      expect_eq("pm127 clips every feature", feat_sat, clusters);
+      expect(peak > 1500000, "pm127 reaches the accumulator bound", (long long)peak, 1500000);
+    }
+    if (set >= 2) {
+      expect(feat_sat * 10 < clusters, "FEAT clipping under 10%", feat_sat, clusters / 10);
+      expect(l1_sat * 10 < clusters, "L1 clipping under 10%", l1_sat, clusters / 10);
+      expect(l2_sat * 10 < clusters, "L2 clipping under 10%", l2_sat, clusters / 10);
+      expect(kept * 10 > clusters * 7, "quality passes on 70%", kept, clusters * 7 / 10);
+      expect(zs[clusters / 20] < -6000 && zs[clusters - 1 - clusters / 20] > 6000, "z spans its range",
+             zs[clusters / 20], -6000);
+      expect(clamp * 20 < clusters, "exp clamp under 5%", clamp, clusters / 20);
+    }
+    aa_shower_destroy(g);
+  }
+}
+
 int main(void) {
   printf("model self-test\n");
   test_decode();
@@ -519,6 +580,7 @@ int main(void) {
   test_sent_counters();
   test_links();
   test_dpi_packing();
+  test_weight_sets();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     printf("FAIL model\n");
