@@ -551,7 +551,11 @@ static void test_weight_sets(void) {
     expect(peak < (1 << 23), "accumulator inside 24 bits", (long long)peak, (1 << 23) - 1);
     if (set == 1) {
       expect_eq("pm127 clips every feature", feat_sat, clusters);
+#ifdef AA_NO_SHAPE
+      expect(peak > 1150000, "pm127 reaches the bound of 18 inputs", (long long)peak, 1150000);
+#else
       expect(peak > 1500000, "pm127 reaches the accumulator bound", (long long)peak, 1500000);
+#endif
     }
     if (set >= 2) {
       expect(feat_sat * 10 < clusters, "FEAT clipping under 10%", feat_sat, clusters / 10);
@@ -566,7 +570,43 @@ static void test_weight_sets(void) {
   }
 }
 
-int main(void) {
+/* Model clusters as the accuracy test writes them, to check the model
+   against the independent float64 reference */
+static int write_accuracy_csv(const char *path, const char *bank_path, int clusters) {
+  static uint8_t bank[AA_BANK_SIZE];
+  aa_shower *g = aa_shower_create(2026, 0);
+  FILE *file = fopen(path, "w");
+  int written = 0, i, k;
+  if (!file || aa_bank_load_file(bank, bank_path) < 0) {
+    printf("FAIL model: cannot open %s or %s\n", path, bank_path);
+    return 1;
+  }
+  fprintf(file, "rtl_eout,raw_energy,eshift");
+  for (i = 0; i < AA_NUM_FEAT; i++) fprintf(file, ",f%d", i);
+  fprintf(file, "\n");
+  while (written < clusters) {
+    aa_crossing x;
+    memset(&x, 0, sizeof(x));
+    aa_shower_codes(g, x.code);
+    aa_datapath(bank, &x);
+    for (k = 0; k < AA_NUM_CLUS && written < clusters; k++) {
+      const aa_slot *s = &x.slot[k];
+      if (!s->valid) continue;
+      fprintf(file, "%d,%lld,%lld", s->eout, (long long)s->energy, (long long)aa_bank_const(bank, AA_OFS_ESHIFT));
+      for (i = 0; i < AA_NUM_FEAT; i++) fprintf(file, ",%d", s->feat[i]);
+      fprintf(file, "\n");
+      written++;
+    }
+  }
+  fclose(file);
+  aa_shower_destroy(g);
+  printf("model: wrote %d clusters to %s\n", written, path);
+  return 0;
+}
+
+int main(int argc, char **argv) {
+  if (argc == 5 && strcmp(argv[1], "--accuracy-csv") == 0)
+    return write_accuracy_csv(argv[2], argv[3], atoi(argv[4]));
   printf("model self-test\n");
   test_decode();
   test_rounding();
