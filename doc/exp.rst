@@ -31,8 +31,10 @@ Value           Bits   Meaning
 *Eout*          16     corrected energy, unsigned
 ==============  =====  ==================================================================
 
-The quality score and the valid bit pass through unchanged. The flags pass
-through with ``AA_FLAG_OUT_SAT`` added when *Eout* clips.
+The quality score and the valid bit pass through unchanged, and so do the
+flags, except ``AA_FLAG_OUT_SAT``. That flag belongs to this stage: it is set
+when *Eout* clips and cleared otherwise, whatever value arrives with the
+cluster.
 
 Iterations
 ----------
@@ -172,7 +174,8 @@ difference can be cut to 22 bits.
 The accuracy target of the stage is a relative error of *Y* / 2^20 against
 exp(*Z* / 2^15) of at most 2^-14 over all 65,536 inputs. The residual of the
 last iteration, up to about atanh(2^-17), dominates the error budget of about
-2^-17.
+2^-17. ``make run-exp`` measures a largest relative error of 8.73e-6
+(2^-16.81) at *Z* = -27407, with no input above 2^-14.
 
 Pipeline
 --------

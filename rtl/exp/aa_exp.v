@@ -36,6 +36,7 @@ module aa_exp (
   localparam [PHASE_W-1:0] ENTRY_PHASE_0 = ENTRY_CYCLE_0[PHASE_W-1:0];
   localparam [PHASE_W-1:0] ENTRY_PHASE_1 = ENTRY_CYCLE_1[PHASE_W-1:0];
   localparam SIDE_W = QUAL_W + 1 + FLAG_W;
+  localparam [FLAG_W-1:0] OUT_SAT_BIT = {{(FLAG_W - 1) {1'b0}}, 1'b1} << `AA_FLAG_OUT_SAT;
 
 `ifdef AA_NO_EXP
   localparam integer Y_FRAC = `AA_CORR_FRAC;
@@ -145,14 +146,15 @@ module aa_exp (
       reg              valid_reg;
       reg [FLAG_W-1:0] flags_reg;
 
-      // Load the cluster's result, zero for an empty slot
+      // Load the cluster's result, zero for an empty slot. The OUT saturation
+      // flag belongs to this stage, so an incoming copy of it is dropped.
       always @(posedge clk) begin
         if (phase == LOAD_PHASE) begin
           quality_reg <= side_quality;
           valid_reg   <= side_valid;
           if (side_valid) begin
             energy_reg <= scaled_energy;
-            flags_reg  <= side_flags | ({{(FLAG_W - 1) {1'b0}}, scaled_clip} << `AA_FLAG_OUT_SAT);
+            flags_reg <= (side_flags & ~OUT_SAT_BIT) | (scaled_clip ? OUT_SAT_BIT : {FLAG_W{1'b0}});
           end else begin
             energy_reg <= {EOUT_W{1'b0}};
             flags_reg  <= {FLAG_W{1'b0}};

@@ -1,0 +1,69 @@
+// Exponential stage checker
+`include "aa_defines.vh"
+
+module aa_exp_chk (
+    input logic                                  clk,
+    input logic [               `AA_PHASE_W-1:0] phase,
+    input logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0]    exp_energy,
+    input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]    exp_quality,
+    input logic [              `AA_NUM_CLUS-1:0] exp_valid,
+    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]    exp_flags
+);
+
+  localparam logic [`AA_EOUT_W-1:0] EOUT_MAX = '1;
+
+  logic started;
+
+  // Skip the first edge, where $past has no history
+  initial started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_clus
+    localparam logic [`AA_PHASE_W-1:0] LOAD_PHASE = `AA_PHASE_W'((`AA_T_EXP + c * `AA_CLUS_STRIDE) % `AA_CYCLES);
+
+    logic                   loaded;
+    logic [`AA_EOUT_W-1:0]  energy;
+    logic [`AA_QUAL_W-1:0]  quality;
+    logic [`AA_FLAG_W-1:0]  flags;
+
+    assign energy  = exp_energy[c*`AA_EOUT_W+:`AA_EOUT_W];
+    assign quality = exp_quality[c*`AA_QUAL_W+:`AA_QUAL_W];
+    assign flags   = exp_flags[c*`AA_FLAG_W+:`AA_FLAG_W];
+
+    // Note when the cluster's registers have been written once
+    initial loaded = 1'b0;
+
+    always @(posedge clk) begin
+      if (phase == LOAD_PHASE) loaded <= 1'b1;
+    end
+
+    // Results change only at the end of the cluster's own cycle
+    a_schedule :
+    assert property (@(posedge clk) disable iff (!started)
+      $changed({energy, quality, exp_valid[c], flags}) |-> $past(phase) == LOAD_PHASE)
+    else $error("exp cluster %0d outputs changed after phase %0d", c, $past(phase));
+
+    // Empty slots carry zero energy and no flag
+    a_empty :
+    assert property (@(posedge clk) disable iff (!loaded)
+      !exp_valid[c] |-> energy == '0 && flags == '0)
+    else $error("exp cluster %0d empty with energy %0d flags %b", c, energy, flags);
+
+    // A saturated result sits at full scale
+    a_saturated :
+    assert property (@(posedge clk) disable iff (!loaded)
+      flags[`AA_FLAG_OUT_SAT] |-> energy == EOUT_MAX)
+    else $error("exp cluster %0d saturated at %0d", c, energy);
+  end
+
+endmodule
+
+bind aa_exp aa_exp_chk u_exp_chk (
+    .clk        (clk),
+    .phase      (phase),
+    .exp_energy (exp_energy),
+    .exp_quality(exp_quality),
+    .exp_valid  (exp_valid),
+    .exp_flags  (exp_flags)
+);
