@@ -16,8 +16,7 @@ module aa_top #(
     output wire                   m_valid
 );
 
-  localparam integer SB_W = `AA_NUM_CLUS * (`AA_SUM_W + 2 * `AA_CENTROID_W + 1) + `AA_BC_W + `AA_XST_W;
-  localparam integer SB_DEPTH = 4;
+  localparam integer SB_OUT_W = `AA_NUM_CLUS * (2 * `AA_CENTROID_W + 1) + `AA_BC_W + `AA_XST_W;
 
   // Reset trees
   wire [2:0] rst_tree;
@@ -163,17 +162,18 @@ module aa_top #(
   wire [13:0] out_evt_clusters;
   wire out_upset;
 
-  // Sideband delay line
-  wire [SB_W-1:0] sb_in;
-  wire [SB_W*SB_DEPTH-1:0] sb_taps;
-  wire [SB_W-1:0] sb_exp;
-  wire [SB_W-1:0] sb_out;
+  // Sideband delay lines
+  wire [SB_OUT_W-1:0] sb_in;
+  wire [SB_OUT_W-1:0] sb_out;
   wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] sb_exp_energy;
   wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_u;
   wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_v;
   wire [`AA_NUM_CLUS-1:0] sb_out_link_err;
   wire [`AA_BC_W-1:0] sb_out_bc;
   wire [`AA_XST_W-1:0] sb_out_status;
+  wire sb_shift;
+  wire [2*`AA_NUM_CLUS*`AA_SUM_W-1:0] unused_energy_taps;
+  wire [4*SB_OUT_W-1:0] unused_out_taps;
 
   // Reset synchronizers, one per tree
   genvar tree;
@@ -417,25 +417,32 @@ module aa_top #(
   );
 
   // Carry the sideband to aa_exp and aa_out, one shift per crossing
-  assign sb_in = {sb_status, sb_bc, sb_link_err, sb_v, sb_u, sb_energy};
+  assign sb_shift = (phase == `AA_T_SB_SHIFT_PHASE);
+  assign sb_in    = {sb_status, sb_bc, sb_link_err, sb_v, sb_u};
 
   aa_delay #(
-      .WIDTH(SB_W),
-      .DEPTH(SB_DEPTH)
-  ) u_sideband (
+      .WIDTH(`AA_NUM_CLUS * `AA_SUM_W),
+      .DEPTH(2)
+  ) u_sideband_energy (
       .clk (clk),
-      .en  (phase == `AA_T_SB_SHIFT_PHASE),
+      .en  (sb_shift),
+      .d   (sb_energy),
+      .taps(unused_energy_taps),
+      .q   (sb_exp_energy)
+  );
+
+  aa_delay #(
+      .WIDTH(SB_OUT_W),
+      .DEPTH(4)
+  ) u_sideband_out (
+      .clk (clk),
+      .en  (sb_shift),
       .d   (sb_in),
-      .taps(sb_taps),
+      .taps(unused_out_taps),
       .q   (sb_out)
   );
 
-  assign sb_exp          = sb_taps[SB_W*1+:SB_W];
-  assign sb_exp_energy   = sb_exp[`AA_NUM_CLUS*`AA_SUM_W-1:0];
-  assign {sb_out_status, sb_out_bc} = sb_out[SB_W-1-:(`AA_XST_W+`AA_BC_W)];
-  assign sb_out_link_err = sb_out[`AA_NUM_CLUS*(`AA_SUM_W+2*`AA_CENTROID_W)+:`AA_NUM_CLUS];
-  assign sb_out_v        = sb_out[`AA_NUM_CLUS*(`AA_SUM_W+`AA_CENTROID_W)+:`AA_NUM_CLUS*`AA_CENTROID_W];
-  assign sb_out_u        = sb_out[`AA_NUM_CLUS*`AA_SUM_W+:`AA_NUM_CLUS*`AA_CENTROID_W];
+  assign {sb_out_status, sb_out_bc, sb_out_link_err, sb_out_v, sb_out_u} = sb_out;
 
   aa_l1 u_l1 (
       .clk       (clk),

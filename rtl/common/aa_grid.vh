@@ -53,8 +53,8 @@ function automatic [47:0] aa_hex_row;
   begin
     aa_hex_row = 48'd0;
     for (other = 0; other < 48; other = other + 1) begin
-      du = aa_cell_u(other) - aa_cell_u(cell);
-      dv = aa_cell_v(other) - aa_cell_v(cell);
+      du = {29'd0, aa_cell_u(other)} - {29'd0, aa_cell_u(cell)};
+      dv = {29'd0, aa_cell_v(other)} - {29'd0, aa_cell_v(cell)};
       if (((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
           (du == dv && (du == 1 || du == -1))) begin
         aa_hex_row[other] = 1'b1;

@@ -11,11 +11,11 @@ module aa_tmr_copy #(
     input  wire [WIDTH-1:0] copy_a,
     input  wire [WIDTH-1:0] copy_b,
     input  wire [WIDTH-1:0] copy_c,
-    output wire [WIDTH-1:0] voted,
     output wire [WIDTH-1:0] q
 );
 
   (* keep *) reg [WIDTH-1:0] value_reg;
+  wire [WIDTH-1:0] voted;
   wire [WIDTH-1:0] value_next;
 
   // Vote the three copies

@@ -14,9 +14,6 @@ module aa_tmr_reg #(
   wire [WIDTH-1:0] copy0;
   wire [WIDTH-1:0] copy1;
   wire [WIDTH-1:0] copy2;
-  wire [WIDTH-1:0] voted0;
-  wire [WIDTH-1:0] voted1;
-  wire [WIDTH-1:0] voted2;
   reg              mismatch_reg;
 
   // Three copies, each with its own voter and reset tree
@@ -31,7 +28,6 @@ module aa_tmr_reg #(
       .copy_a(copy0),
       .copy_b(copy1),
       .copy_c(copy2),
-      .voted (voted0),
       .q     (copy0)
   );
 
@@ -46,7 +42,6 @@ module aa_tmr_reg #(
       .copy_a(copy1),
       .copy_b(copy2),
       .copy_c(copy0),
-      .voted (voted1),
       .q     (copy1)
   );
 
@@ -61,7 +56,6 @@ module aa_tmr_reg #(
       .copy_a(copy2),
       .copy_b(copy0),
       .copy_c(copy1),
-      .voted (voted2),
       .q     (copy2)
   );
 
@@ -70,7 +64,8 @@ module aa_tmr_reg #(
     mismatch_reg <= (copy0 != copy1) || (copy1 != copy2);
   end
 
-  assign q        = voted0;
+  // Vote the output
+  assign q        = (copy0 & copy1) | (copy1 & copy2) | (copy0 & copy2);
   assign mismatch = mismatch_reg;
 
 endmodule
