@@ -222,6 +222,21 @@ static void random_neighbours(uint8_t *bank, unsigned *state) {
   }
 }
 
+/* Union of the footprints of the valid slots, from the neighbour rows */
+static uint64_t footprint_union(const uint8_t *bank, const aa_crossing *x) {
+  uint64_t cells = 0;
+  int k, i;
+  for (k = 0; k < AA_NUM_CLUS; k++) {
+    uint64_t ring1;
+    if (!x->slot[k].valid) continue;
+    ring1 = (uint64_t)aa_bank_const(bank, AA_OFS_NBR + 6 * x->slot[k].seed);
+    cells |= ring1 | (1ull << x->slot[k].seed);
+    for (i = 0; i < AA_NUM_CELLS; i++)
+      if (((ring1 >> i) & 1) && i != x->slot[k].seed) cells |= (uint64_t)aa_bank_const(bank, AA_OFS_NBR + 6 * i);
+  }
+  return cells & ((1ull << AA_NUM_CELLS) - 1);
+}
+
 static void test_invariants(void) {
   uint8_t bank[AA_BANK_SIZE];
   unsigned state = 12345u;
@@ -232,7 +247,8 @@ static void test_invariants(void) {
     int bad = 0, reported = 0;
     for (event = 0; event < 4000; event++) {
       aa_crossing x;
-      int64_t sum = 0;
+      int64_t sum = 0, outside_energy = 0;
+      uint64_t outside;
       int nonzero = 0, counted = 0;
       aa_bank_reset(bank);
       if (event & 1) random_neighbours(bank, &state);
@@ -246,9 +262,18 @@ static void test_invariants(void) {
         counted += x.slot[k].n_cells;
         if (x.slot[k].valid) bad |= x.owner[x.slot[k].seed] != k;
       }
-      for (i = 0; i < AA_NUM_CELLS; i++) nonzero += x.energy[i] != 0;
-      bad |= sum + x.unclustered != x.total;
-      bad |= counted > nonzero;
+      /* Cells outside every footprint, found here without the model's ownership */
+      outside = ~footprint_union(bank, &x);
+      for (i = 0; i < AA_NUM_CELLS; i++) {
+        nonzero += x.energy[i] != 0;
+        if ((outside >> i) & 1) {
+          outside_energy += x.energy[i];
+          counted += x.energy[i] != 0;
+        }
+      }
+      bad |= sum + outside_energy != x.total;
+      bad |= outside_energy != x.unclustered;
+      bad |= counted != nonzero;
       if (mode == 1 && !(event & 1)) bad |= (x.n_seeds != 3) << 1;
       if (mode == 2) bad |= (x.n_seeds != 0 || x.words[1] != 0) << 2;
       if (bad && !reported) {
