@@ -1,0 +1,120 @@
+// Control unit checker
+`include "aa_defines.vh"
+
+module aa_ctl_chk (
+    input logic                   clk,
+    input logic [            2:0] rst_tree,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic                   locked,
+    input logic                   fill_done,
+    input logic                   xs_cmd_bc0,
+    input logic                   xs_cmd_resync,
+    input logic                   xs_cmd_link_reset,
+    input logic                   xs_cmd_swap,
+    input logic [            2:0] i2c_state,
+    input logic [            3:0] i2c_bit,
+    input logic                   scl_level,
+    input logic                   i2c_sda_oe,
+    input logic                   wts_req,
+    input logic                   wts_done
+);
+
+  localparam logic [`AA_PHASE_W-1:0] PHASE_LAST = `AA_PHASE_W'(`AA_CYCLES - 1);
+  localparam logic [2:0] I2C_STATE_LAST = 3'd6;
+  localparam logic [3:0] I2C_BIT_LAST = 4'd9;
+  localparam int WTS_REPLY_MAX = 8;
+
+  logic in_reset;
+  logic settled;
+
+  assign in_reset = |rst_tree;
+
+  // Skip the first cycle out of reset, when the past is the reset itself
+  always_ff @(posedge clk) settled <= !in_reset;
+
+  // Phase stays in range and steps by one, or restarts at 1 on a lock
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (in_reset) phase <= PHASE_LAST)
+  else $error("phase %0d out of range", phase);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (in_reset || !settled) (phase == (($past(
+      phase
+  ) == PHASE_LAST) ? '0 : $past(
+      phase
+  ) + 1'b1)) || (phase == 1))
+  else $error("phase stepped from %0d to %0d", $past(phase), phase);
+
+  // A lock is never lost
+  a_lock_kept :
+  assert property (@(posedge clk) disable iff (in_reset) locked |=> locked)
+  else $error("lock lost without reset");
+
+  // Commands only in the crossing-start cycle of a locked grid
+  a_cmd_phase :
+  assert property (@(posedge clk) disable iff (in_reset)
+      (xs_cmd_bc0 || xs_cmd_resync || xs_cmd_link_reset || xs_cmd_swap) |-> (phase == 1))
+  else $error("fast command outside phase 1 (phase %0d)", phase);
+
+  // Fill state changes only when entering phase 2
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (in_reset || !settled) $changed(
+      fill_done
+  ) |-> (phase == 2))
+  else $error("fill_done changed in phase %0d", phase);
+
+  // I2C target state and bit count stay legal
+  a_i2c_state :
+  assert property (@(posedge clk) disable iff (in_reset)
+      (i2c_state <= I2C_STATE_LAST) && (i2c_bit <= I2C_BIT_LAST))
+  else $error("I2C target in state %0d bit %0d", i2c_state, i2c_bit);
+
+  // SDA changes only while the filtered clock is low
+  a_sda_low_clock :
+  assert property (@(posedge clk) disable iff (in_reset || !settled) $changed(
+      i2c_sda_oe
+  ) |-> !scl_level)
+  else $error("SDA drive changed while SCL high");
+
+  // One bank request at a time, each answered in time
+  int unsigned wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      wait_cycles <= 0;
+    end else if (wts_req) begin
+      wait_cycles <= 1;
+    end else if (wts_done) begin
+      wait_cycles <= 0;
+    end else if (wait_cycles != 0) begin
+      wait_cycles <= wait_cycles + 1;
+    end
+  end
+
+  a_wts_single :
+  assert property (@(posedge clk) disable iff (in_reset) wts_req |-> (wait_cycles == 0) || wts_done)
+  else $error("bank request while another is open");
+
+  a_wts_reply_time :
+  assert property (@(posedge clk) disable iff (in_reset) wait_cycles <= WTS_REPLY_MAX)
+  else $error("bank request not answered within %0d cycles", WTS_REPLY_MAX);
+
+endmodule
+
+bind aa_ctl aa_ctl_chk u_ctl_chk (
+    .clk              (clk),
+    .rst_tree         (rst_tree),
+    .phase            (phase),
+    .locked           (locked),
+    .fill_done        (fill_done),
+    .xs_cmd_bc0       (xs_cmd_bc0),
+    .xs_cmd_resync    (xs_cmd_resync),
+    .xs_cmd_link_reset(xs_cmd_link_reset),
+    .xs_cmd_swap      (xs_cmd_swap),
+    .i2c_state        (u_i2c.state_reg),
+    .i2c_bit          (u_i2c.bit_reg),
+    .scl_level        (u_i2c.scl_level),
+    .i2c_sda_oe       (i2c_sda_oe),
+    .wts_req          (wts_req),
+    .wts_done         (wts_done)
+);

@@ -1,0 +1,1205 @@
+// Control unit and output packing bench
+`include "aa_defines.vh"
+
+module aa_ctl_tb;
+
+  localparam int PERIOD = 10;
+  localparam int HALF = 100;
+  localparam int WATCHDOG_CYCLES = 1_500_000;
+  localparam int COMMIT_CYCLES = `AA_I2C_COMMIT;
+  localparam int FILL_CYCLE = 128;
+  localparam bit [6:0] DEVICE = 7'h2C;
+  localparam bit [7:0] FCMD_NOP = 8'h80;
+  localparam int SNAPSHOT_LOW = 'hF0;
+  localparam int SNAPSHOT_STEP = 300;
+
+  // Fast-command words with odd parity, and two bad ones
+  localparam bit [7:0] FCMD_BC0 = 8'h01;
+  localparam bit [7:0] FCMD_RESYNC = 8'h02;
+  localparam bit [7:0] FCMD_LINK_RESET = 8'h04;
+  localparam bit [7:0] FCMD_BC0_RESYNC = 8'h83;
+  localparam bit [7:0] FCMD_BAD_PARITY = 8'h00;
+  localparam bit [7:0] FCMD_BAD_RESYNC = 8'h82;
+  localparam bit [7:0] FCMD_RESERVED = 8'h10;
+
+  typedef struct {
+    int addr;
+    bit [7:0] data;
+    int cycle;
+  } commit_t;
+
+  // Clock and cycle count
+  logic clk = 1'b0;
+  int   cyc = 0;
+  int   errors = 0;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cyc++;
+    end
+  end
+
+  // Stimulus
+  logic rst = 1'b1;
+  logic s_strobe = 1'b0;
+  logic [`AA_FCMD_W-1:0] s_fcmd = FCMD_NOP;
+  logic scl_low = 1'b0;
+  logic sda_low = 1'b0;
+  logic [`AA_NUM_LINKS-1:0] rx_link_err = '0;
+  logic [`AA_NUM_LINKS-1:0] rx_misaligned = '0;
+  logic [`AA_DELAYS_W-1:0] rx_offset = '0;
+  logic rx_upset = 1'b0;
+  logic wts_done = 1'b0;
+  logic wts_ack = 1'b0;
+  logic [7:0] wts_rdata = '0;
+  logic wts_armed = 1'b0;
+  logic wts_active_bank = 1'b0;
+  logic wts_blocked = 1'b0;
+  logic wts_unarmed_swap = 1'b0;
+  logic wts_refused = 1'b0;
+  logic wts_swapped = 1'b0;
+  logic wts_upset = 1'b0;
+  logic out_evt_valid_in = 1'b0;
+  logic [1:0] out_evt_crossing_in = '0;
+  logic [13:0] out_evt_clusters_in = '0;
+  logic out_upset_in = 1'b0;
+
+  // Output-packing stimulus
+  logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy = '0;
+  logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality = '0;
+  logic [`AA_NUM_CLUS-1:0] exp_valid = '0;
+  logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags = '0;
+  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u = '0;
+  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v = '0;
+  logic [`AA_NUM_CLUS-1:0] sb_link_err = '0;
+  logic [`AA_BC_W-1:0] sb_bc = '0;
+  logic [`AA_XST_W-1:0] sb_status = '0;
+  logic [`AA_QUAL_W-1:0] out_qthr = '0;
+  logic out_bank = 1'b0;
+
+  // Open-drain bus
+  wire i2c_scl;
+  wire i2c_sda;
+  wire i2c_sda_oe;
+
+  assign i2c_scl = !scl_low;
+  assign i2c_sda = !(sda_low || i2c_sda_oe);
+
+  // Observed outputs
+  wire [`AA_PHASE_W-1:0] phase;
+  wire locked;
+  wire fill_done;
+  wire [`AA_BC_W-1:0] xs_bc;
+  wire xs_bc_synced;
+  wire xs_cmd_bc0;
+  wire xs_cmd_resync;
+  wire xs_cmd_link_reset;
+  wire xs_cmd_swap;
+  wire [`AA_DELAYS_W-1:0] cfg_link_delay;
+  wire [`AA_NUM_LINKS-1:0] cfg_link_mask;
+  wire cfg_tp_enable;
+  wire [`AA_NUM_LINKS-1:0] cfg_tp_links;
+  wire [`AA_TP_CELLS_W-1:0] cfg_tp_cells;
+  wire wts_req;
+  wire wts_we;
+  wire [`AA_REG_ADDR_W-1:0] wts_addr;
+  wire [7:0] wts_wdata;
+  wire ctl_arm_set;
+  wire ctl_arm_clr;
+  wire [`AA_OUT_W-1:0] m_data;
+  wire m_valid;
+  wire out_evt_valid;
+  wire [1:0] out_evt_crossing;
+  wire [13:0] out_evt_clusters;
+  wire out_upset;
+
+  aa_ctl #(
+      .I2C_ADDR(DEVICE)
+  ) u_dut (
+      .clk              (clk),
+      .rst_tree         ({3{rst}}),
+      .s_strobe         (s_strobe),
+      .s_fcmd           (s_fcmd),
+      .i2c_scl          (i2c_scl),
+      .i2c_sda          (i2c_sda),
+      .i2c_sda_oe       (i2c_sda_oe),
+      .phase            (phase),
+      .locked           (locked),
+      .fill_done        (fill_done),
+      .xs_bc            (xs_bc),
+      .xs_bc_synced     (xs_bc_synced),
+      .xs_cmd_bc0       (xs_cmd_bc0),
+      .xs_cmd_resync    (xs_cmd_resync),
+      .xs_cmd_link_reset(xs_cmd_link_reset),
+      .xs_cmd_swap      (xs_cmd_swap),
+      .cfg_link_delay   (cfg_link_delay),
+      .cfg_link_mask    (cfg_link_mask),
+      .cfg_tp_enable    (cfg_tp_enable),
+      .cfg_tp_links     (cfg_tp_links),
+      .cfg_tp_cells     (cfg_tp_cells),
+      .rx_link_err      (rx_link_err),
+      .rx_misaligned    (rx_misaligned),
+      .rx_offset        (rx_offset),
+      .rx_upset         (rx_upset),
+      .wts_req          (wts_req),
+      .wts_we           (wts_we),
+      .wts_addr         (wts_addr),
+      .wts_wdata        (wts_wdata),
+      .wts_done         (wts_done),
+      .wts_ack          (wts_ack),
+      .wts_rdata        (wts_rdata),
+      .ctl_arm_set      (ctl_arm_set),
+      .ctl_arm_clr      (ctl_arm_clr),
+      .wts_armed        (wts_armed),
+      .wts_active_bank  (wts_active_bank),
+      .wts_blocked      (wts_blocked),
+      .wts_unarmed_swap (wts_unarmed_swap),
+      .wts_refused      (wts_refused),
+      .wts_swapped      (wts_swapped),
+      .wts_upset        (wts_upset),
+      .out_evt_valid    (out_evt_valid_in),
+      .out_evt_crossing (out_evt_crossing_in),
+      .out_evt_clusters (out_evt_clusters_in),
+      .out_upset        (out_upset_in)
+  );
+
+  aa_out u_out (
+      .clk             (clk),
+      .rst_tree        ({3{rst}}),
+      .phase           (phase),
+      .locked          (locked),
+      .fill_done       (fill_done),
+      .exp_energy      (exp_energy),
+      .exp_quality     (exp_quality),
+      .exp_valid       (exp_valid),
+      .exp_flags       (exp_flags),
+      .sb_u            (sb_u),
+      .sb_v            (sb_v),
+      .sb_link_err     (sb_link_err),
+      .sb_bc           (sb_bc),
+      .sb_status       (sb_status),
+      .out_qthr        (out_qthr),
+      .out_bank        (out_bank),
+      .m_data          (m_data),
+      .m_valid         (m_valid),
+      .out_evt_valid   (out_evt_valid),
+      .out_evt_crossing(out_evt_crossing),
+      .out_evt_clusters(out_evt_clusters),
+      .out_upset       (out_upset)
+  );
+
+  // ------------------------------------------------------------------
+  // Bench model of the crossing grid and the register file
+  // ------------------------------------------------------------------
+
+  int origin = 0;
+  int lock_cycle = -1;
+  int fill_origin = -1;
+  int skip_fill_cycle = -1;
+  bit [3:0] expect_cmd = '0;
+  bit expect_start = 1'b0;
+  bit [11:0] expect_bc = '0;
+  bit expect_synced = 1'b0;
+  bit [11:0] bc_next_model = '0;
+  bit synced_model = 1'b0;
+  int cnt_strobe = 0;
+  int cnt_fcmd = 0;
+  int cnt_resync = 0;
+  int cnt_link[`AA_NUM_LINKS];
+  int crossings = 0;
+  int checked_cycles = 0;
+
+  bit [2:0] delay_model[`AA_NUM_LINKS];
+  bit [11:0] mask_model = '0;
+  bit [11:0] preset_model = '0;
+  bit [11:0] orbit_model = 12'd3563;
+  bit [11:0] tp_links_model = '0;
+  bit [27:0] tp_cells_model = '0;
+  bit tp_enable_model = 1'b0;
+  bit [23:0] hold_model = '0;
+  commit_t pending[$];
+  int arm_set_count = 0;
+  int arm_clr_count = 0;
+
+  function automatic int phase_of(int c);
+    int d;
+    d = (c - origin) % `AA_CYCLES;
+    if (d < 0) d += `AA_CYCLES;
+    return d;
+  endfunction
+
+  function automatic bit fcmd_valid(bit [7:0] word);
+    return (^word) && (word[6:4] == 3'd0);
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $display("[%0d] ERROR %s", cyc, what);
+    if (errors > 20) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  function automatic void model_reset();
+    lock_cycle = -1;
+    fill_origin = -1;
+    skip_fill_cycle = -1;
+    expect_cmd = '0;
+    expect_start = 1'b0;
+    bc_next_model = '0;
+    synced_model = 1'b0;
+    cnt_strobe = 0;
+    cnt_fcmd = 0;
+    cnt_resync = 0;
+    foreach (cnt_link[i]) cnt_link[i] = 0;
+    foreach (delay_model[i]) delay_model[i] = '0;
+    mask_model = '0;
+    preset_model = '0;
+    orbit_model = 12'd3563;
+    tp_links_model = '0;
+    tp_cells_model = '0;
+    tp_enable_model = 1'b0;
+    hold_model = '0;
+    pending.delete();
+  endfunction
+
+  // Apply a committed control-space byte to the model
+  function automatic void model_write(int addr, bit [7:0] data);
+    if (addr >= 'h10 && addr < 'h1C) delay_model[addr-'h10] = data[2:0];
+    else if (addr == 'h02) tp_enable_model = data[1];
+    else if (addr == 'h1C || addr == 'h1E || addr == 'h20 || addr == 'h22 || addr == 'h24)
+      hold_model[7:0] = data;
+    else if (addr == 'h25) hold_model[15:8] = data;
+    else if (addr == 'h26) hold_model[23:16] = data;
+    else if (addr == 'h1D) mask_model = {data[3:0], hold_model[7:0]};
+    else if (addr == 'h1F) preset_model = {data[3:0], hold_model[7:0]};
+    else if (addr == 'h21) orbit_model = {data[3:0], hold_model[7:0]};
+    else if (addr == 'h23) tp_links_model = {data[3:0], hold_model[7:0]};
+    else if (addr == 'h27) tp_cells_model = {data[3:0], hold_model[23:0]};
+  endfunction
+
+  // Expected read of a control register other than the counters
+  function automatic bit [7:0] model_read(int addr);
+    case (addr)
+      'h00: return 8'hA7;
+      'h01: return 8'h01;
+      'h02: return {6'd0, tp_enable_model, wts_armed};
+      'h1C: return mask_model[7:0];
+      'h1D: return {4'd0, mask_model[11:8]};
+      'h1E: return preset_model[7:0];
+      'h1F: return {4'd0, preset_model[11:8]};
+      'h20: return orbit_model[7:0];
+      'h21: return {4'd0, orbit_model[11:8]};
+      'h22: return tp_links_model[7:0];
+      'h23: return {4'd0, tp_links_model[11:8]};
+      'h24: return tp_cells_model[7:0];
+      'h25: return tp_cells_model[15:8];
+      'h26: return tp_cells_model[23:16];
+      'h27: return {4'd0, tp_cells_model[27:24]};
+      default: begin
+        if (addr >= 'h10 && addr < 'h1C) return {5'd0, delay_model[addr-'h10]};
+        if (addr >= 'h30 && addr < 'h3C)
+          return {rx_misaligned[addr-'h30], 4'd0, rx_offset[3*(addr-'h30)+:3]};
+        return 8'h00;
+      end
+    endcase
+  endfunction
+
+  // Check the cycle just ended, then take its inputs
+  always @(negedge clk) begin
+    int c;
+    bit [35:0] delays;
+    c = cyc;
+    if (rst) begin
+      origin = c + 1;
+      model_reset();
+      if (i2c_sda_oe !== 1'b0) fail("SDA driven during reset");
+    end else begin
+      checked_cycles++;
+
+      // Grid, lock and fill
+      if (int'(phase) != phase_of(c))
+        fail($sformatf("phase %0d, expected %0d", phase, phase_of(c)));
+      if (locked !== (lock_cycle >= 0 && c >= lock_cycle + 2))
+        fail($sformatf("locked %0d unexpected", locked));
+      if (c != skip_fill_cycle) begin
+        if (fill_done !== (fill_origin >= 0 && c >= fill_origin + FILL_CYCLE))
+          fail($sformatf("fill_done %0d unexpected (fill origin %0d)", fill_done, fill_origin));
+      end
+      if ({xs_cmd_swap, xs_cmd_link_reset, xs_cmd_resync, xs_cmd_bc0} !== expect_cmd)
+        fail($sformatf(
+             "commands %b, expected %b",
+             {
+               xs_cmd_swap, xs_cmd_link_reset, xs_cmd_resync, xs_cmd_bc0
+             },
+             expect_cmd
+             ));
+      if (expect_start) begin
+        crossings++;
+        if (xs_bc !== expect_bc) fail($sformatf("BC %0d, expected %0d", xs_bc, expect_bc));
+        if (xs_bc_synced !== expect_synced) fail("BC synchronized flag wrong");
+      end
+      if (lock_cycle < 0 && i2c_sda_oe !== 1'b0) fail("SDA driven before lock");
+
+      // Configuration outputs follow the committed writes
+      foreach (delay_model[i]) delays[3*i+:3] = delay_model[i];
+      if (cfg_link_delay !== delays) fail("LINK_DELAY output differs");
+      if (cfg_link_mask !== mask_model) fail("LINK_MASK output differs");
+      if (cfg_tp_links !== tp_links_model) fail("TP_LINKS output differs");
+      if (cfg_tp_cells !== tp_cells_model) fail("TP_CELLS output differs");
+      if (cfg_tp_enable !== tp_enable_model) fail("TP_EN output differs");
+      if (ctl_arm_set) arm_set_count++;
+      if (ctl_arm_clr) arm_clr_count++;
+
+      // Writes that commit at the next edge
+      while (pending.size() > 0 && pending[0].cycle <= c + 1) begin
+        model_write(pending[0].addr, pending[0].data);
+        void'(pending.pop_front());
+      end
+
+      // Link errors count while locked
+      foreach (cnt_link[i]) if (rx_link_err[i] && locked) cnt_link[i]++;
+
+      // Classify the strobe of this cycle for the next one
+      begin
+        int next_phase;
+        bit locked_next;
+        bit take;
+        next_phase = phase_of(c + 1);
+        locked_next = (lock_cycle >= 0 && c + 1 >= lock_cycle + 2);
+        take = 1'b0;
+        expect_cmd = '0;
+        expect_start = 1'b0;
+        if (s_strobe) begin
+          if (!locked_next) begin
+            origin = c;
+            lock_cycle = c;
+            fill_origin = c;
+            take = 1'b1;
+          end else if (next_phase == 1) begin
+            take = 1'b1;
+          end else if (fcmd_valid(s_fcmd) && s_fcmd[`AA_FCMD_RESYNC]) begin
+            origin = c;
+            fill_origin = c;
+            skip_fill_cycle = c + 1;
+            take = 1'b1;
+          end else begin
+            cnt_strobe++;
+          end
+          expect_start = take;
+        end else if (locked_next && next_phase == 1) begin
+          expect_start = 1'b1;
+          cnt_strobe++;
+        end
+        if (take && !fcmd_valid(s_fcmd)) cnt_fcmd++;
+        if (take && fcmd_valid(s_fcmd)) begin
+          expect_cmd = s_fcmd[3:0];
+          if (s_fcmd[`AA_FCMD_RESYNC]) cnt_resync++;
+          if (s_fcmd[`AA_FCMD_LINK_RESET]) foreach (cnt_link[i]) cnt_link[i] = 0;
+        end
+        if (expect_start) begin
+          expect_bc = expect_cmd[0] ? preset_model : bc_next_model;
+          bc_next_model = (expect_bc == orbit_model) ? 12'd0 : expect_bc + 12'd1;
+          synced_model |= expect_cmd[0];
+          expect_synced = synced_model;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Crossing strobes
+  // ------------------------------------------------------------------
+
+  bit auto_strobe = 1'b0;
+  bit skip_strobe = 1'b0;
+  bit [7:0] next_fcmd = FCMD_NOP;
+  bit manual_strobe = 1'b0;
+  bit [7:0] manual_fcmd = FCMD_NOP;
+  int strobe_at = -1;
+
+  always @(posedge clk) begin
+    #1;
+    s_strobe = 1'b0;
+    s_fcmd   = FCMD_NOP;
+    if (cyc == strobe_at) begin
+      s_strobe = 1'b1;
+      s_fcmd   = manual_fcmd;
+    end else if (manual_strobe) begin
+      s_strobe = 1'b1;
+      s_fcmd = manual_fcmd;
+      manual_strobe = 1'b0;
+    end else if (!rst && auto_strobe && lock_cycle >= 0 && phase_of(cyc) == 0) begin
+      if (skip_strobe) begin
+        skip_strobe = 1'b0;
+      end else begin
+        s_strobe  = 1'b1;
+        s_fcmd    = next_fcmd;
+        next_fcmd = FCMD_NOP;
+      end
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+    #2;
+  endtask
+
+  // Wait until the given phase of the bench grid is the current cycle
+  task automatic wait_phase(int p);
+    do wait_cycles(1); while (phase_of(cyc) != p);
+  endtask
+
+  task automatic strobe_now(bit [7:0] word);
+    manual_fcmd   = word;
+    manual_strobe = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  task automatic send_fcmd(bit [7:0] word);
+    next_fcmd = word;
+    wait_phase(1);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Bank store model
+  // ------------------------------------------------------------------
+
+  bit wts_refuse = 1'b0;
+  int wts_latency = 3;
+  int wts_requests = 0;
+  int last_req_cycle = -1;
+  bit last_req_we = 1'b0;
+  bit [15:0] last_req_addr = '0;
+  bit [7:0] last_req_data = '0;
+  int refused_count = 0;
+
+  always @(negedge clk) begin
+    if (!rst && wts_req) begin
+      wts_requests++;
+      last_req_cycle = cyc;
+      last_req_we = wts_we;
+      last_req_addr = wts_addr;
+      last_req_data = wts_wdata;
+      fork
+        begin
+          bit refuse;
+          refuse = wts_we && wts_refuse;
+          repeat (wts_latency) @(posedge clk);
+          #1;
+          wts_done = 1'b1;
+          wts_ack = !refuse;
+          wts_rdata = 8'h5A ^ last_req_addr[7:0];
+          wts_refused = refuse;
+          if (refuse) refused_count++;
+          @(posedge clk);
+          #1;
+          wts_done = 1'b0;
+          wts_ack = 1'b0;
+          wts_refused = 1'b0;
+        end
+      join_none
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // I2C controller
+  // ------------------------------------------------------------------
+
+  int eighth_rise = -1;
+  int data_pointer = 0;
+
+  task automatic i2c_start();
+    if (scl_low) begin
+      wait_cycles(HALF / 2);
+      sda_low = 1'b0;
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      wait_cycles(HALF);
+    end
+    sda_low = 1'b1;
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+  endtask
+
+  task automatic i2c_stop();
+    wait_cycles(HALF / 2);
+    sda_low = 1'b1;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(HALF);
+    sda_low = 1'b0;
+    wait_cycles(HALF);
+  endtask
+
+  task automatic i2c_bit_out(bit value);
+    wait_cycles(HALF / 2);
+    sda_low = !value;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    eighth_rise = cyc;
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+  endtask
+
+  task automatic i2c_bit_in(output bit value);
+    wait_cycles(HALF / 2);
+    sda_low = 1'b0;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(HALF / 2);
+    value = i2c_sda;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b1;
+  endtask
+
+  // Send a byte; a control-space data byte is queued for the model at its commit
+  task automatic i2c_byte_out(bit [7:0] value, int commit_addr, output bit ack);
+    bit level;
+    for (int i = 7; i >= 1; i--) i2c_bit_out(value[i]);
+    wait_cycles(HALF / 2);
+    sda_low = !value[0];
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    eighth_rise = cyc;
+    if (commit_addr >= 0 && commit_addr < 'h8000)
+      pending.push_back('{commit_addr, value, cyc + COMMIT_CYCLES + 1});
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+    i2c_bit_in(level);
+    ack = !level;
+  endtask
+
+  task automatic i2c_byte_in(bit ack, output bit [7:0] value);
+    bit level;
+    for (int i = 7; i >= 0; i--) begin
+      i2c_bit_in(level);
+      value[i] = level;
+    end
+    i2c_bit_out(!ack);
+  endtask
+
+  task automatic i2c_address(int addr, output bit ack);
+    bit ack_dev;
+    bit ack_hi;
+    bit ack_lo;
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b0}, -1, ack_dev);
+    i2c_byte_out(addr[15:8], -1, ack_hi);
+    i2c_byte_out(addr[7:0], -1, ack_lo);
+    ack = ack_dev && ack_hi && ack_lo;
+    data_pointer = addr;
+  endtask
+
+  // Write bytes from a pointer and return the acknowledge of each
+  task automatic i2c_write(int addr, bit [7:0] data[$], output bit acks[$]);
+    bit ack;
+    acks.delete();
+    i2c_address(addr, ack);
+    if (!ack) fail($sformatf("address phase of write to %h not acknowledged", addr));
+    foreach (data[i]) begin
+      i2c_byte_out(data[i], data_pointer, ack);
+      acks.push_back(ack);
+      data_pointer = (data_pointer + 1) & 'hFFFF;
+    end
+    i2c_stop();
+  endtask
+
+  task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
+    bit ack;
+    bit [7:0] value;
+    data.delete();
+    i2c_address(addr, ack);
+    if (!ack) fail($sformatf("address phase of read from %h not acknowledged", addr));
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    if (!ack) fail("read address not acknowledged");
+    for (int i = 0; i < count; i++) begin
+      i2c_byte_in(i != count - 1, value);
+      data.push_back(value);
+    end
+    data_pointer = (addr + count) & 'hFFFF;
+    i2c_stop();
+  endtask
+
+  task automatic write_reg(int addr, bit [7:0] value);
+    bit acks[$];
+    i2c_write(addr, '{value}, acks);
+    if (!acks[0]) fail($sformatf("write to %h not acknowledged", addr));
+  endtask
+
+  task automatic check_read(int addr, int count);
+    bit [7:0] data[$];
+    i2c_read(addr, count, data);
+    foreach (data[i]) begin
+      if (data[i] !== model_read(addr + i))
+        fail($sformatf("read %h = %h, expected %h", addr + i, data[i], model_read(addr + i)));
+    end
+  endtask
+
+  task automatic read_counter(int index, output int value);
+    bit [7:0] data[$];
+    i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
+    value = {data[1], data[0]};
+  endtask
+
+  task automatic expect_counter(int index, int expected, string name);
+    int value;
+    read_counter(index, value);
+    if (value != expected) fail($sformatf("%s = %0d, expected %0d", name, value, expected));
+    else $display("[%0d] %s = %0d", cyc, name, value);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Output packing reference
+  // ------------------------------------------------------------------
+
+  function automatic bit [127:0] expected_words();
+    bit [127:0] words;
+    bit keep[3];
+    int order[$];
+    bit [31:0] header;
+    bit layer_any;
+    bit clamp_any;
+    bit cut_any;
+    words = '0;
+    layer_any = 0;
+    clamp_any = 0;
+    cut_any = 0;
+    for (int c = 0; c < 3; c++) begin
+      bit [5:0] f;
+      f = exp_flags[6*c+:6];
+      keep[c] = exp_valid[c] && ($signed(exp_quality[10*c+:10]) >= $signed(out_qthr));
+      if (exp_valid[c]) begin
+        layer_any |= f[0] | f[1] | f[2] | f[3] | f[5];
+        clamp_any |= f[4];
+        cut_any |= !keep[c];
+      end
+    end
+    for (int c = 0; c < 3; c++) if (keep[c]) order.push_back(c);
+    // Stable insertion sort on decreasing energy keeps lower slots first on ties
+    for (int i = 1; i < order.size(); i++) begin
+      int j;
+      int item;
+      item = order[i];
+      j = i - 1;
+      while (j >= 0 && exp_energy[16*order[j]+:16] < exp_energy[16*item+:16]) begin
+        order[j+1] = order[j];
+        j--;
+      end
+      order[j+1] = item;
+    end
+    header = {
+      sb_bc,
+      1'b1,
+      out_bank,
+      2'(order.size()),
+      sb_status[0],
+      sb_status[1],
+      sb_status[4],
+      sb_status[5],
+      layer_any,
+      clamp_any,
+      cut_any,
+      sb_status[3],
+      sb_status[2],
+      7'd0
+    };
+    words[31:0] = header;
+    foreach (order[k]) begin
+      int c;
+      bit [5:0] f;
+      c = order[k];
+      f = exp_flags[6*c+:6];
+      words[32*(k+1)+:32] = {
+        exp_energy[16*c+:16],
+        sb_u[6*c+:6],
+        sb_v[6*c+:6],
+        f[0] | f[1] | f[2] | f[3] | f[5],
+        f[4],
+        sb_status[5],
+        sb_link_err[c]
+      };
+    end
+    return words;
+  endfunction
+
+  function automatic bit [13:0] expected_events();
+    bit [13:0] counts;
+    int flag_of[6] = '{0, 1, 2, 3, 5, 4};
+    counts = '0;
+    for (int c = 0; c < 3; c++) begin
+      if (exp_valid[c]) begin
+        for (int k = 0; k < 6; k++) counts[2*k+:2] += exp_flags[6*c+flag_of[k]];
+        if ($signed(exp_quality[10*c+:10]) < $signed(out_qthr)) counts[12+:2] += 1;
+      end
+    end
+    return counts;
+  endfunction
+
+  // Hold one set of cluster results long enough for a whole crossing to use it
+  task automatic check_packing(string name);
+    bit [127:0] expected;
+    int seen;
+    expected = expected_words();
+    wait_phase(0);
+    wait_phase(0);
+    wait_phase(13);
+    wait_phase(0);
+    seen = 0;
+    repeat (`AA_CYCLES) begin
+      if (m_valid) seen++;
+      if (out_evt_valid) begin
+        if (!m_valid) fail($sformatf("%s: output event away from m_valid", name));
+        if (out_evt_crossing !== {sb_status[5], sb_status[4]} ||
+            out_evt_clusters !== expected_events())
+          fail($sformatf(
+               "%s: output event %b %h, expected %h",
+               name,
+               out_evt_crossing,
+               out_evt_clusters,
+               expected_events()
+               ));
+      end
+      if (m_data !== expected)
+        fail($sformatf("%s: m_data %h, expected %h", name, m_data, expected));
+      wait_cycles(1);
+    end
+    if (seen != 1) fail($sformatf("%s: m_valid seen %0d times in a crossing", name, seen));
+    $display("[%0d] packing %s: %h", cyc, name, m_data);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  task automatic do_reset(int cycles);
+    @(posedge clk);
+    #1;
+    rst = 1'b1;
+    wait_cycles(cycles);
+    @(posedge clk);
+    #1;
+    rst = 1'b0;
+  endtask
+
+  task automatic test_unlocked();
+    bit ack;
+    $display("[%0d] test: target ignores the bus before lock", cyc);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    if (ack) fail("target acknowledged before the phase locked");
+    i2c_stop();
+  endtask
+
+  task automatic test_lock();
+    $display("[%0d] test: lock on the first strobe", cyc);
+    wait_cycles(5);
+    strobe_now(FCMD_NOP);
+    auto_strobe = 1'b1;
+    wait_cycles(3);
+    if (!locked) fail("not locked after the first strobe");
+  endtask
+
+  task automatic test_registers();
+    bit acks[$];
+    bit [7:0] data[$];
+    int count_before;
+    $display("[%0d] test: identification and auto-increment", cyc);
+    check_read(`AA_ADDR_ID, 2);
+    i2c_write(`AA_ADDR_LINK_DELAY, '{8'h03, 8'h05, 8'hFF, 8'h01}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("LINK_DELAY byte not acknowledged");
+    check_read(`AA_ADDR_LINK_DELAY, 12);
+
+    $display("[%0d] test: wide registers commit on their top byte", cyc);
+    i2c_write(`AA_ADDR_LINK_MASK, '{8'hA5}, acks);
+    if (cfg_link_mask !== 12'h000) fail("LINK_MASK changed on its low byte");
+    i2c_write(`AA_ADDR_LINK_MASK + 1, '{8'hF3}, acks);
+    i2c_write(`AA_ADDR_TP_CELLS, '{8'h11, 8'h22, 8'h33, 8'h94}, acks);
+    i2c_write(`AA_ADDR_TP_LINKS, '{8'h0F, 8'h08}, acks);
+    check_read(`AA_ADDR_LINK_MASK, 12);
+
+    $display("[%0d] test: control bits and arm pulses", cyc);
+    count_before = arm_set_count;
+    write_reg(`AA_ADDR_CTRL, 8'h03);
+    if (arm_set_count != count_before + 1) fail("CTRL.ARM write did not pulse ctl_arm_set");
+    count_before = arm_clr_count;
+    write_reg(`AA_ADDR_CTRL, 8'h02);
+    if (arm_clr_count != count_before + 1) fail("CTRL.ARM clear did not pulse ctl_arm_clr");
+    wts_armed = 1'b1;
+    check_read(`AA_ADDR_CTRL, 1);
+    wts_armed = 1'b0;
+
+    $display("[%0d] test: unused addresses", cyc);
+    i2c_write(16'h0005, '{8'h55}, acks);
+    if (!acks[0]) fail("write to an unused address not acknowledged");
+    i2c_write(16'h4000, '{8'h66}, acks);
+    if (!acks[0]) fail("write to an unused address not acknowledged");
+    i2c_read(16'h0005, 1, data);
+    if (data[0] !== 8'h00) fail("unused address did not read zero");
+    i2c_read(16'hFFFF, 2, data);
+    if (data[0] !== 8'h00 || data[1] !== 8'hA7) fail("pointer did not wrap to ID");
+
+    $display("[%0d] test: misalignment status", cyc);
+    rx_misaligned = 12'h801;
+    rx_offset = 36'h5_0000_0003;
+    check_read(`AA_ADDR_MISALIGN, 12);
+    rx_misaligned = '0;
+    rx_offset = '0;
+  endtask
+
+  task automatic test_repeated_start();
+    bit ack;
+    bit [7:0] value;
+    $display("[%0d] test: repeated start and wrong device address", cyc);
+    i2c_start();
+    i2c_byte_out({7'h2D, 1'b0}, -1, ack);
+    if (ack) fail("another device address was acknowledged");
+    i2c_byte_out(8'h00, -1, ack);
+    if (ack) fail("byte after a wrong address was acknowledged");
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    if (!ack) fail("address after a repeated start not acknowledged");
+    i2c_byte_out(8'h00, -1, ack);
+    i2c_byte_out(8'h01, -1, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c_byte_in(1'b0, value);
+    if (value !== 8'h01) fail($sformatf("REVISION read %h after repeated start", value));
+    i2c_stop();
+  endtask
+
+  task automatic test_commit_cycle();
+    bit ack;
+    int rise;
+    $display("[%0d] test: data byte commits %0d cycles after the eighth SCL rise", cyc,
+             COMMIT_CYCLES);
+    i2c_address(`AA_ADDR_LINK_DELAY + 5, ack);
+    for (int i = 7; i >= 1; i--) i2c_bit_out(i == 1);
+    wait_cycles(HALF / 2);
+    sda_low = 1'b1;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    rise = cyc;
+    pending.push_back('{`AA_ADDR_LINK_DELAY + 5, 8'h02, rise + COMMIT_CYCLES + 1});
+
+    // The pin is high from this cycle, so the first edge that sees it ends it
+    wait_cycles(COMMIT_CYCLES);
+    if (cfg_link_delay[15+:3] !== 3'd0) fail("LINK_DELAY5 committed early");
+    wait_cycles(1);
+    if (cfg_link_delay[15+:3] !== 3'd2) fail("LINK_DELAY5 not committed on time");
+    else
+      $display(
+          "[%0d] LINK_DELAY5 committed at edge %0d after the eighth rise", cyc, cyc - rise - 1
+      );
+    wait_cycles(HALF - COMMIT_CYCLES - 1);
+    scl_low = 1'b1;
+    i2c_bit_in(ack);
+    if (ack) fail("LINK_DELAY5 write not acknowledged");
+    i2c_stop();
+  endtask
+
+  task automatic test_bank_access();
+    bit acks[$];
+    bit [7:0] data[$];
+    int rise;
+    $display("[%0d] test: bank write, refusal and read", cyc);
+    wts_refuse  = 1'b0;
+    wts_latency = 5;
+    i2c_address(16'h8010, acks[0]);
+    i2c_byte_out(8'h12, 16'h8010, acks[0]);
+    rise = eighth_rise;
+    if (!acks[0]) fail("accepted bank write not acknowledged");
+    if (last_req_cycle != rise + COMMIT_CYCLES)
+      fail($sformatf(
+           "bank write requested in cycle %0d, expected %0d", last_req_cycle, rise + COMMIT_CYCLES
+           ));
+    if (!last_req_we || last_req_addr != 16'h8010 || last_req_data != 8'h12)
+      fail("bank write request carries the wrong address or data");
+    wts_refuse = 1'b1;
+    i2c_byte_out(8'h34, 16'h8011, acks[0]);
+    if (acks[0]) fail("refused bank write was acknowledged");
+    if (last_req_addr != 16'h8011) fail("refused write went to the wrong address");
+    wts_refuse  = 1'b0;
+    wts_latency = 8;
+    i2c_byte_out(8'h56, 16'h8012, acks[0]);
+    if (!acks[0]) fail("bank write after a refusal not acknowledged");
+    if (last_req_addr != 16'h8012) fail("pointer did not advance past the refused byte");
+    i2c_stop();
+    wts_latency = 1;
+    i2c_read(16'hA0F0, 3, data);
+    foreach (data[i]) begin
+      if (data[i] !== (8'h5A ^ (8'hF0 + i)))
+        fail($sformatf("bank read %0d returned %h", i, data[i]));
+    end
+    if (last_req_we || last_req_addr != 16'hA0F2) fail("bank read request wrong");
+    wts_latency = 3;
+  endtask
+
+  task automatic test_fast_commands();
+    $display("[%0d] test: off-phase and missing strobes, bad command words", cyc);
+    wait_phase(6);
+    strobe_now(FCMD_NOP);
+    wait_phase(12);
+    skip_strobe = 1'b1;
+    wait_phase(2);
+    send_fcmd(FCMD_BAD_PARITY);
+    send_fcmd(FCMD_RESERVED);
+    wait_phase(9);
+    strobe_now(FCMD_BAD_RESYNC);
+    wait_cycles(`AA_CYCLES);
+    expect_counter(`AA_CNT_STROBE, cnt_strobe, "CNT_STROBE");
+    expect_counter(`AA_CNT_FCMD, cnt_fcmd, "CNT_FCMD");
+  endtask
+
+  task automatic test_relock();
+    $display("[%0d] test: off-phase resync relocks and restarts the fill", cyc);
+    wait_phase(5);
+    strobe_now(FCMD_RESYNC);
+    wait_cycles(2 * FILL_CYCLE);
+    send_fcmd(FCMD_RESYNC);
+    wait_cycles(3 * `AA_CYCLES);
+    expect_counter(`AA_CNT_RESYNC, cnt_resync, "CNT_RESYNC");
+  endtask
+
+  task automatic test_bunch_counter();
+    bit acks[$];
+    $display("[%0d] test: BC0 preset and orbit wrap", cyc);
+    i2c_write(`AA_ADDR_BC0_PRESET, '{8'h23, 8'h01, 8'h26, 8'h01}, acks);
+    send_fcmd(FCMD_BC0);
+    wait_cycles(6 * `AA_CYCLES);
+    send_fcmd(FCMD_BC0_RESYNC);
+    wait_cycles(2 * `AA_CYCLES);
+    check_read(`AA_ADDR_BC0_PRESET, 4);
+  endtask
+
+  task automatic test_link_counters();
+    bit [7:0] data[$];
+    $display("[%0d] test: link counters, sticky bits, resync and link reset", cyc);
+    wait_phase(4);
+    rx_link_err = 12'h803;
+    wait_cycles(1);
+    rx_link_err = '0;
+    wait_phase(4);
+    rx_link_err = 12'h002;
+    wait_cycles(1);
+    rx_link_err = '0;
+    expect_counter(0, cnt_link[0], "CNT_LINK0");
+    expect_counter(1, cnt_link[1], "CNT_LINK1");
+    expect_counter(11, cnt_link[11], "CNT_LINK11");
+    i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
+    if ({data[1], data[0]} !== 16'h0803) fail($sformatf("LINK_ERR_STICKY %h", {data[1], data[0]}));
+    send_fcmd(FCMD_RESYNC);
+    i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
+    if ({data[1], data[0]} !== 16'h0000) fail("resync did not clear LINK_ERR_STICKY");
+    send_fcmd(FCMD_LINK_RESET);
+    wait_cycles(2);
+    expect_counter(1, 0, "CNT_LINK1 after link reset");
+  endtask
+
+  task automatic test_status_and_events();
+    bit [7:0] data[$];
+    bit acks[$];
+    $display("[%0d] test: status bits, sticky clear and output events", cyc);
+    wts_active_bank = 1'b1;
+    wts_blocked = 1'b1;
+    wait_cycles(2);
+    wts_unarmed_swap = 1'b1;
+    wait_cycles(1);
+    wts_unarmed_swap = 1'b0;
+    i2c_read(`AA_ADDR_STATUS, 1, data);
+    if (data[0] !== 8'hEF) fail($sformatf("STATUS %h, expected ef", data[0]));
+    write_reg(`AA_ADDR_CLEAR, 8'h02);
+    i2c_read(`AA_ADDR_STATUS, 1, data);
+    if (data[0] !== 8'h2F) fail($sformatf("STATUS %h after clear, expected 2f", data[0]));
+    wts_active_bank = 1'b0;
+    wts_blocked = 1'b0;
+    expect_counter(`AA_CNT_UNARMED, 1, "CNT_UNARMED");
+    expect_counter(`AA_CNT_REFUSED, refused_count, "CNT_REFUSED");
+
+    // Events count only when valid
+    out_evt_crossing_in = 2'b11;
+    out_evt_clusters_in = 14'h3FFF;
+    wait_cycles(1);
+    out_evt_valid_in = 1'b1;
+    wait_cycles(1);
+    out_evt_valid_in = 1'b0;
+    out_evt_clusters_in = 14'b01_10_11_00_01_10_11;
+    out_evt_crossing_in = 2'b01;
+    out_evt_valid_in = 1'b1;
+    wait_cycles(1);
+    out_evt_valid_in = 1'b0;
+    expect_counter(`AA_CNT_CELL_SAT, 2, "CNT_CELL_SAT");
+    expect_counter(`AA_CNT_SEED_OVF, 1, "CNT_SEED_OVF");
+    expect_counter(`AA_CNT_FEAT_SAT, 6, "CNT_FEAT_SAT");
+    expect_counter(`AA_CNT_L1_SAT, 5, "CNT_L1_SAT");
+    expect_counter(`AA_CNT_L2_SAT, 4, "CNT_L2_SAT");
+    expect_counter(`AA_CNT_HEAD_SAT, 3, "CNT_HEAD_SAT");
+    expect_counter(`AA_CNT_OUT_SAT, 6, "CNT_OUT_SAT");
+    expect_counter(`AA_CNT_EXP_CLAMP, 5, "CNT_EXP_CLAMP");
+    expect_counter(`AA_CNT_QCUT, 4, "CNT_QCUT");
+
+    // Upset group events and swaps
+    rx_upset = 1'b1;
+    wait_cycles(7);
+    rx_upset = 1'b0;
+    wts_swapped = 1'b1;
+    wait_cycles(1);
+    wts_swapped = 1'b0;
+    expect_counter(`AA_CNT_UPSET_CTL, 7, "CNT_UPSET_CTL");
+    expect_counter(`AA_CNT_SWAP, 1, "CNT_SWAP");
+    expect_counter(`AA_CNT_UPSET_REG, 0, "CNT_UPSET_REG");
+  endtask
+
+  task automatic test_register_upset();
+    bit [11:0] value;
+    $display("[%0d] test: upset in one register copy", cyc);
+    wait_cycles(3);
+    value = u_dut.u_regs.u_link_mask.u_copy1.value_reg;
+    u_dut.u_regs.u_link_mask.u_copy1.value_reg = ~value;
+    wait_cycles(3);
+    if (u_dut.u_regs.u_link_mask.u_copy1.value_reg !== value) fail("upset copy not repaired");
+    expect_counter(`AA_CNT_UPSET_REG, 1, "CNT_UPSET_REG");
+  endtask
+
+  task automatic test_saturation_and_clear();
+    int start;
+    int stop_cycle;
+    int rise;
+    int value;
+    bit ack;
+    bit [7:0] low;
+    bit [7:0] high;
+    $display("[%0d] test: counter saturation, clear against increment, low-byte snapshot", cyc);
+    wts_upset = 1'b1;
+    wait_cycles(65540);
+    expect_counter(`AA_CNT_UPSET_WTS, 16'hFFFF, "CNT_UPSET_WTS saturated");
+
+    // Clear while the counter increments in every cycle
+    i2c_address(`AA_ADDR_CLEAR, ack);
+    i2c_byte_out(8'h01, data_pointer, ack);
+    rise = eighth_rise;
+    wait_cycles(100);
+    wts_upset  = 1'b0;
+    stop_cycle = cyc;
+    i2c_stop();
+    read_counter(`AA_CNT_UPSET_WTS, value);
+    if (value != stop_cycle - rise - COMMIT_CYCLES - 1)
+      fail($sformatf(
+           "count after clear %0d, expected %0d", value, stop_cycle - rise - COMMIT_CYCLES - 1));
+    else $display("[%0d] clear won over the same-cycle increment, count %0d", cyc, value);
+
+    // The high byte moves between the two byte reads
+    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    wts_upset = 1'b1;
+    wait_cycles(SNAPSHOT_LOW);
+    wts_upset = 1'b0;
+    i2c_address(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    wts_upset = 1'b1;
+    wait_cycles(SNAPSHOT_STEP);
+    wts_upset = 1'b0;
+    i2c_byte_in(1'b1, low);
+    i2c_byte_in(1'b0, high);
+    i2c_stop();
+    if ({high, low} != 16'(SNAPSHOT_LOW))
+      fail($sformatf("counter read %0d low byte first, expected %0d", {high, low}, SNAPSHOT_LOW));
+    else $display("[%0d] counter read low byte first: %0d", cyc, {high, low});
+    expect_counter(`AA_CNT_UPSET_WTS, SNAPSHOT_LOW + SNAPSHOT_STEP, "CNT_UPSET_WTS after snapshot");
+  endtask
+
+  task automatic test_packing();
+    $display("[%0d] test: output ordering, quality cut and flags", cyc);
+    sb_bc = 12'h5A3;
+    sb_status = 8'b0010_0101;
+    sb_u = {6'd33, 6'd22, 6'd11};
+    sb_v = {6'd3, 6'd2, 6'd1};
+    sb_link_err = 3'b100;
+    out_bank = 1'b1;
+    out_qthr = 10'h3F0;
+    exp_valid = 3'b111;
+    exp_energy = {16'd900, 16'd300, 16'd300};
+    exp_quality = {10'h3F0, 10'd5, 10'd7};
+    exp_flags = {6'b010000, 6'b000000, 6'b000100};
+    check_packing("ties keep slot order");
+    exp_quality = {10'h3EF, 10'd5, 10'd7};
+    exp_energy  = {16'd900, 16'd301, 16'd300};
+    check_packing("cut and reorder");
+    exp_valid = 3'b010;
+    exp_flags = {6'b111111, 6'b100000, 6'b111111};
+    check_packing("single cluster");
+    exp_valid = 3'b000;
+    check_packing("empty crossing");
+  endtask
+
+  task automatic test_reset_mid_transaction();
+    bit ack;
+    bit [7:0] value;
+    $display("[%0d] test: reset in mid-transaction, then access in the first cycle", cyc);
+    i2c_address(`AA_ADDR_LINK_DELAY, ack);
+    i2c_bit_out(1'b1);
+    i2c_bit_out(1'b0);
+    auto_strobe = 1'b0;
+    @(posedge clk);
+    #1;
+    rst = 1'b1;
+    scl_low = 1'b0;
+    sda_low = 1'b0;
+    wait_cycles(6);
+    manual_fcmd = FCMD_NOP;
+    strobe_at   = cyc + 1;
+    @(posedge clk);
+    #1;
+    rst = 1'b0;
+    sda_low = 1'b1;
+    wait_cycles(1);
+    auto_strobe = 1'b1;
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    if (!ack) fail("access right after reset not acknowledged");
+    i2c_byte_out(8'h00, -1, ack);
+    i2c_byte_out(8'h20, -1, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c_byte_in(1'b0, value);
+    if (value !== 8'hEB) fail($sformatf("ORBIT_LAST low byte %h after reset", value));
+    i2c_stop();
+    check_read(`AA_ADDR_LINK_DELAY, 12);
+    expect_counter(`AA_CNT_STROBE, 0, "CNT_STROBE after reset");
+  endtask
+
+  initial begin
+    $display("aa_ctl bench: start");
+    do_reset(5);
+    wait_cycles(30);
+    test_unlocked();
+    test_lock();
+    test_registers();
+    test_repeated_start();
+    test_commit_cycle();
+    test_bank_access();
+    test_fast_commands();
+    test_relock();
+    test_bunch_counter();
+    test_link_counters();
+    test_status_and_events();
+    test_register_upset();
+    test_packing();
+    test_saturation_and_clear();
+    test_reset_mid_transaction();
+    wait_cycles(200);
+    $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $fatal(1, "FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
