@@ -31,10 +31,13 @@ module aa_l23_chk (
   localparam int OUT_PHASE1 = (`AA_T_L23 + `AA_CLUS_STRIDE) % `AA_CYCLES;
   localparam int OUT_PHASE2 = (`AA_T_L23 + 2 * `AA_CLUS_STRIDE) % `AA_CYCLES;
 
-  // Random power-up state in the stage tokens flushes within two crossings
+  // Stage tokens left from power-up or from before a phase jump drain within two crossings
   localparam int FLUSH_CYCLES = 2 * `AA_CYCLES;
+  localparam int LAST_PHASE = `AA_CYCLES - 1;
 
-  int                             age;
+  int                             settle;
+  logic [        `AA_PHASE_W-1:0] phase_last;
+  logic                           phase_jump;
   logic                           started;
   logic                           l2_legal;
   logic                           head_legal;
@@ -45,9 +48,11 @@ module aa_l23_chk (
   logic [`AA_L2_N*`AA_BIAS_W-1:0] bias_reg;
   logic [`AA_L2_N*`AA_BIAS_W-1:0] base_bias;
 
-  initial age = 0;
+  // Hold the schedule checks off after power-up and after every phase jump
+  initial settle = FLUSH_CYCLES;
 
-  assign started = age >= FLUSH_CYCLES;
+  assign phase_jump = int'(phase) != ((int'(phase_last) == LAST_PHASE) ? 0 : int'(phase_last) + 1);
+  assign started = settle == 0;
 
   // Find illegal weights on the buses
   always_comb begin
@@ -65,7 +70,9 @@ module aa_l23_chk (
   assign base_bias     = (acc_beat == 2'd0) ? l2_bias : bias_reg;
 
   always @(posedge clk) begin
-    if (!started) age <= age + 1;
+    phase_last <= phase;
+    if (phase_jump) settle <= FLUSH_CYCLES;
+    else if (settle != 0) settle <= settle - 1;
     beat_legal_reg <= !mul_active || l2_legal;
     if (acc_active) begin
       cluster_legal_reg <= cluster_legal;

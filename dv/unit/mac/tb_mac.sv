@@ -47,6 +47,10 @@ module tb_mac;
   localparam int L23_OUT_FIRST = `AA_T_L23 + 1;
   localparam int CYCLE_LIMIT = CROSSINGS * CYCLES + L23_OUT_FIRST + 3 * CYCLES;
 
+  // Phase jump in mid-run, as a relock would cause
+  localparam int JUMP_CYCLE = (CROSSINGS / 2) * CYCLES + 20;
+  localparam int JUMP_SKIP = 5;
+
   // Crossing kinds
   localparam int KIND_GARBAGE = 0;
   localparam int KIND_TUNED = 1;
@@ -192,6 +196,8 @@ module tb_mac;
   int cover_empty = 0;
   int cover_active = 0;
   int cover_tie = 0;
+  int jump_dropped = 0;
+  bit checked_mem[RING];
 
   function automatic int signed_random(int low, int high);
     return low + int'($urandom_range(high - low, 0));
@@ -251,13 +257,18 @@ module tb_mac;
     int sign2;
     int low_shift;
     int high_shift;
+    bit mixed_signs;
     slot = number % RING;
     kind = pick_kind(number);
     kind_mem[slot] = kind;
+    checked_mem[slot] = (kind != KIND_GARBAGE);
     number_mem[slot] = number;
     kind_count[kind]++;
     sign1 = ($urandom_range(1, 0) == 1) ? 127 : -127;
     sign2 = ($urandom_range(1, 0) == 1) ? 127 : -127;
+
+    // Every other bound crossing draws the sign of each weight on its own
+    mixed_signs = (number % 2) == 1;
 
     // Features, slot valid and feature saturation
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -275,14 +286,14 @@ module tb_mac;
     // Weights
     for (int k = 0; k < W1_N; k++) begin
       case (kind)
-        KIND_MAX:  w1_mem[slot][k] = sign1;
+        KIND_MAX:  w1_mem[slot][k] = (mixed_signs && $urandom_range(1, 0) == 1) ? -sign1 : sign1;
         KIND_ZERO: w1_mem[slot][k] = 0;
         default:   w1_mem[slot][k] = signed_random(-127, 127);
       endcase
     end
     for (int k = 0; k < W2_N; k++) begin
       case (kind)
-        KIND_MAX:  w2_mem[slot][k] = sign2;
+        KIND_MAX:  w2_mem[slot][k] = (mixed_signs && $urandom_range(1, 0) == 1) ? -sign2 : sign2;
         KIND_ZERO: w2_mem[slot][k] = 0;
         default:   w2_mem[slot][k] = signed_random(-127, 127);
       endcase
@@ -426,6 +437,27 @@ module tb_mac;
     return number;
   endfunction
 
+  // Crossing whose results are held in the given cycle and are compared, or -1
+  function automatic int checked_crossing(int at_cycle, int first);
+    int number;
+    number = live_crossing(at_cycle, first);
+    if (number < 0 || !checked_mem[number%RING]) return -1;
+    if ((at_cycle - first) % CYCLES >= STRIDE) return -1;
+    return number;
+  endfunction
+
+  // Drop the crossings that a phase jump cuts short
+  task automatic jump_phase();
+    for (int slot = 0; slot < RING; slot++) begin
+      if (checked_mem[slot] && number_mem[slot] * CYCLES + L23_OUT_FIRST + 3 * STRIDE > cycle) begin
+        checked_mem[slot] = 1'b0;
+        jump_dropped++;
+      end
+    end
+    $display("mac: phase jumps by %0d cycles after cycle %0d, %0d crossings in flight not compared",
+             JUMP_SKIP + 1, cycle, jump_dropped);
+  endtask
+
   function automatic logic [7:0] garbage_byte();
     return 8'($urandom);
   endfunction
@@ -506,8 +538,8 @@ module tb_mac;
     int number;
     int slot;
     for (int c = 0; c < CLUSTERS; c++) begin
-      number = live_crossing(cycle, L1_OUT_FIRST + STRIDE * c);
-      if (number >= 0 && (cycle - L1_OUT_FIRST - STRIDE * c) % CYCLES < STRIDE) begin
+      number = checked_crossing(cycle, L1_OUT_FIRST + STRIDE * c);
+      if (number >= 0) begin
         slot = number % RING;
         l1_checks++;
         if (l1_valid !== valid_mem[slot][c] || l1_flags !== l1_flags_exp[slot][c]) begin
@@ -535,8 +567,8 @@ module tb_mac;
         end
       end
 
-      number = live_crossing(cycle, A2_FIRST + STRIDE * c);
-      if (number >= 0 && (cycle - A2_FIRST - STRIDE * c) % CYCLES < STRIDE) begin
+      number = checked_crossing(cycle, A2_FIRST + STRIDE * c);
+      if (number >= 0) begin
         slot = number % RING;
         a2_checks++;
         for (int j = 0; j < L2_N; j++) begin
@@ -553,8 +585,8 @@ module tb_mac;
         end
       end
 
-      number = live_crossing(cycle, L23_OUT_FIRST + STRIDE * c);
-      if (number >= 0 && (cycle - L23_OUT_FIRST - STRIDE * c) % CYCLES < STRIDE) begin
+      number = checked_crossing(cycle, L23_OUT_FIRST + STRIDE * c);
+      if (number >= 0) begin
         slot = number % RING;
         head_checks++;
         if (int'($signed(
@@ -597,7 +629,8 @@ module tb_mac;
   initial begin
     for (int slot = 0; slot < RING; slot++) begin
       number_mem[slot] = -1;
-      kind_mem[slot]   = KIND_GARBAGE;
+      checked_mem[slot] = 1'b0;
+      kind_mem[slot] = KIND_GARBAGE;
     end
     for (int k = 0; k < KINDS; k++) kind_count[k] = 0;
     cycle = 0;
@@ -605,6 +638,7 @@ module tb_mac;
   end
 
   always @(posedge clk) begin
+    int next_cycle;
     check_outputs();
     if (cycle % CYCLES == 0 && cycle / CYCLES < CROSSINGS) begin
       make_crossing(cycle / CYCLES);
@@ -613,9 +647,14 @@ module tb_mac;
                  head_checks / STRIDE);
       end
     end
-    phase <= `AA_PHASE_W'((cycle + 1) % CYCLES);
-    drive_buses(cycle + 1);
-    cycle <= cycle + 1;
+    next_cycle = cycle + 1;
+    if (cycle == JUMP_CYCLE) begin
+      jump_phase();
+      next_cycle = cycle + 1 + JUMP_SKIP;
+    end
+    phase <= `AA_PHASE_W'(next_cycle % CYCLES);
+    drive_buses(next_cycle);
+    cycle <= next_cycle;
 
     if (cycle == CYCLE_LIMIT) begin
       $display(
@@ -628,6 +667,7 @@ module tb_mac;
       require("layer two compares", a2_checks);
       require("head compares", head_checks);
       require("garbage crossings between live ones", kind_count[KIND_GARBAGE]);
+      require("crossings dropped at the phase jump", jump_dropped);
       require("accumulator bound crossings", kind_count[KIND_MAX]);
       require("zero weight crossings", kind_count[KIND_ZERO]);
       require("empty slots", cover_empty);
