@@ -1,20 +1,21 @@
 // Banked constant store
 `include "aa_defines.vh"
+`include "aa_wts_defines.vh"
 
 module aa_wts (
-    input  wire clk,
-    input  wire [2:0] rst_tree,
-    input  wire [`AA_PHASE_W-1:0] phase,
-    input  wire xs_cmd_swap,
-    input  wire wts_req,
-    input  wire wts_we,
-    input  wire [`AA_REG_ADDR_W-1:0] wts_addr,
-    input  wire [7:0] wts_wdata,
+    input wire clk,
+    input wire [2:0] rst_tree,
+    input wire [`AA_PHASE_W-1:0] phase,
+    input wire xs_cmd_swap,
+    input wire wts_req,
+    input wire wts_we,
+    input wire [`AA_REG_ADDR_W-1:0] wts_addr,
+    input wire [7:0] wts_wdata,
     output wire wts_done,
     output wire wts_ack,
     output wire [7:0] wts_rdata,
-    input  wire ctl_arm_set,
-    input  wire ctl_arm_clr,
+    input wire ctl_arm_set,
+    input wire ctl_arm_clr,
     output wire wts_armed,
     output wire wts_active_bank,
     output wire wts_blocked,
@@ -47,38 +48,254 @@ module aa_wts (
     output wire out_bank
 );
 
-  assign wts_done = 1'b0;
-  assign wts_ack = 1'b0;
-  assign wts_rdata = {(8){1'b0}};
-  assign wts_armed = 1'b0;
-  assign wts_active_bank = 1'b0;
-  assign wts_blocked = 1'b0;
-  assign wts_unarmed_swap = 1'b0;
-  assign wts_refused = 1'b0;
-  assign wts_swapped = 1'b0;
-  assign wts_upset = 1'b0;
-  assign cal_gain = {(`AA_NUM_CELLS*`AA_GAIN_W){1'b0}};
-  assign cal_thr = {(`AA_NUM_CELLS*`AA_THR_W){1'b0}};
-  assign seed_thr = {(`AA_THR_W){1'b0}};
-  assign seed_nbr = {(`AA_NBR_W){1'b0}};
-  assign clus_nbr = {(`AA_NBR_W){1'b0}};
-  assign feat_offset = {(`AA_NUM_FEAT*`AA_FEAT_OFFSET_W){1'b0}};
-  assign feat_scale = {(`AA_NUM_FEAT*`AA_FEAT_SCALE_W){1'b0}};
-  assign feat_shift = {(`AA_NUM_FEAT*`AA_SHIFT_W){1'b0}};
-  assign l1_weight = {(`AA_L1W_W){1'b0}};
-  assign l1_bias = {(`AA_L1_N*`AA_BIAS_W){1'b0}};
-  assign l1_mult = {(`AA_L1_N*`AA_MULT_W){1'b0}};
-  assign l1_shift = {(`AA_L1_N*`AA_SHIFT_W){1'b0}};
-  assign l2_weight = {(`AA_L2W_W){1'b0}};
-  assign l2_bias = {(`AA_L2_N*`AA_BIAS_W){1'b0}};
-  assign l2_mult = {(`AA_L2_N*`AA_MULT_W){1'b0}};
-  assign l2_shift = {(`AA_L2_N*`AA_SHIFT_W){1'b0}};
-  assign head_weight = {(`AA_HW_W){1'b0}};
-  assign head_bias = {(`AA_HEAD_N*`AA_BIAS_W){1'b0}};
-  assign head_mult = {(`AA_HEAD_N*`AA_MULT_W){1'b0}};
-  assign head_shift = {(`AA_HEAD_N*`AA_SHIFT_W){1'b0}};
-  assign out_eshift = {(`AA_ESHIFT_W){1'b0}};
-  assign out_qthr = {(`AA_QUAL_W){1'b0}};
-  assign out_bank = 1'b0;
+  localparam integer OFFSET_W = `AA_BANK_OFFSET_W;
+  localparam integer SPACE_W = `AA_REG_ADDR_W - OFFSET_W - 1;
+  localparam [`AA_REG_ADDR_W-1:0] BANK_BASE = `AA_BANK_A_BASE;
+  localparam integer REQUEST_W = 4 + OFFSET_W + 8;
+  localparam integer READ_W = 8 * `AA_WTS_ARRAYS;
+  localparam integer STORE_MM_W = 2 * `AA_WTS_CONSTS;
+  localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 3;
+
+  // Request fields
+  localparam integer REQ_DATA = 0;
+  localparam integer REQ_OFFSET = 8;
+  localparam integer REQ_BANK = REQ_OFFSET + OFFSET_W;
+  localparam integer REQ_SPACE = REQ_BANK + 1;
+  localparam integer REQ_WRITE = REQ_SPACE + 1;
+  localparam integer REQ_VALID = REQ_WRITE + 1;
+
+  // Decision and response fields
+  localparam integer DEC_READ = 0;
+  localparam integer DEC_REFUSED = 1;
+  localparam integer DEC_ACK = 2;
+  localparam integer DEC_VALID = 3;
+  localparam integer RSP_DATA = 0;
+  localparam integer RSP_REFUSED = 8;
+  localparam integer RSP_ACK = 9;
+  localparam integer RSP_DONE = 10;
+
+  wire [REQUEST_W-1:0] request_next;
+  wire [REQUEST_W-1:0] request_reg;
+  wire request_valid;
+  wire request_write;
+  wire request_space;
+  wire request_bank;
+  wire request_refused;
+  wire write_accept;
+
+  wire [OFFSET_W-1:0] write_offset;
+  wire [7:0] write_data;
+  wire write_a;
+  wire write_b;
+  wire [`AA_WTS_HOLD_BYTES-1:0] hold_hit;
+  wire [`AA_WTS_HOLD_BYTES-1:0] hold_we;
+  wire [`AA_WTS_HOLD_W-1:0] hold_value;
+
+  wire [3:0] decide_next;
+  wire [3:0] decide_reg;
+  wire [READ_W-1:0] read_bytes;
+  wire [READ_W-1:0] read_reg;
+  wire [7:0] read_merged;
+  wire [10:0] response_next;
+  wire [10:0] response_reg;
+
+  wire [`AA_WTS_READERS-1:0] reader_bank;
+  wire [STORE_MM_W-1:0] store_mismatch;
+  wire [5:0] swap_mismatch;
+  wire [`AA_WTS_HOLD_BYTES-1:0] hold_mismatch;
+  wire request_mismatch;
+  wire decide_mismatch;
+  wire read_mismatch;
+  wire response_mismatch;
+
+  // Capture the request
+  assign request_next = {
+    wts_req,
+    wts_we,
+    wts_addr[`AA_REG_ADDR_W-1-:SPACE_W] == BANK_BASE[`AA_REG_ADDR_W-1-:SPACE_W],
+    wts_addr[OFFSET_W],
+    wts_addr[OFFSET_W-1:0],
+    wts_wdata
+  };
+
+  aa_tmr_reg #(
+      .WIDTH(REQUEST_W)
+  ) u_request_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (request_next),
+      .q       (request_reg),
+      .mismatch(request_mismatch)
+  );
+
+  assign request_valid = request_reg[REQ_VALID];
+  assign request_write = request_reg[REQ_WRITE];
+  assign request_space = request_reg[REQ_SPACE];
+  assign request_bank = request_reg[REQ_BANK];
+  assign write_offset = request_reg[REQ_OFFSET+:OFFSET_W];
+  assign write_data = request_reg[REQ_DATA+:8];
+
+  // Judge a write against the bank state of the commit cycle
+  assign request_refused = request_valid && request_write && request_space &&
+      ((request_bank == wts_active_bank) || wts_armed || wts_blocked);
+  assign write_accept = request_valid && request_write && request_space && !request_refused;
+  assign write_a = write_accept && !request_bank;
+  assign write_b = write_accept && request_bank;
+
+  // Collect the leading bytes of multi-byte constants
+  assign hold_we = {`AA_WTS_HOLD_BYTES{write_accept}} & hold_hit;
+
+  genvar h;
+  generate
+    for (h = 0; h < `AA_WTS_HOLD_BYTES; h = h + 1) begin : g_hold
+      aa_tmr_reg #(
+          .WIDTH(8)
+      ) u_hold_reg (
+          .clk     (clk),
+          .rst_tree(rst_tree),
+          .we      (hold_we[h]),
+          .d       (write_data),
+          .q       (hold_value[8*h+:8]),
+          .mismatch(hold_mismatch[h])
+      );
+    end
+  endgenerate
+
+  // Both banks
+  aa_wts_store u_store (
+      .clk        (clk),
+      .rst_tree   (rst_tree),
+      .offset     (write_offset),
+      .write_data (write_data),
+      .hold_value (hold_value),
+      .write_a    (write_a),
+      .write_b    (write_b),
+      .read_bank  (request_bank),
+      .reader_bank(reader_bank),
+      .mismatch   (store_mismatch),
+      .hold_hit   (hold_hit),
+      .read_bytes (read_bytes),
+      .cal_gain   (cal_gain),
+      .cal_thr    (cal_thr),
+      .seed_thr   (seed_thr),
+      .seed_nbr   (seed_nbr),
+      .clus_nbr   (clus_nbr),
+      .feat_offset(feat_offset),
+      .feat_scale (feat_scale),
+      .feat_shift (feat_shift),
+      .l1_weight  (l1_weight),
+      .l1_bias    (l1_bias),
+      .l1_mult    (l1_mult),
+      .l1_shift   (l1_shift),
+      .l2_weight  (l2_weight),
+      .l2_bias    (l2_bias),
+      .l2_mult    (l2_mult),
+      .l2_shift   (l2_shift),
+      .head_weight(head_weight),
+      .head_bias  (head_bias),
+      .head_mult  (head_mult),
+      .head_shift (head_shift),
+      .out_eshift (out_eshift),
+      .out_qthr   (out_qthr)
+  );
+
+  // Swap, arm and bank history
+  aa_wts_swap u_swap (
+      .clk         (clk),
+      .rst_tree    (rst_tree),
+      .phase       (phase),
+      .xs_cmd_swap (xs_cmd_swap),
+      .arm_set     (ctl_arm_set),
+      .arm_clr     (ctl_arm_clr),
+      .armed       (wts_armed),
+      .active_bank (wts_active_bank),
+      .blocked     (wts_blocked),
+      .swapped     (wts_swapped),
+      .unarmed_swap(wts_unarmed_swap),
+      .reader_bank (reader_bank),
+      .mismatch    (swap_mismatch)
+  );
+
+  assign out_bank = reader_bank[`AA_RD_OUT_Q];
+
+  // Register the decision and the array read bytes
+  assign decide_next = {
+    request_valid,
+    request_valid && !request_refused,
+    request_refused,
+    request_valid && !request_write && request_space
+  };
+
+  aa_tmr_reg #(
+      .WIDTH(4)
+  ) u_decide_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (decide_next),
+      .q       (decide_reg),
+      .mismatch(decide_mismatch)
+  );
+
+  aa_tmr_reg #(
+      .WIDTH(READ_W)
+  ) u_read_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (read_bytes),
+      .q       (read_reg),
+      .mismatch(read_mismatch)
+  );
+
+  // Merge the read and answer
+  aa_wts_or_bytes #(
+      .COUNT(`AA_WTS_ARRAYS)
+  ) u_read_or (
+      .lanes(read_reg),
+      .q    (read_merged)
+  );
+
+  assign response_next = {
+    decide_reg[DEC_VALID],
+    decide_reg[DEC_ACK],
+    decide_reg[DEC_REFUSED],
+    read_merged & {8{decide_reg[DEC_READ]}}
+  };
+
+  aa_tmr_reg #(
+      .WIDTH(11)
+  ) u_response_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (response_next),
+      .q       (response_reg),
+      .mismatch(response_mismatch)
+  );
+
+  assign wts_done = response_reg[RSP_DONE];
+  assign wts_ack = response_reg[RSP_ACK];
+  assign wts_refused = response_reg[RSP_REFUSED];
+  assign wts_rdata = response_reg[RSP_DATA+:8];
+
+  // Merge the copy comparisons of the WTS group
+  aa_or_tree #(
+      .WIDTH(UPSET_W),
+      .FANIN(16)
+  ) u_upset_tree (
+      .clk(clk),
+      .d({
+        store_mismatch,
+        swap_mismatch,
+        request_mismatch,
+        hold_mismatch,
+        decide_mismatch,
+        read_mismatch,
+        response_mismatch
+      }),
+      .q(wts_upset)
+  );
 
 endmodule
