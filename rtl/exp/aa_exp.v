@@ -24,12 +24,14 @@ module aa_exp (
   localparam integer Y_W = `AA_EXP_Y_W;
   localparam integer PHASE_W = `AA_PHASE_W;
 
-  // Schedule: inputs are taken in ENTRY + 4c, outputs load at the end of EXIT + 4c
+  // Take cluster c in cycle ENTRY + 4c and register it at the end of EXIT + 4c
   localparam integer ENTRY = `AA_T_L23 + 1;
   localparam integer EXIT = `AA_T_EXP;
   localparam integer STRIDE = `AA_CLUS_STRIDE;
-  localparam integer Y_READY = ENTRY + 18;
-  localparam integer ENERGY_DELAY = Y_READY - ENTRY;
+  // The CORDIC has Y ready 18 cycles after it takes z, the scale path then
+  // needs three more, which together fill the 21 cycles from ENTRY to EXIT.
+  localparam integer CORDIC_LATENCY = 18;
+  localparam integer ENERGY_DELAY = CORDIC_LATENCY;
   localparam integer SIDE_DELAY = EXIT - ENTRY;
   localparam integer ENTRY_CYCLE_0 = ENTRY % `AA_CYCLES;
   localparam integer ENTRY_CYCLE_1 = (ENTRY + STRIDE) % `AA_CYCLES;
@@ -95,7 +97,7 @@ module aa_exp (
   assign {side_quality, side_valid, side_flags} = side_out;
 
 `ifdef AA_NO_EXP
-  // Linear factor 1 + z, delayed to the CORDIC latency
+  // Form the linear factor 1 + z and match the CORDIC latency
   wire [`AA_CORR_W-1:0] linear_y;
   wire [ENERGY_DELAY*`AA_CORR_W-1:0] unused_linear_taps;
 
@@ -114,7 +116,7 @@ module aa_exp (
 
   assign y[Y_W-1:`AA_CORR_W] = {(Y_W - `AA_CORR_W) {1'b0}};
 `else
-  // Hyperbolic CORDIC and gain removal
+  // Compute exp(z) and remove the CORDIC gain
   aa_exp_cordic u_cordic (
       .clk(clk),
       .s_z(l23_corr),
@@ -122,7 +124,7 @@ module aa_exp (
   );
 `endif
 
-  // Energy times factor, shift by k, round and saturate
+  // Multiply, shift by k, round and saturate
   aa_exp_scale #(
       .Y_FRAC(Y_FRAC)
   ) u_scale (
@@ -134,7 +136,7 @@ module aa_exp (
       .m_clip  (scaled_clip)
   );
 
-  // One set of result registers per cluster
+  // Keep one set of result registers per cluster
   genvar clus;
   generate
     for (clus = 0; clus < `AA_NUM_CLUS; clus = clus + 1) begin : g_clus

@@ -19,13 +19,13 @@ module aa_exp_cordic (
   localparam [ITERS*SHIFT_W-1:0] SHIFTS = `AA_EXP_SHIFT_TABLE;
   localparam [ITERS*ATANH_W-1:0] ATANHS = `AA_EXP_ATANH_TABLE;
 
-  // Iterations whose fraction width still grows, then the uniform run
+  // Split the iterations by how x grows
   localparam integer FIRST = MERGED;
   localparam integer SECOND = MERGED + 1;
   localparam integer UNIFORM = ITERS - MERGED - 3;
   localparam integer LAST = ITERS - 1;
 
-  // Shift of an iteration, counted from zero
+  // Read the shift of an iteration
   function integer shift_of;
     input integer index;
     begin
@@ -33,7 +33,7 @@ module aa_exp_cordic (
     end
   endfunction
 
-  // Fraction bits of x after the given number of iterations
+  // Count the fraction bits of x after some iterations
   function integer frac_after;
     input integer count;
     integer j;
@@ -66,7 +66,7 @@ module aa_exp_cordic (
   wire [            X_W-1:0] x_last_next;
   reg  [            X_W-1:0] x_last_reg;
 
-  // Iterations 1 to 5 in one stage
+  // Run iterations 1 to 5 in one stage
   aa_exp_merge u_merge (
       .clk(clk),
       .s_z(s_z),
@@ -74,7 +74,7 @@ module aa_exp_cordic (
       .m_z(z_merged)
   );
 
-  // Iterations 6 and 7 widen x up to its full fraction
+  // Widen x to its full fraction
   aa_exp_iter #(
       .SHIFT   (shift_of(FIRST)),
       .FRAC_IN (FRAC_MERGED),
@@ -101,7 +101,7 @@ module aa_exp_cordic (
       .m_z(z_chain[Z_W-1:0])
   );
 
-  // Iterations at full width
+  // Run the full-width iterations
   genvar step;
   generate
     for (step = 0; step < UNIFORM; step = step + 1) begin : g_iter
@@ -123,7 +123,7 @@ module aa_exp_cordic (
   assign x_before_last = x_chain[UNIFORM*X_W+:X_W];
   assign z_before_last = z_chain[UNIFORM*Z_W+:Z_W];
 
-  // Last iteration needs no z result
+  // Finish with x only, z is no longer needed
   assign x_last_term = x_before_last >> shift_of(LAST);
   assign x_last_next = z_before_last[Z_W-1] ? x_before_last - x_last_term :
       x_before_last + x_last_term;

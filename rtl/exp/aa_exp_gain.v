@@ -37,7 +37,7 @@ module aa_exp_gain (
   assign gain_lo = GAIN[PART_W-1:0];
   assign gain_hi = GAIN[G_W-1:PART_W];
 
-  // Partial products, none wider than 16 by 16
+  // Form partial products, none wider than 16 by 16
   assign lo_lo_next = x_lo * gain_lo;
 
   always @(posedge clk) begin
@@ -59,7 +59,7 @@ module aa_exp_gain (
 
   assign m_y = y_reg;
 
-  // Bits below the rounding point and the always-zero top bit
+  // Mark bits below the rounding point and the zero top bit
   assign unused_bits = ^{lo_lo_next[PART_W-1:0], upper_sum[DROP-PART_W-1:0],
                          upper_sum[UPPER_W-1:DROP-PART_W+Y_W]};
 

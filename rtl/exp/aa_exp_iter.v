@@ -25,7 +25,7 @@ module aa_exp_iter #(
   reg  [X_W-1:0] x_reg;
   reg  [Z_W-1:0] z_reg;
 
-  // Direction from the sign of z, zero counts as positive
+  // Take the direction from the sign of z
   assign positive = ~s_z[Z_W-1];
 
   // Widen x by the new fraction bits
@@ -37,9 +37,9 @@ module aa_exp_iter #(
     end
   endgenerate
 
-  // Rotate
+  // Rotate x and z, subtracting as add of the complement
   assign x_term = x_aligned >> SHIFT;
-  assign x_next = positive ? x_aligned + x_term : x_aligned - x_term;
+  assign x_next = x_aligned + (x_term ^ {X_W{~positive}}) + {{(X_W - 1) {1'b0}}, ~positive};
   assign z_next = positive ? s_z - ATANH : s_z + ATANH;
 
   always @(posedge clk) begin

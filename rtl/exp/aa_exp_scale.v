@@ -48,7 +48,7 @@ module aa_exp_scale #(
   assign y_lo      = s_y[PART_W-1:0];
   assign y_hi      = s_y[Y_W-1:PART_W];
 
-  // Partial products, none wider than 16 by 16
+  // Form partial products, none wider than 16 by 16
   always @(posedge clk) begin
     lo_lo_reg <= energy_lo * y_lo;
     lo_hi_reg <= energy_lo * y_hi;
