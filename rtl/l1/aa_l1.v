@@ -103,7 +103,8 @@ module aa_l1 (
   reg                            l1_valid_reg;
   reg     [      `AA_FLAG_W-1:0] l1_flags_reg;
 
-  integer                        index;
+  integer                        group_index;
+  integer                        cluster_index;
 
   // Decode the beat slot of the next cycle
   assign phase_next = (phase == LAST_PHASE) ? {PHASE_W{1'b0}} : phase + 1'b1;
@@ -212,11 +213,11 @@ module aa_l1 (
   always @(*) begin
     lane_mult  = {GROUP_MULT_W{1'b0}};
     lane_shift = {GROUP_SHIFT_W{1'b0}};
-    for (index = 0; index < GROUPS; index = index + 1) begin
-      lane_mult  = lane_mult | ({GROUP_MULT_W{rq_group[index]}} &
-                                l1_mult[index*GROUP_MULT_W+:GROUP_MULT_W]);
-      lane_shift = lane_shift | ({GROUP_SHIFT_W{rq_group[index]}} &
-                                 l1_shift[index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      lane_mult  = lane_mult | ({GROUP_MULT_W{rq_group[group_index]}} &
+                                l1_mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
+      lane_shift = lane_shift | ({GROUP_SHIFT_W{rq_group[group_index]}} &
+                                 l1_shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
     end
   end
 
@@ -255,10 +256,11 @@ module aa_l1 (
 
   // Record slot valid and feature saturation at beat 0
   always @(posedge clk) begin
-    for (index = 0; index < `AA_NUM_CLUS; index = index + 1) begin
-      if (mul_active_reg && (mul_beat_reg == {BEAT_W{1'b0}}) && (mul_cluster_reg == index[CLUSTER_W-1:0])) begin
-        side_valid_reg[index] <= feat_valid[index];
-        side_sat_reg[index]   <= feat_sat[index];
+    for (cluster_index = 0; cluster_index < `AA_NUM_CLUS; cluster_index = cluster_index + 1) begin
+      if (mul_active_reg && (mul_beat_reg == {BEAT_W{1'b0}}) &&
+          (mul_cluster_reg == cluster_index[CLUSTER_W-1:0])) begin
+        side_valid_reg[cluster_index] <= feat_valid[cluster_index];
+        side_sat_reg[cluster_index]   <= feat_sat[cluster_index];
       end
     end
   end

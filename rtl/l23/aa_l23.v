@@ -143,7 +143,8 @@ module aa_l23 (
   reg                                l23_valid_reg;
   reg     [          `AA_FLAG_W-1:0] l23_flags_reg;
 
-  integer                            index;
+  integer                            group_index;
+  integer                            cluster_index;
 
   // Decode the beat slot of the next cycle
   assign phase_next = (phase == LAST_PHASE) ? {PHASE_W{1'b0}} : phase + 1'b1;
@@ -161,6 +162,8 @@ module aa_l23 (
 
   genvar neuron;
   genvar lane;
+  genvar head_output;
+  genvar half;
   generate
     for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_neuron
       wire [LANES*WGT_W-1:0] row;
@@ -243,11 +246,11 @@ module aa_l23 (
   always @(*) begin
     lane_mult  = {GROUP_MULT_W{1'b0}};
     lane_shift = {GROUP_SHIFT_W{1'b0}};
-    for (index = 0; index < GROUPS; index = index + 1) begin
-      lane_mult  = lane_mult | ({GROUP_MULT_W{rq_group[index]}} &
-                                l2_mult[index*GROUP_MULT_W+:GROUP_MULT_W]);
-      lane_shift = lane_shift | ({GROUP_SHIFT_W{rq_group[index]}} &
-                                 l2_shift[index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      lane_mult  = lane_mult | ({GROUP_MULT_W{rq_group[group_index]}} &
+                                l2_mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
+      lane_shift = lane_shift | ({GROUP_SHIFT_W{rq_group[group_index]}} &
+                                 l2_shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
     end
   end
 
@@ -287,10 +290,10 @@ module aa_l23 (
 
   // Record slot valid and layer one flags at beat 0
   always @(posedge clk) begin
-    for (index = 0; index < `AA_NUM_CLUS; index = index + 1) begin
+    for (cluster_index = 0; cluster_index < `AA_NUM_CLUS; cluster_index = cluster_index + 1) begin
       if (mul_active_reg && (mul_beat_reg == {BEAT_W{1'b0}}) &&
-          (mul_cluster_reg == index[CLUSTER_W-1:0])) begin
-        l2_side_reg[index] <= {l1_valid, l1_flags};
+          (mul_cluster_reg == cluster_index[CLUSTER_W-1:0])) begin
+        l2_side_reg[cluster_index] <= {l1_valid, l1_flags};
       end
     end
   end
@@ -326,16 +329,16 @@ module aa_l23 (
 
   // Multiply 16 activations by 2 outputs
   generate
-    for (neuron = 0; neuron < OUTPUTS; neuron = neuron + 1) begin : g_head
+    for (head_output = 0; head_output < OUTPUTS; head_output = head_output + 1) begin : g_head
       for (lane = 0; lane < HEAD_IN; lane = lane + 1) begin : g_lane
         wire signed [ WGT_W-1:0] weight;
         wire signed [ ACT_W-1:0] activation;
         wire signed [PROD_W-1:0] product;
 
-        assign weight = head_weight[(neuron*HEAD_IN+lane)*WGT_W+:WGT_W];
+        assign weight = head_weight[(head_output*HEAD_IN+lane)*WGT_W+:WGT_W];
         assign activation = a2_reg[lane*ACT_W+:ACT_W];
         assign product = weight * activation;
-        assign head_product_next[(neuron*HEAD_IN+lane)*PROD_W+:PROD_W] = product;
+        assign head_product_next[(head_output*HEAD_IN+lane)*PROD_W+:PROD_W] = product;
       end
     end
   endgenerate
@@ -346,28 +349,28 @@ module aa_l23 (
 
   // Sum each half of the head products
   generate
-    for (neuron = 0; neuron < OUTPUTS; neuron = neuron + 1) begin : g_head_sum
-      for (lane = 0; lane < HALVES; lane = lane + 1) begin : g_half
+    for (head_output = 0; head_output < OUTPUTS; head_output = head_output + 1) begin : g_head_sum
+      for (half = 0; half < HALVES; half = half + 1) begin : g_half
         reg signed [ACC_W-1:0] total;
         integer                term;
 
         always @(*) begin
           total = {ACC_W{1'b0}};
-          for (term = lane * HALF_IN; term < (lane + 1) * HALF_IN; term = term + 1) begin
-            total = total + {{(ACC_W - PROD_W) {head_product_reg[(neuron*HEAD_IN+term)*PROD_W+PROD_W-1]}},
-                             head_product_reg[(neuron*HEAD_IN+term)*PROD_W+:PROD_W]};
+          for (term = half * HALF_IN; term < (half + 1) * HALF_IN; term = term + 1) begin
+            total = total + {{(ACC_W - PROD_W) {head_product_reg[(head_output*HEAD_IN+term)*PROD_W+PROD_W-1]}},
+                             head_product_reg[(head_output*HEAD_IN+term)*PROD_W+:PROD_W]};
           end
         end
 
-        assign head_half_next[(neuron*HALVES+lane)*ACC_W+:ACC_W] = total;
+        assign head_half_next[(head_output*HALVES+half)*ACC_W+:ACC_W] = total;
       end
 
       // Add the bias to both halves
-      assign head_acc_next[neuron*ACC_W+:ACC_W] =
-          {{(ACC_W - `AA_BIAS_W) {head_bias[neuron*`AA_BIAS_W+`AA_BIAS_W-1]}},
-           head_bias[neuron*`AA_BIAS_W+:`AA_BIAS_W]} +
-          head_half_reg[(neuron*HALVES)*ACC_W+:ACC_W] +
-          head_half_reg[(neuron*HALVES+1)*ACC_W+:ACC_W];
+      assign head_acc_next[head_output*ACC_W+:ACC_W] =
+          {{(ACC_W - `AA_BIAS_W) {head_bias[head_output*`AA_BIAS_W+`AA_BIAS_W-1]}},
+           head_bias[head_output*`AA_BIAS_W+:`AA_BIAS_W]} +
+          head_half_reg[(head_output*HALVES)*ACC_W+:ACC_W] +
+          head_half_reg[(head_output*HALVES+1)*ACC_W+:ACC_W];
     end
   endgenerate
 
