@@ -15,8 +15,8 @@ Hardware Design Based on Stepwise Word-Length Increment Optimization" (section
 with retiming), with the word-length model worked out again for the hyperbolic
 shift sequence.
 
-Everything below is integer arithmetic. A reference model that follows it
-exactly is bit-exact with the RTL.
+Everything below is integer arithmetic. If your reference model follows it
+exactly, it is bit-exact with the RTL.
 
 Inputs and outputs
 ------------------
@@ -124,8 +124,8 @@ Merged stage
 
 Iterations 1 to 5 take their directions from parallel compares of *Z* against
 constant thresholds, and their x and z results from two 32-entry tables. The
-outcome is identical to running the five iterations one by one as above, so a
-model can ignore this section.
+outcome is identical to running the five iterations one by one as above, so
+you can ignore this section when you write a model.
 
 Before iteration *j* (1 to 5) the directions *d_1* to *d_(j-1)* are known, and
 *z_(j-1)* = *Z* · 2^9 - *S* with ``S = Σ_{i<j} d_i · A(s_i)``. The direction
@@ -153,7 +153,7 @@ Word lengths
 
 Rotation from x = 1 means that after iteration *i* the exact x has as many
 fraction bits as the shifts so far add up to. The stage keeps all of them until
-the sum reaches 24 and truncates from then on. x stays between 0.28 and 2.39, so
+the sum reaches 24 and truncates from then on. x stays between about 0.28 and 2.39, so
 two integer bits suffice at every stage. z shrinks instead: after iteration 5
 it is below 2^-3 in magnitude, so the single-iteration stages carry it in 22 bits
 (sign, 21 bits down to 2^-24).
