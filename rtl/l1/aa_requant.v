@@ -24,9 +24,9 @@ module aa_requant #(
     {(PRODUCT_W - OUT_W + 1) {1'b1}}, {(OUT_W - 1) {1'b0}}
   };
 
-  wire signed [     PART_W-1:0] high_operand;
-  wire signed [     PART_W-1:0] mult_operand;
-  wire        [     PART_W-1:0] low_operand;
+  wire signed [     HIGH_W-1:0] high_operand;
+  wire signed [        LOW_W:0] mult_operand;
+  wire        [      LOW_W-1:0] low_operand;
   reg signed  [     PART_W-1:0] high_product_reg;
   reg         [     PART_W-1:0] low_product_reg;
   reg         [`AA_SHIFT_W-1:0] split_shift_reg;
@@ -47,13 +47,13 @@ module aa_requant #(
   wire                          in_range;
 
   // Split acc x M into two 12 by 12 partial products
-  assign high_operand = {{LOW_W{acc[`AA_ACC_W-1]}}, acc[`AA_ACC_W-1-:HIGH_W]};
-  assign mult_operand = {{(PART_W - `AA_MULT_W) {1'b0}}, mult};
-  assign low_operand  = {{(PART_W - LOW_W) {1'b0}}, acc[LOW_W-1:0]};
+  assign high_operand = acc[`AA_ACC_W-1-:HIGH_W];
+  assign mult_operand = {1'b0, mult};
+  assign low_operand  = acc[LOW_W-1:0];
 
   always @(posedge clk) begin
     high_product_reg <= high_operand * mult_operand;
-    low_product_reg  <= low_operand * {{(PART_W - `AA_MULT_W) {1'b0}}, mult};
+    low_product_reg  <= low_operand * mult;
     split_shift_reg  <= shift;
   end
 
