@@ -7,4 +7,5 @@ rtl/feat/aa_feat_wsum.v
 rtl/feat/aa_feat_moments.v
 rtl/feat/aa_feat_ratio.v
 rtl/feat/aa_feat_std.v
+rtl/feat/aa_feat_shape.v
 rtl/feat/aa_feat.v

@@ -79,7 +79,9 @@ module aa_feat (
   localparam integer F_LOG_UNCLUSTERED = 22;
   localparam integer F_N_SATURATED = 23;
 
-  // Cycles at whose end cluster 0 of a crossing is registered
+  // Cycles at whose end cluster 0 of a crossing is registered, cluster c c cycles later. The
+  // reciprocal and the moments take ten stages, the ratios three, the shape subtraction two and
+  // the standardization three. The capture uses the last cycle in which aa_clus holds the crossing.
   localparam integer C_FRONT = `AA_T_CLUS + 1;
   localparam integer C_OPERAND = C_FRONT + 9;
   localparam integer C_STD = C_OPERAND + 6;
@@ -262,144 +264,34 @@ module aa_feat (
   assign frac_ring1_raw       = {RAW_W{1'b0}};
   assign frac_ring2_raw       = {RAW_W{1'b0}};
 `else
-  localparam integer MOMENT_W = 12;
-  localparam integer FRACTION_W = 11;
-  localparam integer SQUARE_W = 2 * MEAN_W;
-  localparam integer SHAPE_W = MOMENT_W + 1;
-  localparam integer RING_FRAC = 10;
-  localparam integer SQUARE_SHIFT = 6;
   localparam integer P_OPERAND = C_OPERAND % `AA_CYCLES;
 
-  wire [             1:0] operand_cluster;
-  reg  [ 3*`AA_SUM_W-1:0] ring_sum_reg;
-  wire [    MOMENT_W-1:0] ratio_uu;
-  wire [    MOMENT_W-1:0] ratio_vv;
-  wire [    MOMENT_W-1:0] ratio_uv;
-  wire [3*FRACTION_W-1:0] fraction;
-  reg  [    MOMENT_W-1:0] ratio_uu_reg;
-  reg  [    MOMENT_W-1:0] ratio_vv_reg;
-  reg  [    MOMENT_W-1:0] ratio_uv_reg;
-  reg  [3*FRACTION_W-1:0] fraction_q1_reg;
-  reg  [3*FRACTION_W-1:0] fraction_q2_reg;
-  reg  [    SQUARE_W-1:0] square_u_reg;
-  reg  [    SQUARE_W-1:0] square_v_reg;
-  reg  [    SQUARE_W-1:0] cross_uv_reg;
-  reg  [     SHAPE_W-1:0] var_u_reg;
-  reg  [     SHAPE_W-1:0] var_v_reg;
-  reg  [     SHAPE_W-1:0] cov_uv_reg;
-  wire [SQUARE_SHIFT-1:0] unused_square_low;
+  wire [1:0] operand_cluster;
 
-  // Fetch the ring sums while aa_clus still holds them
   assign operand_cluster = stage_cluster(phase, P_OPERAND[`AA_PHASE_W-1:0]);
 
-  always @(posedge clk) begin
-    case (operand_cluster)
-      2'd0: begin
-        ring_sum_reg <= {
-          clus_sum_r2[0+:`AA_SUM_W], clus_sum_r1[0+:`AA_SUM_W], clus_sum_r0[0+:`AA_SUM_W]
-        };
-      end
-      2'd1: begin
-        ring_sum_reg <= {
-          clus_sum_r2[`AA_SUM_W+:`AA_SUM_W],
-          clus_sum_r1[`AA_SUM_W+:`AA_SUM_W],
-          clus_sum_r0[`AA_SUM_W+:`AA_SUM_W]
-        };
-      end
-      default: begin
-        ring_sum_reg <= {
-          clus_sum_r2[2*`AA_SUM_W+:`AA_SUM_W],
-          clus_sum_r1[2*`AA_SUM_W+:`AA_SUM_W],
-          clus_sum_r0[2*`AA_SUM_W+:`AA_SUM_W]
-        };
-      end
-    endcase
-  end
-
-  aa_feat_ratio #(
-      .A_W  (SECOND_W),
-      .FRAC (MEAN_FRAC),
-      .OUT_W(MOMENT_W),
+  aa_feat_shape #(
       .POS_W(POS_W)
-  ) u_ratio_uu (
-      .clk    (clk),
-      .operand(sum_uu),
-      .recip  (recip),
-      .lead   (lead),
-      .ratio  (ratio_uu)
+  ) u_shape (
+      .clk            (clk),
+      .operand_cluster(operand_cluster),
+      .clus_sum_r0    (clus_sum_r0),
+      .clus_sum_r1    (clus_sum_r1),
+      .clus_sum_r2    (clus_sum_r2),
+      .sum_uu         (sum_uu),
+      .sum_vv         (sum_vv),
+      .sum_uv         (sum_uv),
+      .recip          (recip),
+      .lead           (lead),
+      .mean_u         (mean_u),
+      .mean_v         (mean_v),
+      .var_u          (var_u_raw),
+      .var_v          (var_v_raw),
+      .cov_uv         (cov_uv_raw),
+      .frac_seed      (frac_seed_raw),
+      .frac_ring1     (frac_ring1_raw),
+      .frac_ring2     (frac_ring2_raw)
   );
-
-  aa_feat_ratio #(
-      .A_W  (SECOND_W),
-      .FRAC (MEAN_FRAC),
-      .OUT_W(MOMENT_W),
-      .POS_W(POS_W)
-  ) u_ratio_vv (
-      .clk    (clk),
-      .operand(sum_vv),
-      .recip  (recip),
-      .lead   (lead),
-      .ratio  (ratio_vv)
-  );
-
-  aa_feat_ratio #(
-      .A_W  (SECOND_W),
-      .FRAC (MEAN_FRAC),
-      .OUT_W(MOMENT_W),
-      .POS_W(POS_W)
-  ) u_ratio_uv (
-      .clk    (clk),
-      .operand(sum_uv),
-      .recip  (recip),
-      .lead   (lead),
-      .ratio  (ratio_uv)
-  );
-
-  for (i = 0; i < 3; i = i + 1) begin : g_fraction
-    aa_feat_ratio #(
-        .A_W  (`AA_SUM_W),
-        .FRAC (RING_FRAC),
-        .OUT_W(FRACTION_W),
-        .POS_W(POS_W)
-    ) u_ratio_ring (
-        .clk    (clk),
-        .operand(ring_sum_reg[`AA_SUM_W*i+:`AA_SUM_W]),
-        .recip  (recip),
-        .lead   (lead),
-        .ratio  (fraction[FRACTION_W*i+:FRACTION_W])
-    );
-  end
-
-  // Square the centroid
-  always @(posedge clk) begin
-    square_u_reg    <= mean_u * mean_u;
-    square_v_reg    <= mean_v * mean_v;
-    cross_uv_reg    <= mean_u * mean_v;
-    ratio_uu_reg    <= ratio_uu;
-    ratio_vv_reg    <= ratio_vv;
-    ratio_uv_reg    <= ratio_uv;
-    fraction_q1_reg <= fraction;
-  end
-
-  // Subtract the squared centroid, which can go negative by rounding
-  assign unused_square_low = square_u_reg[0+:SQUARE_SHIFT] ^ square_v_reg[0+:SQUARE_SHIFT] ^
-                             cross_uv_reg[0+:SQUARE_SHIFT];
-
-  always @(posedge clk) begin
-    var_u_reg       <= {1'b0, ratio_uu_reg} - {1'b0, square_u_reg[SQUARE_W-1:SQUARE_SHIFT]};
-    var_v_reg       <= {1'b0, ratio_vv_reg} - {1'b0, square_v_reg[SQUARE_W-1:SQUARE_SHIFT]};
-    cov_uv_reg      <= {1'b0, ratio_uv_reg} - {1'b0, cross_uv_reg[SQUARE_W-1:SQUARE_SHIFT]};
-    fraction_q2_reg <= fraction_q1_reg;
-  end
-
-  assign var_u_raw = {{(RAW_W - SHAPE_W) {var_u_reg[SHAPE_W-1]}}, var_u_reg};
-  assign var_v_raw = {{(RAW_W - SHAPE_W) {var_v_reg[SHAPE_W-1]}}, var_v_reg};
-  assign cov_uv_raw = {{(RAW_W - SHAPE_W) {cov_uv_reg[SHAPE_W-1]}}, cov_uv_reg};
-  assign frac_seed_raw = {{(RAW_W - FRACTION_W) {1'b0}}, fraction_q2_reg[0+:FRACTION_W]};
-  assign frac_ring1_raw = {{(RAW_W - FRACTION_W) {1'b0}}, fraction_q2_reg[FRACTION_W+:FRACTION_W]};
-  assign frac_ring2_raw = {
-    {(RAW_W - FRACTION_W) {1'b0}}, fraction_q2_reg[2*FRACTION_W+:FRACTION_W]
-  };
 `endif
 
   // Seed coordinate tables
