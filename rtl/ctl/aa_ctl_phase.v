@@ -28,12 +28,14 @@ module aa_ctl_phase (
   localparam [`AA_PHASE_W-1:0] PHASE_LAST = 4'd13;
   localparam integer FILL_W = 4;
   localparam [FILL_W-1:0] FILL_FULL = 4'd10;
+  localparam integer CMD_W = `AA_FCMD_BANK_SWAP + 1;
 
   wire                   rst_voted;
 
   // Input flops
   reg                    strobe_reg;
-  reg  [ `AA_FCMD_W-1:0] fcmd_reg;
+  reg  [      CMD_W-1:0] fcmd_reg;
+  reg                    fcmd_ok_reg;
 
   // Event pulses
   reg                    evt_strobe_reg;
@@ -65,30 +67,32 @@ module aa_ctl_phase (
   assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
                      (rst_tree[0] & rst_tree[2]);
 
+  // Check parity and reserved bits before the input flop, off the phase path
+  assign fcmd_ok = (^s_fcmd) && (s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == 3'd0);
+
   // Sample the strobe and command every cycle
   always @(posedge clk) begin
     if (rst_voted) begin
-      strobe_reg <= 1'b0;
-      fcmd_reg   <= {`AA_FCMD_W{1'b0}};
+      strobe_reg  <= 1'b0;
+      fcmd_reg    <= {CMD_W{1'b0}};
+      fcmd_ok_reg <= 1'b0;
     end else begin
-      strobe_reg <= s_strobe;
-      fcmd_reg   <= s_fcmd;
+      strobe_reg  <= s_strobe;
+      fcmd_reg    <= s_fcmd[CMD_W-1:0];
+      fcmd_ok_reg <= fcmd_ok;
     end
   end
-
-  // Check parity and reserved bits
-  assign fcmd_ok = (^fcmd_reg) && (fcmd_reg[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == 3'd0);
 
   // Classify the strobe seen one cycle ago
   assign at_start = locked_reg && (phase_reg == PHASE_START);
   assign lock_now = strobe_reg && !locked_reg;
   assign relock_now     = strobe_reg && locked_reg && (phase_reg != PHASE_START) &&
-                          fcmd_ok && fcmd_reg[`AA_FCMD_RESYNC];
+                          fcmd_ok_reg && fcmd_reg[`AA_FCMD_RESYNC];
   assign take_word = lock_now || relock_now || (strobe_reg && at_start);
   assign crossing_start = lock_now || relock_now || at_start;
   assign strobe_error   = (strobe_reg && locked_reg && (phase_reg != PHASE_START) &&
                            !relock_now) || (at_start && !strobe_reg);
-  assign command_valid = take_word && fcmd_ok;
+  assign command_valid = take_word && fcmd_ok_reg;
 
   // Correct the phase in the cycle of a lock
   assign phase_out = (lock_now || relock_now) ? PHASE_START : phase_reg;
@@ -171,7 +175,7 @@ module aa_ctl_phase (
       evt_resync_reg <= 1'b0;
     end else begin
       evt_strobe_reg <= strobe_error;
-      evt_fcmd_reg   <= take_word && !fcmd_ok;
+      evt_fcmd_reg   <= take_word && !fcmd_ok_reg;
       evt_resync_reg <= xs_cmd_resync;
     end
   end
