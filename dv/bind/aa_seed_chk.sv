@@ -25,13 +25,18 @@ module aa_seed_chk (
 
   localparam int PRIME_CYCLES = 3 * `AA_CYCLES;
 
-  logic [1:0] settle = 2'd0;
+  logic [1:0] settle;
   logic [`AA_PHASE_W-1:0] last_phase;
-  int regular = 0;
+  int regular;
   logic settled;
   logic primed;
   logic [`AA_E_W-1:0] slot_energy[`AA_NUM_CLUS];
   logic [`AA_CELL_IDX_W-1:0] slot_index[`AA_NUM_CLUS];
+
+  initial begin
+    settle  = 2'd0;
+    regular = 0;
+  end
 
   // Wait for $past, then for three crossings of regular phase
   always @(posedge clk) begin
@@ -45,40 +50,39 @@ module aa_seed_chk (
   end
 
   assign settled = (settle == 2'd3);
-  assign primed = settled && (regular >= PRIME_CYCLES);
+  assign primed  = settled && (regular >= PRIME_CYCLES);
 
   // Look up the seed energies
   always_comb begin
     for (int k = 0; k < `AA_NUM_CLUS; k++) begin
-      slot_index[k] = seed_idx[`AA_CELL_IDX_W*k+:`AA_CELL_IDX_W];
+      slot_index[k]  = seed_idx[`AA_CELL_IDX_W*k+:`AA_CELL_IDX_W];
       slot_energy[k] = seed_energy[`AA_E_W*slot_index[k]+:`AA_E_W];
     end
   end
 
   // Record registers load only at their phase
   a_record_phase :
-  assert property (@(posedge clk) disable iff (!settled)
-      !$stable({seed_idx, seed_valid, seed_energy, seed_sat, seed_total, seed_link_bad,
-                seed_bc, seed_status}) |-> $past(phase) == PH_OUT);
+  assert property (@(posedge clk) disable iff (!settled) !$stable(
+      {seed_idx, seed_valid, seed_energy, seed_sat, seed_total, seed_link_bad, seed_bc, seed_status}
+  ) |-> $past(
+      phase
+  ) == PH_OUT);
 
   // The calibration record holds through the window
   a_input_window :
-  assert property (@(posedge clk) disable iff (!settled)
-      !$stable({cal_energy, cal_sat, cal_total, cal_link_bad, cal_bc, cal_status}) |->
-      phase == PH_FIRST);
+  assert property (@(posedge clk) disable iff (!settled) !$stable(
+      {cal_energy, cal_sat, cal_total, cal_link_bad, cal_bc, cal_status}
+  ) |-> phase == PH_FIRST);
 
   // Seeds are packed, ranked and non-zero
   for (genvar k = 0; k < `AA_NUM_CLUS; k++) begin : g_slot
     a_seed_nonzero :
-    assert property (@(posedge clk) disable iff (!primed)
-        seed_valid[k] |-> slot_energy[k] != '0);
+    assert property (@(posedge clk) disable iff (!primed) seed_valid[k] |-> slot_energy[k] != '0);
     a_empty_zero :
-    assert property (@(posedge clk) disable iff (!primed)
-        !seed_valid[k] |-> slot_index[k] == '0);
+    assert property (@(posedge clk) disable iff (!primed) !seed_valid[k] |-> slot_index[k] == '0);
     if (k > 0) begin : g_ranked
       a_packed :
-      assert property (@(posedge clk) disable iff (!primed)
-          seed_valid[k] |-> seed_valid[k-1]);
+      assert property (@(posedge clk) disable iff (!primed) seed_valid[k] |-> seed_valid[k-1]);
       a_order :
       assert property (@(posedge clk) disable iff (!primed)
           seed_valid[k] |-> (slot_energy[k-1] > slot_energy[k]) ||

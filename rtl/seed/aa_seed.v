@@ -146,9 +146,9 @@ module aa_seed (
   always @(*) begin
     bcast_energy = {(BCAST * `AA_E_W) {1'b0}};
     for (group = 0; group < BEATS; group = group + 1) begin
-      if (beat == group[BEAT_W-1:0]) begin
-        bcast_energy = cal_energy[BCAST*`AA_E_W*group+:BCAST*`AA_E_W];
-      end
+      bcast_energy = bcast_energy |
+          ({(BCAST * `AA_E_W) {beat == group[BEAT_W-1:0]}} &
+           cal_energy[BCAST*`AA_E_W*group+:BCAST*`AA_E_W]);
     end
   end
 
@@ -177,9 +177,7 @@ module aa_seed (
       always @(*) begin
         row_bits = {BCAST{1'b0}};
         for (part = 0; part < BEATS; part = part + 1) begin
-          if (beat == part[BEAT_W-1:0]) begin
-            row_bits = row[BCAST*part+:BCAST];
-          end
+          row_bits = row_bits | ({BCAST{beat == part[BEAT_W-1:0]}} & row[BCAST*part+:BCAST]);
         end
       end
 

@@ -82,7 +82,7 @@ module tb_seed;
   endfunction
 
   function automatic void set_energy(ref crossing_t x, input int site, input int value);
-    x.energy[E_W*site+:E_W] = value[E_W-1:0];
+    x.energy[E_W*site+:E_W] = E_W'(value);
   endfunction
 
   function automatic table_t random_table(int percent);
@@ -130,7 +130,7 @@ module tb_seed;
         set_energy(x, cell_at(2, 4), 2000);
       end
       3, 4: begin
-        x.name = (kind == 3) ? "exactly three seeds" : "four seeds";
+        x.name  = (kind == 3) ? "exactly three seeds" : "four seeds";
         centers = '{cell_at(1, 1), cell_at(5, 2), cell_at(4, 6), cell_at(1, 4)};
         for (int c = 0; c < kind; c++) add_shower(x, centers[c], 2000 * (c + 1));
       end
@@ -143,7 +143,7 @@ module tb_seed;
         set_energy(x, cell_at(1, 5), 777);
       end
       6: begin
-        x.name = "all cells at maximum";
+        x.name   = "all cells at maximum";
         x.energy = {NUM_CELLS{18'h3FFFF}};
       end
       7: begin
@@ -161,7 +161,7 @@ module tb_seed;
       end
       10: begin
         x.name = "empty table, random energies";
-        x.nbr = '0;
+        x.nbr  = '0;
         for (int i = 0; i < NUM_CELLS; i++) set_energy(x, i, random_energy(50));
       end
       11: begin
@@ -171,12 +171,12 @@ module tb_seed;
       end
       12: begin
         x.name = "empty table, best at the top indices";
-        x.nbr = '0;
+        x.nbr  = '0;
         for (int i = 0; i < NUM_CELLS; i++) set_energy(x, i, i + 1);
       end
       13: begin
         x.name = "self bits only";
-        x.nbr = '0;
+        x.nbr  = '0;
         for (int i = 0; i < NUM_CELLS; i++) x.nbr[NUM_CELLS*i+i] = 1'b1;
         set_energy(x, 47, 5);
         set_energy(x, 46, 5);
@@ -214,16 +214,16 @@ module tb_seed;
       2: begin
         int showers = $urandom_range(6, 1);
         for (int s = 0; s < showers; s++)
-          add_shower(x, $urandom_range(NUM_CELLS - 1, 0), $urandom_range(262143, 1));
+        add_shower(x, $urandom_range(NUM_CELLS - 1, 0), $urandom_range(262143, 1));
       end
       3: begin
         for (int i = 0; i < NUM_CELLS; i++)
-          if ($urandom_range(3, 0) == 0) set_energy(x, i, 1000 * $urandom_range(4, 1));
+        if ($urandom_range(3, 0) == 0) set_energy(x, i, 1000 * $urandom_range(4, 1));
       end
       4: for (int i = 0; i < NUM_CELLS; i++) set_energy(x, i, random_energy(40));
       default: begin
         for (int i = 0; i < NUM_CELLS; i++)
-          set_energy(x, i, ($urandom_range(7, 0) == 0) ? 262143 : random_energy(2000));
+        set_energy(x, i, ($urandom_range(7, 0) == 0) ? 262143 : random_energy(2000));
       end
     endcase
     if ($urandom_range(3, 0) == 0) x.threshold = 18'(random_energy(3000));
@@ -259,8 +259,7 @@ module tb_seed;
         $display("tb_seed: MISMATCH crossing %0d (%s) cycle %0d", index, x.name, cycle);
         $display("  idx   got %h exp %h", seed_idx, x.seeds.idx);
         $display("  valid got %b exp %b", seed_valid, x.seeds.valid);
-        $display("  status got %h exp %h, candidates %0d", seed_status, status,
-                 x.seeds.candidates);
+        $display("  status got %h exp %h, candidates %0d", seed_status, status, x.seeds.candidates);
       end
     end
   endtask
