@@ -349,7 +349,7 @@ module aa_seed (
     end
   end
 
-  // Stage the record before the section window closes
+  // Stage the record before the calibration outputs move on
   always @(posedge clk) begin
     if (phase == PH_LEVEL1) begin
       energy_hold_reg   <= cal_energy;
