@@ -187,6 +187,9 @@ module tb_mac;
   int head_checks = 0;
   int cover_l1_clip = 0;
   int cover_l2_clip = 0;
+  int cover_l1_clean = 0;
+  int cover_l2_clean = 0;
+  int cover_head_clean = 0;
   int cover_corr_high = 0;
   int cover_corr_low = 0;
   int cover_corr_top = 0;
@@ -258,6 +261,8 @@ module tb_mac;
     int low_shift;
     int high_shift;
     bit mixed_signs;
+    int shift_base1;
+    int shift_base2;
     slot = number % RING;
     kind = pick_kind(number);
     kind_mem[slot] = kind;
@@ -269,6 +274,10 @@ module tb_mac;
 
     // Every other bound crossing draws the sign of each weight on its own
     mixed_signs = (number % 2) == 1;
+
+    // Tuned crossings scale each hidden layer so that some clusters clip and some do not
+    shift_base1 = signed_random(18, 23);
+    shift_base2 = signed_random(17, 23);
 
     // Features, slot valid and feature saturation
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -314,7 +323,7 @@ module tb_mac;
       case (kind)
         KIND_TUNED, KIND_EDGE: begin
           m1_mem[slot][j] = signed_random(1, 4095);
-          s1_mem[slot][j] = signed_random(17, 22);
+          s1_mem[slot][j] = shift_base1 + signed_random(0, 1);
         end
         KIND_MAX: begin
           b1_mem[slot][j] = (sign1 > 0) ? 32767 : -32768;
@@ -335,7 +344,7 @@ module tb_mac;
       case (kind)
         KIND_TUNED, KIND_EDGE: begin
           m2_mem[slot][j] = signed_random(1, 4095);
-          s2_mem[slot][j] = signed_random(16, 21);
+          s2_mem[slot][j] = shift_base2 + signed_random(0, 1);
         end
         KIND_MAX: begin
           b2_mem[slot][j] = (sign2 > 0) ? 32767 : -32768;
@@ -414,6 +423,10 @@ module tb_mac;
         if (!valid_mem[slot][c]) cover_empty++;
         if (ref_sat[SAT_L1] != 0) cover_l1_clip++;
         if (ref_sat[SAT_L2] != 0) cover_l2_clip++;
+        if (valid_mem[slot][c] && ref_sat[SAT_L1] == 0) cover_l1_clean++;
+        if (valid_mem[slot][c] && ref_sat[SAT_L2] == 0) cover_l2_clean++;
+        if (valid_mem[slot][c] && ref_sat[SAT_CORR] == 0 && ref_sat[SAT_QUAL] == 0)
+          cover_head_clean++;
         if (ref_sat[SAT_CORR] != 0 && ref_head[0] == 32767) cover_corr_high++;
         if (ref_sat[SAT_CORR] != 0 && ref_head[0] == -32768) cover_corr_low++;
         if (ref_sat[SAT_CORR] == 0 && ref_head[0] == 32767) cover_corr_top++;
@@ -673,6 +686,9 @@ module tb_mac;
       require("empty slots", cover_empty);
       require("layer one clipping", cover_l1_clip);
       require("layer two clipping", cover_l2_clip);
+      require("valid clusters without layer one clipping", cover_l1_clean);
+      require("valid clusters without layer two clipping", cover_l2_clean);
+      require("valid clusters without head clipping", cover_head_clean);
       require("z clipped to 32767", cover_corr_high);
       require("z clipped to -32768", cover_corr_low);
       require("z exactly 32767 unclipped", cover_corr_top);
