@@ -264,7 +264,7 @@ SU = Σ E_i·u_i, SV = Σ E_i·v_i, SUU = Σ E_i·u_i², SVV = Σ E_i·v_i²,
 SUV = Σ E_i·u_i·v_i.
 
 Divisions by *E* use one reciprocal per cluster. With *s* = floor(log2 E),
-R = floor(2^(s+16) / E), which lies in 2^15 < R <= 2^16. The ratio with *F*
+R = floor(2^(s+16) / E), which lies in 2^15 <= R <= 2^16. The ratio with *F*
 fraction bits is ``ratio(A, F) = floor(A·R / 2^(s+16-F))``.
 
 ====  ================  =====================================================

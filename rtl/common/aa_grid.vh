@@ -1,8 +1,8 @@
 // Cell grid geometry, included inside a module body
 
-// Coordinate u of cell index
+// Coordinate u of a cell
 function automatic [2:0] aa_cell_u;
-  input integer cell;
+  input integer cell_index;
   integer row;
   integer col;
   integer index;
@@ -12,7 +12,7 @@ function automatic [2:0] aa_cell_u;
     for (row = 0; row < 8; row = row + 1) begin
       for (col = 0; col < 8; col = col + 1) begin
         if ((col - row >= -4) && (col - row <= 3)) begin
-          if (index == cell) begin
+          if (index == cell_index) begin
             aa_cell_u = col[2:0];
           end
           index = index + 1;
@@ -22,9 +22,9 @@ function automatic [2:0] aa_cell_u;
   end
 endfunction
 
-// Coordinate v of cell index
+// Coordinate v of a cell
 function automatic [2:0] aa_cell_v;
-  input integer cell;
+  input integer cell_index;
   integer row;
   integer col;
   integer index;
@@ -34,7 +34,7 @@ function automatic [2:0] aa_cell_v;
     for (row = 0; row < 8; row = row + 1) begin
       for (col = 0; col < 8; col = col + 1) begin
         if ((col - row >= -4) && (col - row <= 3)) begin
-          if (index == cell) begin
+          if (index == cell_index) begin
             aa_cell_v = row[2:0];
           end
           index = index + 1;
@@ -44,17 +44,17 @@ function automatic [2:0] aa_cell_v;
   end
 endfunction
 
-// Default neighbor row of a cell on the hexagonal grid
+// Default neighbor row of a cell_index on the hexagonal grid
 function automatic [47:0] aa_hex_row;
-  input integer cell;
+  input integer cell_index;
   integer other;
   integer du;
   integer dv;
   begin
     aa_hex_row = 48'd0;
     for (other = 0; other < 48; other = other + 1) begin
-      du = {29'd0, aa_cell_u(other)} - {29'd0, aa_cell_u(cell)};
-      dv = {29'd0, aa_cell_v(other)} - {29'd0, aa_cell_v(cell)};
+      du = {29'd0, aa_cell_u(other)} - {29'd0, aa_cell_u(cell_index)};
+      dv = {29'd0, aa_cell_v(other)} - {29'd0, aa_cell_v(cell_index)};
       if (((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
           (du == dv && (du == 1 || du == -1))) begin
         aa_hex_row[other] = 1'b1;
