@@ -1,19 +1,19 @@
 // Cell grid geometry, included inside a module body
 
 // Coordinate u of a cell
-function automatic [2:0] aa_cell_u;
+function automatic integer aa_cell_u;
   input integer cell_index;
   integer row;
   integer col;
   integer index;
   begin
-    aa_cell_u = 3'd0;
+    aa_cell_u = 0;
     index = 0;
     for (row = 0; row < 8; row = row + 1) begin
       for (col = 0; col < 8; col = col + 1) begin
         if ((col - row >= -4) && (col - row <= 3)) begin
           if (index == cell_index) begin
-            aa_cell_u = col[2:0];
+            aa_cell_u = col;
           end
           index = index + 1;
         end
@@ -23,19 +23,19 @@ function automatic [2:0] aa_cell_u;
 endfunction
 
 // Coordinate v of a cell
-function automatic [2:0] aa_cell_v;
+function automatic integer aa_cell_v;
   input integer cell_index;
   integer row;
   integer col;
   integer index;
   begin
-    aa_cell_v = 3'd0;
+    aa_cell_v = 0;
     index = 0;
     for (row = 0; row < 8; row = row + 1) begin
       for (col = 0; col < 8; col = col + 1) begin
         if ((col - row >= -4) && (col - row <= 3)) begin
           if (index == cell_index) begin
-            aa_cell_v = row[2:0];
+            aa_cell_v = row;
           end
           index = index + 1;
         end
@@ -44,7 +44,7 @@ function automatic [2:0] aa_cell_v;
   end
 endfunction
 
-// Default neighbor row of a cell_index on the hexagonal grid
+// Default neighbor row of a cell on the hexagonal grid
 function automatic [47:0] aa_hex_row;
   input integer cell_index;
   integer other;
@@ -53,8 +53,8 @@ function automatic [47:0] aa_hex_row;
   begin
     aa_hex_row = 48'd0;
     for (other = 0; other < 48; other = other + 1) begin
-      du = {29'd0, aa_cell_u(other)} - {29'd0, aa_cell_u(cell_index)};
-      dv = {29'd0, aa_cell_v(other)} - {29'd0, aa_cell_v(cell_index)};
+      du = aa_cell_u(other) - aa_cell_u(cell_index);
+      dv = aa_cell_v(other) - aa_cell_v(cell_index);
       if (((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
           (du == dv && (du == 1 || du == -1))) begin
         aa_hex_row[other] = 1'b1;

@@ -1,4 +1,3 @@
-+incdir+rtl/feat
 rtl/feat/aa_feat_lead.v
 rtl/feat/aa_feat_log.v
 rtl/feat/aa_feat_recip.v

@@ -35,7 +35,7 @@ module aa_feat (
     output wire [                     `AA_XST_W-1:0] sb_status
 );
 
-  `include "aa_feat_grid.vh"
+  `include "aa_grid.vh"
 
   // Widths
   localparam integer NC = `AA_NUM_CLUS;
@@ -300,8 +300,8 @@ module aa_feat (
 
   generate
     for (i = 0; i < TABLE_CELLS; i = i + 1) begin : g_table
-      localparam integer CELL_U = (i < `AA_NUM_CELLS) ? aa_feat_cell_u(i) : 0;
-      localparam integer CELL_V = (i < `AA_NUM_CELLS) ? aa_feat_cell_v(i) : 0;
+      localparam integer CELL_U = (i < `AA_NUM_CELLS) ? aa_cell_u(i) : 0;
+      localparam integer CELL_V = (i < `AA_NUM_CELLS) ? aa_cell_v(i) : 0;
 
       assign cell_u_table[COORD_W*i+:COORD_W] = CELL_U[COORD_W-1:0];
       assign cell_v_table[COORD_W*i+:COORD_W] = CELL_V[COORD_W-1:0];

@@ -9,7 +9,7 @@ module aa_feat_project #(
     output wire [8*(`AA_E_W+3)-1:0] group_sum
 );
 
-  `include "aa_feat_grid.vh"
+  `include "aa_grid.vh"
 
   localparam integer GROUPS = 8;
   localparam integer SLOTS = 8;
@@ -25,11 +25,11 @@ module aa_feat_project #(
     input integer cell_index;
     begin
       if (AXIS == AXIS_U) begin
-        cell_group = aa_feat_cell_u(cell_index);
+        cell_group = aa_cell_u(cell_index);
       end else if (AXIS == AXIS_V) begin
-        cell_group = aa_feat_cell_v(cell_index);
+        cell_group = aa_cell_v(cell_index);
       end else begin
-        cell_group = aa_feat_cell_u(cell_index) - aa_feat_cell_v(cell_index) + DIAG_BIAS;
+        cell_group = aa_cell_u(cell_index) - aa_cell_v(cell_index) + DIAG_BIAS;
       end
     end
   endfunction
