@@ -1,0 +1,143 @@
+// Banked store backdoor loader
+// From the testbench call u_wts.u_backdoor.write_const(bank, offset, value) or write_byte(bank,
+// offset, data) while the access port is idle. Each call takes one clock cycle and ignores the bank rules.
+`include "aa_defines.vh"
+
+module aa_wts_backdoor (
+    input logic clk
+);
+
+  typedef struct {
+    int base;
+    int stride;
+    int count;
+    int width;
+  } layout_t;
+
+  // Constant arrays of the bank space, a variable because Verilator faults on an unpacked struct
+  // array parameter
+  localparam int ARRAYS = 21;
+  layout_t LAYOUT[ARRAYS] = '{
+      '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W},
+      '{int'(`AA_OFS_THR), 3, `AA_NUM_CELLS, `AA_THR_W},
+      '{int'(`AA_OFS_SEED_THR), 3, 1, `AA_THR_W},
+      '{int'(`AA_OFS_NBR), 6, `AA_NUM_CELLS, `AA_NUM_CELLS},
+      '{int'(`AA_OFS_FEAT), 5, `AA_NUM_FEAT, `AA_FEAT_OFFSET_W},
+      '{int'(`AA_OFS_FEAT) + 2, 5, `AA_NUM_FEAT, `AA_FEAT_SCALE_W},
+      '{int'(`AA_OFS_FEAT) + 4, 5, `AA_NUM_FEAT, `AA_SHIFT_W},
+      '{int'(`AA_OFS_L1W), 1, `AA_L1_N * `AA_L1_IN, `AA_WGT_W},
+      '{int'(`AA_OFS_L1R), 5, `AA_L1_N, `AA_BIAS_W},
+      '{int'(`AA_OFS_L1R) + 2, 5, `AA_L1_N, `AA_MULT_W},
+      '{int'(`AA_OFS_L1R) + 4, 5, `AA_L1_N, `AA_SHIFT_W},
+      '{int'(`AA_OFS_L2W), 1, `AA_L2_N * `AA_L2_IN, `AA_WGT_W},
+      '{int'(`AA_OFS_L2R), 5, `AA_L2_N, `AA_BIAS_W},
+      '{int'(`AA_OFS_L2R) + 2, 5, `AA_L2_N, `AA_MULT_W},
+      '{int'(`AA_OFS_L2R) + 4, 5, `AA_L2_N, `AA_SHIFT_W},
+      '{int'(`AA_OFS_HW), 1, `AA_HEAD_N * `AA_HEAD_IN, `AA_WGT_W},
+      '{int'(`AA_OFS_HR), 5, `AA_HEAD_N, `AA_BIAS_W},
+      '{int'(`AA_OFS_HR) + 2, 5, `AA_HEAD_N, `AA_MULT_W},
+      '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_N, `AA_SHIFT_W},
+      '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W},
+      '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W}
+  };
+
+  // Find the array, index and byte of a bank offset
+  function automatic bit locate(input int offset, output int array, output int index,
+                                output int byte_index);
+    for (int a = 0; a < ARRAYS; a++) begin
+      int rel = offset - LAYOUT[a].base;
+      if (rel >= 0 && rel < LAYOUT[a].stride * LAYOUT[a].count &&
+          rel % LAYOUT[a].stride < (LAYOUT[a].width + 7) / 8) begin
+        array = a;
+        index = rel / LAYOUT[a].stride;
+        byte_index = rel % LAYOUT[a].stride;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Committed value of the constant holding a bank offset
+  function automatic logic [47:0] read_const(input bit bank, input int offset);
+    int array;
+    int index;
+    int byte_index;
+    int w;
+    logic [47:0] value = '0;
+    if (!locate(offset, array, index, byte_index)) return '0;
+    w = LAYOUT[array].width;
+    for (int b = 0; b < w; b++) begin
+      case (array)
+        0: value[b] = bank ? aa_wts.u_store.gain_b[w*index+b] : aa_wts.u_store.gain_a[w*index+b];
+        1: value[b] = bank ? aa_wts.u_store.thr_b[w*index+b] : aa_wts.u_store.thr_a[w*index+b];
+        2: value[b] = bank ? aa_wts.u_store.seed_thr_b[w*index+b] : aa_wts.u_store.seed_thr_a[w*index+b];
+        3: value[b] = bank ? aa_wts.u_store.nbr_b[w*index+b] : aa_wts.u_store.nbr_a[w*index+b];
+        4: value[b] = bank ? aa_wts.u_store.feat_offset_b[w*index+b] : aa_wts.u_store.feat_offset_a[w*index+b];
+        5: value[b] = bank ? aa_wts.u_store.feat_scale_b[w*index+b] : aa_wts.u_store.feat_scale_a[w*index+b];
+        6: value[b] = bank ? aa_wts.u_store.feat_shift_b[w*index+b] : aa_wts.u_store.feat_shift_a[w*index+b];
+        7: value[b] = bank ? aa_wts.u_store.l1_weight_b[w*index+b] : aa_wts.u_store.l1_weight_a[w*index+b];
+        8: value[b] = bank ? aa_wts.u_store.l1_bias_b[w*index+b] : aa_wts.u_store.l1_bias_a[w*index+b];
+        9: value[b] = bank ? aa_wts.u_store.l1_mult_b[w*index+b] : aa_wts.u_store.l1_mult_a[w*index+b];
+        10: value[b] = bank ? aa_wts.u_store.l1_shift_b[w*index+b] : aa_wts.u_store.l1_shift_a[w*index+b];
+        11: value[b] = bank ? aa_wts.u_store.l2_weight_b[w*index+b] : aa_wts.u_store.l2_weight_a[w*index+b];
+        12: value[b] = bank ? aa_wts.u_store.l2_bias_b[w*index+b] : aa_wts.u_store.l2_bias_a[w*index+b];
+        13: value[b] = bank ? aa_wts.u_store.l2_mult_b[w*index+b] : aa_wts.u_store.l2_mult_a[w*index+b];
+        14: value[b] = bank ? aa_wts.u_store.l2_shift_b[w*index+b] : aa_wts.u_store.l2_shift_a[w*index+b];
+        15: value[b] = bank ? aa_wts.u_store.head_weight_b[w*index+b] : aa_wts.u_store.head_weight_a[w*index+b];
+        16: value[b] = bank ? aa_wts.u_store.head_bias_b[w*index+b] : aa_wts.u_store.head_bias_a[w*index+b];
+        17: value[b] = bank ? aa_wts.u_store.head_mult_b[w*index+b] : aa_wts.u_store.head_mult_a[w*index+b];
+        18: value[b] = bank ? aa_wts.u_store.head_shift_b[w*index+b] : aa_wts.u_store.head_shift_a[w*index+b];
+        19: value[b] = bank ? aa_wts.u_store.qthr_b[w*index+b] : aa_wts.u_store.qthr_a[w*index+b];
+        default: value[b] = bank ? aa_wts.u_store.eshift_b[w*index+b] : aa_wts.u_store.eshift_a[w*index+b];
+      endcase
+    end
+    return value;
+  endfunction
+
+  // Commit a whole constant through the write strobes of the store
+  task automatic write_const(input bit bank, input int offset, input logic [47:0] value);
+    int array;
+    int index;
+    int byte_index;
+    int bytes;
+    int last;
+    if (!locate(offset, array, index, byte_index)) begin
+      $error("backdoor: offset %04h holds no constant", offset);
+      return;
+    end
+    bytes = (LAYOUT[array].width + 7) / 8;
+    last = LAYOUT[array].base + LAYOUT[array].stride * index + bytes - 1;
+    @(negedge clk);
+    force aa_wts.write_offset = `AA_BANK_OFFSET_W'(last);
+    force aa_wts.write_data = value[8*(bytes-1)+:8];
+    force aa_wts.hold_value = value[39:0];
+    force aa_wts.hold_we = '0;
+    force aa_wts.write_a = !bank;
+    force aa_wts.write_b = bank;
+    @(negedge clk);
+    release aa_wts.write_offset;
+    release aa_wts.write_data;
+    release aa_wts.hold_value;
+    release aa_wts.hold_we;
+    release aa_wts.write_a;
+    release aa_wts.write_b;
+  endtask
+
+  // Replace one byte of a constant and keep the others
+  task automatic write_byte(input bit bank, input int offset, input logic [7:0] data);
+    int array;
+    int index;
+    int byte_index;
+    logic [47:0] value;
+    if (!locate(offset, array, index, byte_index)) begin
+      $error("backdoor: offset %04h holds no constant", offset);
+      return;
+    end
+    value = read_const(bank, offset);
+    value[8*byte_index+:8] = data;
+    write_const(bank, offset, value);
+  endtask
+
+endmodule
+
+bind aa_wts aa_wts_backdoor u_backdoor (.clk(clk));

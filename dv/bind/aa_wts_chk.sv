@@ -1,0 +1,219 @@
+// Banked store checker
+`include "aa_defines.vh"
+`include "aa_wts_defines.vh"
+
+module aa_wts_chk (
+    input logic                       clk,
+    input logic [                2:0] rst_tree,
+    input logic [    `AA_PHASE_W-1:0] phase,
+    input logic                       xs_cmd_swap,
+    input logic                       wts_req,
+    input logic                       wts_we,
+    input logic                       wts_done,
+    input logic                       wts_ack,
+    input logic                       wts_refused,
+    input logic                       ctl_arm_set,
+    input logic                       ctl_arm_clr,
+    input logic                       wts_armed,
+    input logic                       wts_active_bank,
+    input logic                       wts_blocked,
+    input logic                       wts_swapped,
+    input logic                       wts_unarmed_swap,
+    input logic [`AA_WTS_READERS-1:0] reader_bank,
+    input logic [  `AA_BANK_HIST-1:0] history,
+    input logic                       request_valid,
+    input logic                       request_bank,
+    input logic                       request_refused,
+    input logic                       write_accept,
+    input logic [`AA_WTS_HOLD_BYTES-1:0] hold_we,
+    input logic [    `AA_WTS_HOLD_W-1:0] hold_value
+);
+
+  localparam int REPLY_MAX = 8;
+  localparam int BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
+  localparam logic [`AA_PHASE_W-1:0] PHASE_LAST = `AA_PHASE_W'(`AA_CYCLES - 1);
+  localparam logic [`AA_PHASE_W-1:0] SWAP_PHASE = `AA_SWAP_PHASE;
+
+  // Window start phase of every reader
+  localparam int WINDOW[`AA_WTS_READERS] = '{
+      `AA_WIN_CAL,
+      `AA_WIN_CLU_SEED,
+      `AA_WIN_CLU_CLUS,
+      `AA_WIN_FEAT,
+      `AA_WIN_L1,
+      `AA_WIN_L1_REQ,
+      `AA_WIN_L2,
+      `AA_WIN_L2_REQ,
+      `AA_WIN_HEAD,
+      `AA_WIN_HEAD_REQ,
+      `AA_WIN_OUT_K,
+      `AA_WIN_OUT_Q
+  };
+
+  logic in_reset;
+  logic settled;
+  logic phase_steady;
+  logic [`AA_PHASE_W-1:0] phase_prev;
+  logic swap_command;
+  logic swap_execute;
+  logic outstanding;
+  int age;
+  logic swap_seen;
+  int since_swap;
+
+  // Treat the unit as in reset when two trees are, because one tree alone is outvoted
+  assign in_reset = (rst_tree[0] && rst_tree[1]) || (rst_tree[1] && rst_tree[2]) ||
+      (rst_tree[0] && rst_tree[2]);
+
+  assign swap_command = xs_cmd_swap && (phase == SWAP_PHASE);
+  assign swap_execute = swap_command && wts_armed;
+
+  // Track the phase so that relocks can be excluded
+  always_ff @(posedge clk) begin
+    settled <= !in_reset;
+    phase_prev <= phase;
+    phase_steady <= (phase == ((phase_prev == PHASE_LAST) ? '0 : phase_prev + 1'b1));
+  end
+
+  // Track the outstanding request
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      outstanding <= 1'b0;
+      age <= 0;
+    end else if (wts_req) begin
+      outstanding <= 1'b1;
+      age <= 1;
+    end else if (wts_done) begin
+      outstanding <= 1'b0;
+    end else if (outstanding) begin
+      age <= age + 1;
+    end
+  end
+
+  // Track the cycles since the last executed swap
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      swap_seen <= 1'b0;
+      since_swap <= 0;
+    end else if (swap_execute) begin
+      swap_seen <= 1'b1;
+      since_swap <= 1;
+    end else if (swap_seen && since_swap < BLOCK_CYCLES) begin
+      since_swap <= since_swap + 1;
+    end
+  end
+
+  // Access port
+  a_req_single :
+  assert property (@(posedge clk) disable iff (in_reset) wts_req |-> !outstanding || wts_done)
+  else $error("request while another is outstanding");
+
+  a_done_bound :
+  assert property (@(posedge clk) disable iff (in_reset) outstanding |-> (age < REPLY_MAX) || wts_done)
+  else $error("no done within %0d cycles of the request", REPLY_MAX);
+
+  a_done_asked :
+  assert property (@(posedge clk) disable iff (in_reset || !settled) wts_done |-> outstanding)
+  else $error("done without a request");
+
+  a_refused_pulse :
+  assert property (@(posedge clk) disable iff (in_reset) wts_refused |-> wts_done && !wts_ack)
+  else $error("refused outside a done");
+
+  a_nack_refused :
+  assert property (@(posedge clk) disable iff (in_reset) wts_done && !wts_ack |-> wts_refused)
+  else $error("negative acknowledge without refusal");
+
+  // Writes reach the inactive bank only, and a refused one touches nothing
+  a_write_inactive :
+  assert property (@(posedge clk) disable iff (in_reset)
+      write_accept |-> request_bank != wts_active_bank && !wts_blocked)
+  else $error("accepted write to bank %0d (active %0d, armed %0d, blocked %0d)",
+              request_bank, wts_active_bank, wts_armed, wts_blocked);
+
+  a_refused_inert :
+  assert property (@(posedge clk) disable iff (in_reset)
+      request_refused |-> !write_accept && hold_we == '0)
+  else $error("refused write enabled a store");
+
+  a_refused_hold :
+  assert property (@(posedge clk) disable iff (in_reset) request_refused |=> $stable(hold_value))
+  else $error("refused write changed the holding register");
+
+  // Arm state
+  a_arm_rise :
+  assert property (@(posedge clk) disable iff (in_reset || !settled) $rose(wts_armed) |-> $past(ctl_arm_set))
+  else $error("armed without a set");
+
+  a_arm_fall :
+  assert property (@(posedge clk) disable iff (in_reset || !settled)
+      $fell(wts_armed) |-> $past(ctl_arm_clr) || $past(swap_execute))
+  else $error("disarmed without a clear or swap");
+
+  a_arm_set :
+  assert property (@(posedge clk) disable iff (in_reset) ctl_arm_set |=> wts_armed)
+  else $error("set did not arm");
+
+  // Swap and blocked window
+  a_bank_change :
+  assert property (@(posedge clk) disable iff (in_reset || !settled)
+      $changed(wts_active_bank) |-> $past(swap_execute))
+  else $error("active bank changed without an armed swap");
+
+  a_swap_done :
+  assert property (@(posedge clk) disable iff (in_reset) swap_execute |=> wts_swapped && !wts_armed)
+  else $error("armed swap not executed");
+
+  a_swap_unarmed :
+  assert property (@(posedge clk) disable iff (in_reset)
+      swap_command && !wts_armed |=> wts_unarmed_swap && $stable(wts_active_bank))
+  else $error("unarmed swap not reported");
+
+  a_blocked_window :
+  assert property (@(posedge clk) disable iff (in_reset || !settled)
+      wts_blocked == (wts_armed || (swap_seen && since_swap < BLOCK_CYCLES)))
+  else $error("blocked %0d, %0d cycles after the swap", wts_blocked, since_swap);
+
+  // History shifts only at the crossing start
+  a_history_shift :
+  assert property (@(posedge clk) disable iff (in_reset || !settled)
+      $changed(history) |-> $past(phase) == SWAP_PHASE)
+  else $error("bank history changed in phase %0d", $past(phase));
+
+  // Each reader keeps its bank across its whole window
+  for (genvar r = 0; r < `AA_WTS_READERS; r++) begin : g_reader
+    localparam logic [`AA_PHASE_W-1:0] FIRST = `AA_PHASE_W'(WINDOW[r] % `AA_CYCLES);
+    a_window_bank :
+    assert property (@(posedge clk) disable iff (in_reset || !settled || !phase_steady)
+        $changed(reader_bank[r]) |-> phase == FIRST)
+    else $error("reader %0d changed bank in phase %0d", r, phase);
+  end
+
+endmodule
+
+bind aa_wts aa_wts_chk u_chk (
+    .clk             (clk),
+    .rst_tree        (rst_tree),
+    .phase           (phase),
+    .xs_cmd_swap     (xs_cmd_swap),
+    .wts_req         (wts_req),
+    .wts_we          (wts_we),
+    .wts_done        (wts_done),
+    .wts_ack         (wts_ack),
+    .wts_refused     (wts_refused),
+    .ctl_arm_set     (ctl_arm_set),
+    .ctl_arm_clr     (ctl_arm_clr),
+    .wts_armed       (wts_armed),
+    .wts_active_bank (wts_active_bank),
+    .wts_blocked     (wts_blocked),
+    .wts_swapped     (wts_swapped),
+    .wts_unarmed_swap(wts_unarmed_swap),
+    .reader_bank     (reader_bank),
+    .history         (u_swap.history_reg),
+    .request_valid   (request_valid),
+    .request_bank    (request_bank),
+    .request_refused (request_refused),
+    .write_accept    (write_accept),
+    .hold_we         (hold_we),
+    .hold_value      (hold_value)
+);
