@@ -1,0 +1,169 @@
+Aachen-MLP top-level verification
+=================================
+
+The top-level testbench drives the whole block through its ports and compares
+every output slot with the C reference model, crossing by crossing. The
+testbench is SystemVerilog under Verilator, and the model is called over DPI.
+Expected words come only from the model. Where the block and the model
+disagree, the interface specification decides which one is fixed.
+
+Testbench
+---------
+
+One Verilator build in ``build/top`` holds the design, every bound checker in
+``dv/bind``, the testbench in ``dv/top`` and the model in ``dv/model``. Each
+test is one run of that build with ``+test=NAME``. Runs start from random
+initial state with assertions on, and a cycle watchdog fails a hung run.
+
+==================  ===========================================================
+Part                Job
+==================  ===========================================================
+link driver         twelve link words per crossing, headers from the
+                    testbench's own bunch count, odd parity, per-link delay
+                    0 to 7, parity, BC and header faults, random values in the
+                    thirteen cycles without a strobe
+fast commands       BC0, resync, link reset and bank swap with odd parity,
+                    bad parity and reserved bits on request
+strobe control      normal strobes, missing strobes, strobes at another phase,
+                    and relocks at another phase with a resync
+I2C controller      bit-level open-drain bus with 100-cycle SCL half periods,
+                    pointer writes, auto-increment and repeated start
+bank loader         weight sets from ``dv/tests/cases`` over I2C, or through
+                    the store's backdoor with the model told of every byte
+scoreboard          ``m_valid`` timing, the zero fill slots, every word of
+                    every crossing exactly 140 cycles after its strobe
+injectors           register-copy upsets, reset synchronizer upsets and
+                    output-path glitches, all by hierarchical force
+==================  ===========================================================
+
+The I2C controller tells the model of each written byte at its commit cycle,
+which is 40 cycles after the first clock edge at which SCL is high for the
+byte's eighth bit. A write that commits at or before cycle 0 of a crossing is
+handed to the model before that crossing. The model decides every
+acknowledge, and the controller compares it with the one it sees. Every byte
+read is compared with the model at the moment its transfer starts.
+
+A link with delay *d* presents the payload of crossing *n* + *d* at the strobe
+of crossing *n*, with the header of that crossing, so that every link carries
+matching data once the delays apply.
+
+Running the tests
+-----------------
+
+========================  ======================================================
+Command                   Effect
+========================  ======================================================
+``make top``              builds once and runs every top-level test
+``make run-top_NAME``     builds if needed and runs one test
+``make campaign``         runs all 200,000 crossings of the upset and glitch
+                          campaign, outside CI
+========================  ======================================================
+
+A run prints its progress and ends with ``PASS NAME`` or ``FAIL NAME``. A
+failure stops with ``$fatal``. The first ten mismatches are printed with the
+crossing number and all four words, expected and seen. The options
+``+seed=N``, ``+crossings=N`` (campaign) and ``+clusters=N`` (accuracy) change
+the fixed defaults.
+
+Tests
+-----
+
+Every test checks the exact 140-cycle latency and all four words of every
+crossing it sends.
+
+==================  ==========================================================  ====================================
+Test                Stimulus                                                    Cover points
+==================  ==========================================================  ====================================
+top_empty           300 empty crossings                                         empty slots, fill slots, no flags
+top_showers         single showers, up to three random showers, then pairs      1 to 3 clusters, shared cells,
+                    of touching showers                                         seed overflow
+top_shower_empty    a shower crossing and an empty one, alternating             record carried through every unit
+top_link_errors     one parity or BC fault per crossing on a different link     per-link flags in consecutive
+                    each time, then 5 percent random faults with BC0            crossings, sticky status
+top_full_occupancy  every cell non-zero with three showers, 500 crossings       three clusters in every crossing
+top_max_exponent    all 48 cells at code 0x7F with ESHIFT 0 and then 8          OUT saturation forced and avoided,
+                                                                                cell saturation
+top_equal_seeds     two adjacent cells with equal codes, 60 positions           tie-break by lower cell index
+top_link_delay      delays 0 to 7, showers, BC0 every 25 crossings, faults      every delay, BC errors once synced
+top_bc0_header      a header bit flipped at BC0 on each link in turn            no misalignment from a bad word
+top_misalign        wrong BC at BC0, recovery by BC0 and by resync              misalignment offset and clearing
+top_mask_tp         masked links with faults, test pattern on four links        mask over test pattern
+top_bank_i2c        both banks loaded over I2C and read back, with swaps        full bank space write and read
+top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, blocked window
+                    swap with a resync at phase 0 and at phase 5
+top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
+                    and I2C start in the first cycle after the reset            each reset
+top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
+                    phase 5
+top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC
+top_counters        link faults, saturation, unarmed swap, bad fast command,    all 30 counters and clear
+                    stray and missing strobes, then every counter read
+top_random          random, shower and full payloads with random_s1 weights,    random traffic, 3,000 crossings
+                    random faults and commands
+top_accuracy        100,000 clusters from the model's shower generator with     accuracy target
+                    random_s1 weights, then ``dv/scripts/accuracy.py``
+top_campaign        one register-copy or synchronizer upset and one output      no corrupted word, upset counters
+                    glitch per crossing, 3,000 crossings in CI
+==================  ==========================================================  ====================================
+
+Upsets and glitches
+^^^^^^^^^^^^^^^^^^^
+
+An upset flips one bit of one ``value_reg`` in a random aa_tmr_copy instance,
+or, in one case of sixteen, one stage of a random reset synchronizer. The
+force is released at once, so the copy holds the wrong bit until its next
+edge. A glitch disturbs one random bit of one of three paths in aa_out for one
+clock period:
+
+* the packed words, held wrong across one clock edge,
+* a staging copy or an output register copy, wrong between two edges,
+* a staging copy or an output register copy, loaded wrong at its own load
+  edge.
+
+Every output word is compared with the model and must not change between
+``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
+must lie between the number of upsets into the banks and that number plus the
+synchronizer upsets, because a synchronizer upset resets one copy of every
+group. ``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
+same way, because the testbench does not tell their copies apart.
+
+The CI test runs 3,000 crossings. ``make campaign`` runs all 200,000, which
+takes too long for CI.
+
+Design review cases
+-------------------
+
+======================================================  ==========================================
+Case from the design review                             Covering test
+======================================================  ==========================================
+shower crossing followed by an empty one                top_shower_empty, top_link_errors
+quality and late flags of one crossing reaching         top_random, top_accuracy
+another
+exp input beyond the convergence range                  aa_exp unit sweep, top_random
+exp error budget at large energies                      top_accuracy
+corrected energy over 16 bits                           top_max_exponent
+synthesis merging the copies                            not covered by simulation (make synth)
+glitch latched by a single output register              top_campaign
+layer constants read across a swap                      top_swaps, top_bank_i2c
+neighbor-table write between two units                  top_bank_i2c, top_swaps
+multi-byte constant split by a swap                     top_swaps, top_bank_i2c
+upset in the reset synchronizer                         top_campaign
+parity-failed word at BC0                               top_bc0_header
+empty slots raising flags and counts                    top_empty, top_counters
+wide footprint overflowing a cluster sum                aa_clus unit test
+======================================================  ==========================================
+
+Targets
+-------
+
+==================================================  ==================  ==========================
+Target                                              Test                Make target
+==================================================  ==================  ==========================
+2 LSB on 99 % of 100,000 clusters                   top_accuracy        ``make run-top_accuracy``
+three clusters every crossing, no drops             top_full_occupancy  ``make run-top_full_occupancy``
+no corrupted word over 200,000 crossings            top_campaign        ``make campaign``
+fixed latency of ten crossings                      every test          ``make top``
+==================================================  ==================  ==========================
+
+Results are kept in the known-issues list and in the README, each with the
+make target that measured it.

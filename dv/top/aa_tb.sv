@@ -1,0 +1,104 @@
+// Aachen-MLP top-level testbench
+`timescale 1ps / 1ps
+`include "aa_defines.vh"
+
+module aa_tb;
+
+  `include "aa_model_dpi.svh"
+
+  localparam int HALF_PERIOD = 893;
+  localparam int LINKS = `AA_NUM_LINKS;
+  localparam int CELLS = `AA_NUM_CELLS;
+  localparam int XC = `AA_CYCLES;
+  localparam int LATENCY = `AA_LATENCY;
+  localparam bit [6:0] DEVICE_ADDR = 7'h2C;
+
+  // Device ports
+  logic                  clk;
+  logic                  rst;
+  logic                  s_strobe;
+  logic [`AA_LINKS_W-1:0] s_link_data;
+  logic [ `AA_FCMD_W-1:0] s_fcmd;
+  logic                  scl_drive;
+  logic                  sda_drive;
+  wire                   i2c_scl;
+  wire                   i2c_sda;
+  wire                   i2c_sda_oe;
+  wire  [  `AA_OUT_W-1:0] m_data;
+  wire                   m_valid;
+
+  // Open-drain bus: the pin is low when either side pulls it
+  assign i2c_scl = scl_drive;
+  assign i2c_sda = sda_drive & ~i2c_sda_oe;
+
+  aa_top #(
+      .I2C_ADDR(DEVICE_ADDR)
+  ) dut (
+      .clk        (clk),
+      .rst        (rst),
+      .s_strobe   (s_strobe),
+      .s_link_data(s_link_data),
+      .s_fcmd     (s_fcmd),
+      .i2c_scl    (i2c_scl),
+      .i2c_sda    (i2c_sda),
+      .i2c_sda_oe (i2c_sda_oe),
+      .m_data     (m_data),
+      .m_valid    (m_valid)
+  );
+
+  // Clock and cycle count
+  longint cyc;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  initial cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Model handle and run options
+  chandle model;
+  string test_name;
+  int seed;
+  longint max_cycles;
+  int errors;
+
+  `include "aa_tb_grid.svh"
+  `include "aa_tb_stim.svh"
+  `include "aa_tb_i2c.svh"
+  `include "aa_tb_score.svh"
+  `include "aa_tb_banks.svh"
+  `include "aa_tb_inject.svh"
+  `include "aa_tb_tests.svh"
+
+  // Report an error, printing the first few in full
+  function automatic void tb_error(string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cyc, msg);
+  endfunction
+
+  // Stop a hung run
+  initial begin
+    wait (max_cycles > 0);
+    wait (cyc >= max_cycles);
+    $display("[%0d] ERROR cycle watchdog expired in test %s", cyc, test_name);
+    $display("FAIL %s", test_name);
+    $fatal(1, "watchdog");
+  end
+
+  // Pick and run the test
+  initial begin
+    errors = 0;
+    max_cycles = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "empty";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model = aa_model_new();
+    stim_init();
+    $display("[%0d] test %s seed %0d", cyc, test_name, seed);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

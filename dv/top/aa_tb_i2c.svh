@@ -1,0 +1,214 @@
+// I2C bus controller
+
+localparam int I2C_HALF = 100;
+localparam int I2C_SETUP = 50;
+
+// A data byte written and waiting for its commit
+typedef struct {
+  int addr;
+  int data;
+  longint commit;
+  int serial;
+} i2c_write_t;
+
+i2c_write_t i2c_pending[$];
+bit i2c_result_ready[int];
+bit i2c_result_ack[int];
+int i2c_sequence;
+int i2c_pointer;
+longint i2c_bytes;
+longint i2c_refused;
+bit i2c_check_reads = 1;
+
+function automatic void i2c_init();
+  scl_drive = 1'b1;
+  sda_drive = 1'b1;
+  i2c_pending.delete();
+  i2c_sequence = 0;
+  i2c_pointer = 0;
+  i2c_bytes = 0;
+  i2c_refused = 0;
+endfunction
+
+// Follow the registers that shape the link stimulus
+function automatic void shadow_write(int addr, int data);
+  if (addr >= `AA_ADDR_LINK_DELAY && addr < `AA_ADDR_LINK_DELAY + LINKS) begin
+    link_delay[addr-`AA_ADDR_LINK_DELAY] = data & 7;
+  end
+  if (addr == `AA_ADDR_BC0_PRESET) preset_low = 8'(data);
+  if (addr == `AA_ADDR_BC0_PRESET + 1) bc0_preset = {data[3:0], preset_low};
+  if (addr == `AA_ADDR_ORBIT_LAST) orbit_low = 8'(data);
+  if (addr == `AA_ADDR_ORBIT_LAST + 1) orbit_last = {data[3:0], orbit_low};
+endfunction
+
+// Tell the model of every byte that has committed by this cycle
+function automatic void i2c_flush(longint now);
+  while (i2c_pending.size() > 0 && i2c_pending[0].commit <= now) begin
+    i2c_write_t entry = i2c_pending.pop_front();
+    bit ack = aa_model_i2c_write(model, entry.addr, entry.data);
+    if (ack) shadow_write(entry.addr, entry.data);
+    i2c_result_ack[entry.serial] = ack;
+    i2c_result_ready[entry.serial] = 1;
+  end
+endfunction
+
+// Wait a number of cycles, acting just after the clock edge
+task automatic i2c_wait(int cycles);
+  repeat (cycles) @(posedge clk);
+  #2;
+endtask
+
+task automatic i2c_start();
+  sda_drive = 1'b0;
+  i2c_wait(I2C_HALF);
+  scl_drive = 1'b0;
+endtask
+
+task automatic i2c_repeated_start();
+  i2c_wait(I2C_SETUP);
+  sda_drive = 1'b1;
+  i2c_wait(I2C_HALF - I2C_SETUP);
+  scl_drive = 1'b1;
+  i2c_wait(I2C_HALF);
+  i2c_start();
+endtask
+
+task automatic i2c_stop();
+  i2c_wait(I2C_SETUP);
+  sda_drive = 1'b0;
+  i2c_wait(I2C_HALF - I2C_SETUP);
+  scl_drive = 1'b1;
+  i2c_wait(I2C_HALF);
+  sda_drive = 1'b1;
+  i2c_wait(I2C_HALF);
+endtask
+
+// One bit driven by the controller; returns the cycle SCL went high
+task automatic i2c_write_bit(bit value, output longint rise);
+  i2c_wait(I2C_SETUP);
+  sda_drive = value;
+  i2c_wait(I2C_HALF - I2C_SETUP);
+  scl_drive = 1'b1;
+  rise = cyc;
+  i2c_wait(I2C_HALF / 2);
+  if (value && i2c_sda_oe) tb_error("target pulls SDA while the controller sends");
+  i2c_wait(I2C_HALF - I2C_HALF / 2);
+  scl_drive = 1'b0;
+endtask
+
+// One bit driven by the target
+task automatic i2c_read_bit(output bit value);
+  i2c_wait(I2C_SETUP);
+  sda_drive = 1'b1;
+  i2c_wait(I2C_HALF - I2C_SETUP);
+  scl_drive = 1'b1;
+  i2c_wait(I2C_HALF / 2);
+  value = i2c_sda;
+  i2c_wait(I2C_HALF - I2C_HALF / 2);
+  scl_drive = 1'b0;
+endtask
+
+// Send a byte and return the acknowledge and the eighth bit's SCL rise
+task automatic i2c_send(bit [7:0] value, output bit ack, output longint eighth_rise);
+  bit level;
+  for (int k = 7; k >= 0; k--) i2c_write_bit(value[k], eighth_rise);
+  i2c_read_bit(level);
+  ack = ~level;
+endtask
+
+task automatic i2c_receive(bit last, output bit [7:0] value);
+  longint rise;
+  for (int k = 7; k >= 0; k--) i2c_read_bit(value[k]);
+  i2c_write_bit(last, rise);
+endtask
+
+// Address the device and send the pointer
+task automatic i2c_address(int addr, output bit ok);
+  bit ack;
+  longint rise;
+  ok = 1;
+  i2c_start();
+  i2c_send({DEVICE_ADDR, 1'b0}, ack, rise);
+  if (!ack) begin
+    tb_error("device address not acknowledged");
+    ok = 0;
+    return;
+  end
+  i2c_send(8'(addr >> 8), ack, rise);
+  if (!ack) tb_error("pointer high byte not acknowledged");
+  i2c_send(8'(addr), ack, rise);
+  if (!ack) tb_error("pointer low byte not acknowledged");
+  i2c_pointer = addr & 16'hFFFF;
+endtask
+
+// Write bytes from a register address on; the model decides each acknowledge
+task automatic i2c_write(int addr, bit [7:0] data[$]);
+  bit ok;
+  i2c_address(addr, ok);
+  if (ok) begin
+    foreach (data[k]) begin
+      bit ack;
+      longint rise;
+      i2c_write_t entry;
+      i2c_send(data[k], ack, rise);
+      entry.addr = i2c_pointer;
+      entry.data = data[k];
+      entry.commit = rise + `AA_I2C_COMMIT;
+      entry.serial = i2c_sequence++;
+      i2c_pending.push_back(entry);
+      if (!i2c_result_ready.exists(entry.serial)) begin
+        tb_error($sformatf("write to %04h did not commit before its acknowledge", entry.addr));
+      end else if (ack !== i2c_result_ack[entry.serial]) begin
+        tb_error($sformatf("write of %02h to %04h: acknowledge %0b, model %0b", data[k], entry.addr,
+                           ack, i2c_result_ack[entry.serial]));
+      end
+      if (!ack) i2c_refused++;
+      i2c_result_ready.delete(entry.serial);
+      i2c_result_ack.delete(entry.serial);
+      i2c_pointer = (i2c_pointer + 1) & 16'hFFFF;
+      i2c_bytes++;
+    end
+  end
+  i2c_stop();
+endtask
+
+task automatic i2c_write_byte(int addr, int value);
+  bit [7:0] data[$];
+  data.push_back(8'(value));
+  i2c_write(addr, data);
+endtask
+
+// Read bytes from a register address on and compare each with the model
+task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
+  bit ok;
+  bit ack;
+  longint rise;
+  data.delete();
+  i2c_address(addr, ok);
+  if (ok) begin
+    i2c_repeated_start();
+    i2c_send({DEVICE_ADDR, 1'b1}, ack, rise);
+    if (!ack) tb_error("device address for read not acknowledged");
+    for (int k = 0; k < count; k++) begin
+      bit [7:0] value;
+      int expected;
+      i2c_flush(cyc);
+      expected = aa_model_i2c_read(model, i2c_pointer);
+      i2c_receive(k == count - 1, value);
+      if (i2c_check_reads && value !== 8'(expected)) begin
+        tb_error($sformatf("read of %04h gave %02h, model %02h", i2c_pointer, value, 8'(expected)));
+      end
+      data.push_back(value);
+      i2c_pointer = (i2c_pointer + 1) & 16'hFFFF;
+      i2c_bytes++;
+    end
+  end
+  i2c_stop();
+endtask
+
+// Read a 16-bit counter low byte first
+task automatic read_counter(int index, output int value);
+  bit [7:0] data[$];
+  i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
+  value = (data.size() == 2) ? {data[1], data[0]} : -1;
+endtask
