@@ -7,6 +7,10 @@ EXP_SRC := -Irtl/exp -f rtl/exp/aa_exp.f rtl/common/aa_delay.v dv/bind/aa_exp_ch
 
 .PHONY: run-exp run-exp_no_exp
 run-exp:
+	@echo "exp: checking that the committed constant tables match their generator"
+	@mkdir -p $(EXP_DIR)
+	python3 rtl/exp/gen_exp_tables.py --output $(EXP_DIR)/aa_exp_tables.vh
+	cmp rtl/exp/aa_exp_tables.vh $(EXP_DIR)/aa_exp_tables.vh
 	@echo "exp: building the default build in $(EXP_DIR)/default"
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_exp -Mdir $(EXP_DIR)/default -o tb_exp $(EXP_SRC)
 	@echo "exp: running"
