@@ -2,8 +2,6 @@
 `include "aa_defines.vh"
 `include "aa_wts_defines.vh"
 
-// The grid helpers name an argument cell, a configuration keyword since 1364-2001
-`begin_keywords "1364-2001-noconfig"
 module aa_wts_array #(
     parameter integer COUNT = 1,
     parameter integer WIDTH = 8,
@@ -100,4 +98,3 @@ module aa_wts_array #(
   );
 
 endmodule
-`end_keywords
