@@ -1,9 +1,11 @@
 // Exponential stage checker
 `include "aa_defines.vh"
+`include "aa_exp_tables.vh"
 
 module aa_exp_chk (
     input logic                                  clk,
     input logic [               `AA_PHASE_W-1:0] phase,
+    input logic [               `AA_EXP_Y_W-1:0] y,
     input logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0]    exp_energy,
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]    exp_quality,
     input logic [              `AA_NUM_CLUS-1:0] exp_valid,
@@ -12,12 +14,39 @@ module aa_exp_chk (
 
   localparam logic [`AA_EOUT_W-1:0] EOUT_MAX = '1;
 
+  // Factor bounds: exp(-1) and exp(1 - 2^-15) at 20 fraction bits, widened by
+  // the 2^-14 accuracy limit. The linear factor of AA_NO_EXP spans 0 to 65535.
+`ifdef AA_NO_EXP
+  localparam int Y_MIN = 0;
+  localparam int Y_MAX = 65535;
+`else
+  localparam int Y_MIN = 385727;
+  localparam int Y_MAX = 2850412;
+`endif
+
+  // Random power-up state leaves the factor pipeline within two crossings
+  localparam int FLUSH_CYCLES = 2 * `AA_CYCLES;
+
+  int age;
+
   logic started;
 
   // Skip the first edge, where $past has no history
-  initial started = 1'b0;
+  initial begin
+    started = 1'b0;
+    age     = 0;
+  end
 
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (age < FLUSH_CYCLES) age <= age + 1;
+  end
+
+  // Every 16-bit correction is legal, so the factor always lies in range
+  a_factor_range :
+  assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
+    int'(y) >= Y_MIN && int'(y) <= Y_MAX)
+  else $error("exp factor %0d outside %0d to %0d", y, Y_MIN, Y_MAX);
 
   for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_clus
     localparam logic [`AA_PHASE_W-1:0] LOAD_PHASE = `AA_PHASE_W'((`AA_T_EXP + c * `AA_CLUS_STRIDE) % `AA_CYCLES);
@@ -62,6 +91,7 @@ endmodule
 bind aa_exp aa_exp_chk u_exp_chk (
     .clk        (clk),
     .phase      (phase),
+    .y          (y),
     .exp_energy (exp_energy),
     .exp_quality(exp_quality),
     .exp_valid  (exp_valid),
