@@ -1134,6 +1134,36 @@ module aa_ctl_tb;
     check_packing("empty crossing");
   endtask
 
+  // Glitch the packed words for one cycle at each sampling edge
+  task automatic test_staging();
+    bit [127:0] expected;
+    $display("[%0d] test: single-cycle glitches before the output registers", cyc);
+    exp_valid = 3'b111;
+    check_packing("before glitches");
+    expected = expected_words();
+    $assertoff(0, u_out.u_out_chk.a_copies_agree);
+    for (int p = 10; p <= 13; p++) begin
+      wait_phase(p);
+      force u_out.packed_words = ~expected;
+      wait_cycles(1);
+      release u_out.packed_words;
+      repeat (2 * `AA_CYCLES) begin
+        if (m_data !== expected)
+          fail($sformatf("glitch at phase %0d reached m_data: %h", p, m_data));
+        wait_cycles(1);
+      end
+    end
+    wait_phase(2);
+    u_out.g_copy[1].word_reg = ~expected;
+    repeat (2 * `AA_CYCLES) begin
+      if (m_data !== expected) fail($sformatf("upset output copy reached m_data: %h", m_data));
+      wait_cycles(1);
+    end
+    if (u_out.g_copy[1].word_reg !== expected)
+      fail("output copy not reloaded in the next crossing");
+    $asserton(0, u_out.u_out_chk.a_copies_agree);
+  endtask
+
   task automatic test_reset_mid_transaction();
     bit ack;
     bit [7:0] value;
@@ -1188,6 +1218,7 @@ module aa_ctl_tb;
     test_status_and_events();
     test_register_upset();
     test_packing();
+    test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
     wait_cycles(200);
