@@ -37,7 +37,7 @@ module aa_exp (
   localparam integer ENTRY_CYCLE_1 = (ENTRY + STRIDE) % `AA_CYCLES;
   localparam [PHASE_W-1:0] ENTRY_PHASE_0 = ENTRY_CYCLE_0[PHASE_W-1:0];
   localparam [PHASE_W-1:0] ENTRY_PHASE_1 = ENTRY_CYCLE_1[PHASE_W-1:0];
-  localparam SIDE_W = QUAL_W + 1 + FLAG_W;
+  localparam integer SIDE_W = QUAL_W + 1 + FLAG_W;
   localparam [FLAG_W-1:0] OUT_SAT_BIT = {{(FLAG_W - 1) {1'b0}}, 1'b1} << `AA_FLAG_OUT_SAT;
 
 `ifdef AA_NO_EXP
