@@ -80,7 +80,9 @@ Every strobe is examined, whatever its phase:
 * A strobe at another phase whose fast-command word is valid and carries resync
   relocks the phase. Its cycle becomes cycle 0 of a new crossing, and its link
   words and whole fast-command word are taken.
-* Any other strobe at another phase is ignored and counted in ``CNT_STROBE``.
+* Any other strobe at another phase is ignored and counted in ``CNT_STROBE``
+  only. Its fast-command word is not examined further, so it is never counted
+  in ``CNT_FCMD``.
 * A phase 0 without a strobe is counted in ``CNT_STROBE``. The crossing still
   runs with the link words of that cycle and no fast command.
 
@@ -154,7 +156,9 @@ A link is bad in crossing *n* if it has a parity error or a BC error, or it is
 misaligned after step 2. The four cells of a bad link are zero for the crossing.
 Parity and BC errors are counted per link (``CNT_LINK``), set the link's bit in
 ``LINK_ERR_STICKY`` and set the header bit ``LINK_ERROR``. A misaligned link
-sets the header bit ``MISALIGNED`` but is not counted again in every crossing.
+sets the header bit ``MISALIGNED``. Misalignment is not counted in ``CNT_LINK``
+and does not set ``LINK_ERR_STICKY``, and the offset in ``MISALIGN`` reads zero
+while the link is aligned.
 Every cluster whose footprint holds a cell of a bad link carries the link-error
 flag.
 
@@ -477,9 +481,16 @@ register's width read as zero and are ignored on write.
 
 A register wider than eight bits occupies consecutive addresses, least
 significant byte first. Writes to its bytes collect in a holding register and
-the whole value commits when its most significant byte is written. A read of a
-counter's low byte captures its high byte, which the next read of the high byte
-returns, so a counter read low byte first is consistent.
+the whole value commits when its most significant byte is written. The holding
+register has one lane per byte position, and the control space and the bank
+space each have their own. A byte at position *p* of a constant is kept in lane
+*p*, and the last byte commits together with lanes 0 to *p* - 1 as they stand,
+whichever constant wrote them. A commit does not clear the lanes, so you should
+write every byte of a constant, lowest first, as auto-increment does.
+
+A read of a counter's low byte captures its high byte in one snapshot register
+shared by all counters, and the next read of a counter's high byte returns the
+snapshot. A counter read low byte first is therefore consistent.
 
 Control space
 ^^^^^^^^^^^^^
@@ -579,7 +590,9 @@ as calibrated.
 A bank write is refused when it addresses the active bank, when a swap is
 armed, or while ``STATUS.WRITE_BLOCKED`` holds after a swap. The blocked window
 after a swap in crossing *n* ends at the start of crossing *n* + 10, because
-crossings started before the swap still read the old bank until then. A refused
+crossings started before the swap still read the old bank until then. The
+window counts crossing starts, relock crossings included. Unused offsets inside
+a bank follow the same rules as the constants. A refused
 byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
 ``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
 bank are always allowed and return the committed values.
