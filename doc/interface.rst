@@ -476,7 +476,8 @@ Register map
 
 Addresses are 16 bits. The control space 0x0000 to 0x00FF holds 8-bit registers
 of aa_ctl. The bank space 0x8000 to 0xBFFF holds the two banks. Unused addresses
-read as zero, and writes to them are acknowledged and dropped. Bits above a
+read as zero. Writes to unused addresses are dropped, and are acknowledged
+unless a bank rule below refuses them. Bits above a
 register's width read as zero and are ignored on write.
 
 A register wider than eight bits occupies consecutive addresses, least
