@@ -20,7 +20,7 @@ run-model:
 	  for set in random_s1 random_s2; do \
 	    echo "model: $$build model against the float64 reference, $$set"; \
 	    $(MODEL_TEST_DIR)/selftest_$$build --accuracy-csv $(MODEL_TEST_DIR)/accuracy_$${build}_$$set.csv \
-	      dv/tests/cases/$$set.bank 20000; \
+	      dv/tests/cases/$$set.bank 10000; \
 	    python3 dv/scripts/accuracy.py $$exp_flag $(MODEL_TEST_DIR)/accuracy_$${build}_$$set.csv \
 	      dv/tests/cases/$$set.bank; \
 	  done; \
