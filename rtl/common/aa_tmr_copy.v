@@ -6,7 +6,7 @@ module aa_tmr_copy #(
 ) (
     input  wire             clk,
     input  wire             rst,
-    input  wire             we,
+    input  wire [WIDTH-1:0] we,
     input  wire [WIDTH-1:0] d,
     input  wire [WIDTH-1:0] copy_a,
     input  wire [WIDTH-1:0] copy_b,
@@ -21,8 +21,8 @@ module aa_tmr_copy #(
   // Vote the three copies
   assign voted = (copy_a & copy_b) | (copy_b & copy_c) | (copy_a & copy_c);
 
-  // Refresh from the own voter unless written
-  assign value_next = we ? d : voted;
+  // Refresh from the own voter except the written bits
+  assign value_next = (we & d) | (~we & voted);
 
   always @(posedge clk) begin
     if (rst) begin
