@@ -191,9 +191,7 @@ module aa_ctl_tb;
       .out_upset       (out_upset)
   );
 
-  // ------------------------------------------------------------------
   // Bench model of the crossing grid and the register file
-  // ------------------------------------------------------------------
 
   int origin = 0;
   int lock_cycle = -1;
@@ -408,9 +406,7 @@ module aa_ctl_tb;
     end
   end
 
-  // ------------------------------------------------------------------
   // Crossing strobes
-  // ------------------------------------------------------------------
 
   bit auto_strobe = 1'b0;
   bit skip_strobe = 1'b0;
@@ -462,9 +458,7 @@ module aa_ctl_tb;
     wait_phase(1);
   endtask
 
-  // ------------------------------------------------------------------
   // Bank store model
-  // ------------------------------------------------------------------
 
   bit wts_refuse = 1'b0;
   int wts_latency = 3;
@@ -503,9 +497,7 @@ module aa_ctl_tb;
     end
   end
 
-  // ------------------------------------------------------------------
   // I2C controller
-  // ------------------------------------------------------------------
 
   int eighth_rise = -1;
   int data_pointer = 0;
@@ -651,9 +643,7 @@ module aa_ctl_tb;
     else $display("[%0d] %s = %0d", cyc, name, value);
   endtask
 
-  // ------------------------------------------------------------------
   // Output packing reference
-  // ------------------------------------------------------------------
 
   function automatic bit [127:0] expected_words();
     bit [127:0] words;
@@ -770,9 +760,7 @@ module aa_ctl_tb;
     $display("[%0d] packing %s: %h", cyc, name, m_data);
   endtask
 
-  // ------------------------------------------------------------------
   // Tests
-  // ------------------------------------------------------------------
 
   task automatic do_reset(int cycles);
     @(posedge clk);
