@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Mutant candidates, fault picking and application to a copy of the tree."""
+import os
 import re
 import sys
 
@@ -53,6 +54,9 @@ def candidates(paths):
 def apply(root, path, line, old, new):
     """Replace the drawn line, or the nearest identical one if it moved."""
     full = f"{root}/{path}"
+    if not os.path.isfile(full):
+        print(f"mutate.py: {full} is missing", file=sys.stderr)
+        sys.exit(2)
     with open(full) as source:
         lines = source.read().split("\n")
     matches = [index for index, text in enumerate(lines) if text == old]
