@@ -69,7 +69,8 @@ a reset of one clock domain alone is this hardware reset.
 Phase lock
 ^^^^^^^^^^
 
-After reset the phase is unlocked. The first strobe locks it: that strobe's
+After reset the phase is unlocked and held at 0, so no unit starts a crossing
+and the link delay lines stay cleared. The first strobe locks it: that strobe's
 cycle becomes cycle 0 of a crossing, and its link words and fast-command word
 are taken. From then on the phase counter runs freely, and a crossing starts at
 every phase 0 whether or not a strobe arrives.
@@ -166,8 +167,9 @@ Bunch counter
 ^^^^^^^^^^^^^
 
 The bunch counter gives each crossing a 12-bit BC. After hardware reset the first
-crossing has BC 0. Each further crossing has the previous BC plus one, or 0 after
-``ORBIT_LAST``. A crossing that carries BC0 has BC = ``BC0_PRESET`` instead. The
+crossing has BC 0. Each further crossing has the previous BC plus one, or 0 when the previous BC
+equals ``ORBIT_LAST`` (a counter beyond a lowered ``ORBIT_LAST`` runs on to
+4095 and wraps to 0). A crossing that carries BC0 has BC = ``BC0_PRESET`` instead. The
 counter therefore wraps by itself at the programmed orbit length, and a lost BC0
 command costs only its own alignment check. A relock does not change the counter.
 
@@ -465,9 +467,10 @@ new level once it has been stable for 32 cycles. The target samples SDA and
 drives it only through the filtered levels. The bus controller must therefore
 hold SCL low and high for at least 96 cycles each (about 171 ns) and keep SDA
 stable for at least 48 cycles before and after each SCL edge.
-A written data byte commits exactly ``I2C_COMMIT`` = 40 cycles after the first
-rising edge of ``clk`` at which the ``i2c_scl`` pin is high for the byte's eighth
-data bit. Register state read by the links is sampled in cycle 1 of every
+A written control-space byte commits exactly ``I2C_COMMIT`` = 40 cycles after
+the first rising edge of ``clk`` at which the ``i2c_scl`` pin is high for the
+byte's eighth data bit. A bank-space byte is judged against the bank rules and
+commits one cycle later. Register state read by the links is sampled in cycle 1 of every
 crossing, so a write that commits at the end of cycle 0 of crossing *n* or
 earlier applies from crossing *n*.
 
@@ -489,9 +492,11 @@ space each have their own. A byte at position *p* of a constant is kept in lane
 whichever constant wrote them. A commit does not clear the lanes, so you should
 write every byte of a constant, lowest first, as auto-increment does.
 
-A read of a counter's low byte captures its high byte in one snapshot register
-shared by all counters, and the next read of a counter's high byte returns the
-snapshot. A counter read low byte first is therefore consistent.
+A read of a counter's low byte captures its high byte in a snapshot register,
+which remembers the counter it came from. A read of that counter's high byte
+returns the snapshot until the next low-byte read, and a read of another
+counter's high byte returns its live value. A counter read low byte first is
+therefore consistent.
 
 Control space
 ^^^^^^^^^^^^^
@@ -630,7 +635,8 @@ Requests                                           Outcome
 =================================================  ===================================================
 I2C write and upset of the same copy in one cycle  the write wins in all three copies; the correction
                                                    event may or may not be counted
-Counter increment and clear in one cycle           the clear wins, the increment is lost
+Counter increment and clear in one cycle           the clear wins, the increment is lost,
+                                                   and likewise for sticky status bits
 Bank swap and resync in one crossing               the swap executes for the relocked crossing
 Bank swap and ``CTRL.ARM`` write in one cycle      the command sees the armed state before the write
 Bank write inside the blocked window               refused as above
@@ -638,6 +644,9 @@ Register write and crossing start                  the write applies from the fi
                                                    cycle 1 follows the commit
 Resync and link reset in one crossing              both act, then the crossing's words are taken
 Two strobes closer than 14 cycles                  the second is examined as a strobe at another phase
+Relock strobe in old phase 13                      the output due at the old phase 0, which falls in
+                                                   the relock cycle, is still sent with ``m_valid``
+Write to a read-only register                      acknowledged and dropped
 =================================================  ===================================================
 
 Internal schedule

@@ -236,6 +236,7 @@ typedef struct aa_ref {
   int unarmed_swap;
   uint16_t counter[AA_NUM_COUNTERS];
   uint8_t counter_snapshot;
+  int counter_snapshot_owner; /* counter index plus one, 0 for none */
 
   /* Link delay lines, entry 0 is the newest word */
   uint32_t delay_line[AA_NUM_LINKS][AA_MAX_DELAY + 1];

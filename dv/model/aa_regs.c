@@ -151,9 +151,12 @@ int aa_ref_i2c_read(aa_ref *m, int addr) {
     int index = (addr - AA_ADDR_COUNTERS) / 2;
     if ((addr & 1) == 0) {
       m->counter_snapshot = (uint8_t)(m->counter[index] >> 8);
+      m->counter_snapshot_owner = index + 1;
       return m->counter[index] & 0xFF;
     }
-    return m->counter_snapshot;
+    /* The snapshot answers only the high byte of the counter it was taken from */
+    if (m->counter_snapshot_owner == index + 1) return m->counter_snapshot;
+    return (m->counter[index] >> 8) & 0xFF;
   }
 
   if (addr >= AA_ADDR_LINK_DELAY && addr < AA_ADDR_LINK_DELAY + AA_NUM_LINKS)
