@@ -42,7 +42,7 @@ module aa_ctl_chk (
       phase
   ) == PHASE_LAST) ? '0 : $past(
       phase
-  ) + 1'b1)) || (phase == 1))
+  ) + 1'b1)) || (phase == 1) || (!locked && phase == 0))
   else $error("phase stepped from %0d to %0d", $past(phase), phase);
 
   // A lock is never lost

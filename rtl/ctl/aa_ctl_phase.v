@@ -96,7 +96,10 @@ module aa_ctl_phase (
 
   // Correct the phase in the cycle of a lock
   assign phase_out = (lock_now || relock_now) ? PHASE_START : phase_reg;
-  assign phase_next = (phase_out == PHASE_LAST) ? {`AA_PHASE_W{1'b0}} : phase_out + 4'd1;
+
+  // Hold phase 0 until the first lock, so no unit starts a crossing before it
+  assign phase_next = (!locked_reg && !lock_now) ? {`AA_PHASE_W{1'b0}} :
+                      (phase_out == PHASE_LAST) ? {`AA_PHASE_W{1'b0}} : phase_out + 4'd1;
 
   aa_tmr_reg #(
       .WIDTH(`AA_PHASE_W)

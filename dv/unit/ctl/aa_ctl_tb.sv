@@ -317,7 +317,7 @@ module aa_ctl_tb;
       checked_cycles++;
 
       // Grid, lock and fill
-      if (int'(phase) != phase_of(c))
+      if (int'(phase) != ((lock_cycle >= 0 && c > lock_cycle) ? phase_of(c) : 0))
         fail($sformatf("phase %0d, expected %0d", phase, phase_of(c)));
       if (locked !== (lock_cycle >= 0 && c >= lock_cycle + 2))
         fail($sformatf("locked %0d unexpected", locked));
