@@ -28,8 +28,10 @@ TOP_TESTS  :=
 
 all: lint elab test
 
-# Everything CI runs
-ci: lint elab test
+# Everything CI runs, lint and elaboration of the three builds side by side
+ci:
+	$(MAKE) -j 6 lint elab
+	$(MAKE) test
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -53,8 +55,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build clean"
 
 # Self-checking unit and top-level tests
+# Unit benches and the top-level build first, then the top-level runs
 test:
-	dv/scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	dv/scripts/run_tests.sh $(UNIT_TESTS) $(if $(TOP_TESTS),top_build -- $(TOP_TESTS))
+
+run-top_build: $(if $(TOP_TESTS),top-build)
 
 unit:
 	dv/scripts/run_tests.sh $(UNIT_TESTS)

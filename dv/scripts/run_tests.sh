@@ -1,23 +1,52 @@
 #!/usr/bin/env bash
-# Run test targets, tally them and honour the known-issues list
+# Run test targets in parallel, tally them and honour the known-issues list
 set -u
 cd "$(dirname "$0")/../.."
 known_file=dv/known_failing.txt
 log_dir=build/logs
+parallel=${TEST_PARALLEL:-4}
 mkdir -p "$log_dir"
-passed=0
-failed=0
-known=0
-failed_names=""
-for test in "$@"; do
-  echo "=== $test"
+
+# Run one test target and record its result
+run_one() {
+  local test=$1 start result
   start=$(date +%s)
   if make --no-print-directory "run-$test" >"$log_dir/$test.log" 2>&1; then
     result=pass
   else
     result=fail
   fi
-  took=$(( $(date +%s) - start ))
+  echo "$result $(( $(date +%s) - start ))" >"$log_dir/$test.result"
+  echo "done $test: $result after $(( $(date +%s) - start ))s"
+}
+
+# A -- argument waits for every earlier target before the later ones start
+tests=()
+echo "tests: running $parallel targets at a time"
+running=0
+for test in "$@"; do
+  if [ "$test" = "--" ]; then
+    wait
+    running=0
+    continue
+  fi
+  tests+=("$test")
+  rm -f "$log_dir/$test.result"
+  run_one "$test" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+known=0
+failed_names=""
+for test in "${tests[@]}"; do
+  read -r result took < "$log_dir/$test.result" 2>/dev/null || { result=fail; took=0; }
   listed=0
   if [ -f "$known_file" ] && grep -q "^$test " "$known_file"; then
     listed=1

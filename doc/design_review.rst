@@ -1,0 +1,147 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and worked concrete cases through it. A second review of the plan
+added cases 15 to 18. Every case below failed on the plan as first written. The
+table gives the fix that is now in the specification and the test or run that
+covers it. Test names are make targets of the form ``run-<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A shower crossing followed by an empty one: the cluster unit read the
+       calibrated energies after they already held the next crossing, so the
+       cluster summed to zero. Link-error bits, BC and status had no path past
+       calibration.
+     - serious
+     - Every unit forwards the crossing record in its own pipeline registers,
+       and the cluster unit forms the per-cluster link-error flag.
+     - top_shower_empty, top_link_errors
+   * - 2
+     - The quality and saturation flags of a slot reached the output unit from
+       a later crossing, so a good cluster was cut.
+     - serious
+     - Quality and late flags travel with their cluster through both network
+       units and the exponential stage.
+     - top_random, mac
+   * - 3
+     - An exponential input of 2.0 was clamped at the hyperbolic convergence
+       limit, so most of the 16-bit input range failed by construction.
+     - serious
+     - The log correction is signed Q15 (-1 to 1), wholly inside convergence.
+       The head's saturation is the exp clamp.
+     - exp, top_random
+   * - 4
+     - A 2^-14 exponential error moves a corrected energy of 48,000 by 3.8 LSB,
+       and merging four full-width iterations needs about 3.8 ns.
+     - serious
+     - Internal budget of about 2^-17. The merged stage takes its directions
+       from parallel compares and its values from constant tables.
+     - exp, top_accuracy
+   * - 5
+     - One saturated cell with any correction exceeded 16 bits, so every large
+       cluster saturated and the energy order became a tie-break.
+     - serious
+     - The corrected energy is in units of 2^k raw LSB with k in the OUT
+       section.
+     - top_max_exponent
+   * - 6
+     - Synthesis merges identical copies and voters, so timing and area would
+       describe a design without redundancy.
+     - serious
+     - Each copy is a kept leaf cell with its own reset tree.
+     - not run: the synthesis flop-count check is not built yet
+   * - 7
+     - A glitch on the input of a single output register was latched and held
+       for the whole crossing.
+     - serious
+     - Three staging copies and three output registers, voted at the port
+       (see cases 15 and 16 for the final timing).
+     - top_campaign
+   * - 8
+     - Layer-one constants are read over fifteen cycles, so a swap between two
+       reads mixed two banks in one crossing.
+     - serious
+     - A ten-entry triplicated bank history. Every section bus carries the bank
+       of the crossing its reader serves.
+     - top_swaps, wts
+   * - 9
+     - A neighbor-table write landed between seeding and clustering, so one
+       crossing used two tables.
+     - serious
+     - Every constant read after the receiver is banked and changes only by
+       swap. Registers read by the receiver apply from the next crossing.
+     - top_bank_i2c, top_swaps
+   * - 10
+     - A two-byte bias written to the inactive bank was split by a swap between
+       its bytes.
+     - serious
+     - Swaps are armed over I2C, bank writes are refused while armed and for
+       ten crossings after a swap, and multi-byte constants commit on their
+       last byte.
+     - top_bank_i2c, wts
+   * - 11
+     - A single upset in the reset synchronizer reset all copies of every
+       triplicated register without any correction being counted.
+     - serious
+     - Three reset synchronizers and trees. Tree k resets copy k.
+     - top_campaign
+   * - 12
+     - A word with a parity error at BC0 marked a healthy link misaligned until
+       the next resync.
+     - serious
+     - The BC0 check uses good-parity words only, and a matching BC0 clears the
+       state.
+     - top_bc0_header
+   * - 13
+     - Empty slots took a reciprocal and a log of zero and raised saturation
+       flags and counts.
+     - minor
+     - Slot valid bits from seeding. Empty slots have zero features, raise no
+       flag, count nothing and are sent as zero words.
+     - top_empty, top_counters, feat
+   * - 14
+     - A programmed footprint of 43 saturated cells wrapped a 23-bit cluster sum
+       and broke the energy invariant.
+     - minor
+     - Cluster, ring and crossing sums are 24 bits.
+     - clus (dense table, every cell saturated)
+   * - 15
+     - In cycle 140 the port vote still held the previous crossing's word in
+       one copy, so one glitch at cycle 138 corrupted the word taken with
+       m_valid.
+     - serious
+     - Staging copies load at the ends of cycles 136, 137 and 138, and all
+       three output registers load together at the end of cycle 139.
+     - top_campaign
+   * - 16
+     - A glitch at the load of the single hold register was sampled three
+       times, so all three copies carried it.
+     - serious
+     - The hold register is removed. Each staging copy samples the packing
+       logic at its own edge from result registers that are stable for the
+       three edges.
+     - top_campaign
+   * - 17
+     - Fast commands were sampled only at the old phase 0, so after the strobe
+       moved a resync could never arrive and only a hardware reset recovered
+       the block.
+     - serious
+     - Every strobe is examined. A valid resync at another phase relocks the
+       phase and its crossing is taken.
+     - top_strobe, ctl
+   * - 18
+     - One corrupted BC0 command left the bunch counter running past the orbit,
+       so every link mismatched and all energy was zeroed for a whole orbit.
+     - serious
+     - The bunch counter wraps by itself after ``ORBIT_LAST``, so BC0 only
+       reloads it and runs the alignment check.
+     - top_lost_bc0, ctl
