@@ -167,3 +167,23 @@ fixed latency of ten crossings                      every test          ``make t
 
 Results are kept in the known-issues list and in the README, each with the
 make target that measured it.
+
+Status
+------
+
+No top-level test has run yet. The testbench and the Verilator front end
+accept the whole design with every checker and injector, but the C++ build of
+the whole design, about 200 MB of generated source, had not finished when
+this status was written, so there is no pass or fail to report for any test.
+Every ``top_`` test therefore stands in the known-issues list until it runs.
+
+The following points are known weak and will be settled by the first runs:
+
+* the run time of each test, and whether ``top_bank_i2c`` (about 18 million
+  cycles for two full banks written and read over I2C) and ``top_accuracy``
+  fit the CI budget,
+* the upset counters are checked only within bounds, because the testbench
+  cannot tell register-file copies from control-state copies by path,
+* a hardware reset is started only at phase 4, because the specification
+  does not say whether a strobe in the second cycle after ``rst`` rises is
+  taken.

@@ -14,18 +14,18 @@ module aa_tb;
   localparam bit [6:0] DEVICE_ADDR = 7'h2C;
 
   // Device ports
-  logic                  clk;
-  logic                  rst;
-  logic                  s_strobe;
+  logic                   clk;
+  logic                   rst;
+  logic                   s_strobe;
   logic [`AA_LINKS_W-1:0] s_link_data;
   logic [ `AA_FCMD_W-1:0] s_fcmd;
-  logic                  scl_drive;
-  logic                  sda_drive;
-  wire                   i2c_scl;
-  wire                   i2c_sda;
-  wire                   i2c_sda_oe;
+  logic                   scl_drive;
+  logic                   sda_drive;
+  wire                    i2c_scl;
+  wire                    i2c_sda;
+  wire                    i2c_sda_oe;
   wire  [  `AA_OUT_W-1:0] m_data;
-  wire                   m_valid;
+  wire                    m_valid;
 
   // Open-drain bus: the pin is low when either side pulls it
   assign i2c_scl = scl_drive;

@@ -377,6 +377,7 @@ task automatic test_counters();
   missing_strobes = 1;
   armed_swap();
   write_constant(`AA_BANK_A_BASE + `AA_OFS_ESHIFT, 1, 2);
+  payload_mode = PAY_EMPTY;
   run_crossings(12);
   check_counters();
   $display("[%0d] clear counters and sticky status", cyc);
@@ -398,6 +399,8 @@ task automatic test_random();
     queue_crossing(0, '0, fcmd_word($urandom_range(1), 1, $urandom_range(1), 0), '0);
   end
   link_error_percent = 0;
+  payload_mode = PAY_EMPTY;
+  bc0_every = 0;
   run_crossings(20);
   check_counters();
 endtask
