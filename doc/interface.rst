@@ -58,8 +58,11 @@ Reset
 ^^^^^
 
 ``rst`` passes through three reset synchronizers of two flip-flops each, which
-drive three reset trees. The block is in reset from the second edge after
-``rst`` rises until the second edge after it falls. Hardware reset returns every
+drive three reset trees. The block is in reset in every cycle that follows the
+second rising edge of ``clk`` at which ``rst`` is sampled high, until the second
+rising edge at which it is sampled low. Inputs sampled in a cycle in reset are
+ignored. Inputs sampled in the first cycle after reset are taken normally, so a
+strobe in that cycle locks the phase. Hardware reset returns every
 register to its default in the register tables, clears the link delay lines to
 all-zero words, unlocks the phase and clears the fill counter. During reset and
 until the phase locks, ``m_valid`` is low, ``m_data`` is zero, ``i2c_sda_oe`` is
