@@ -1,6 +1,4 @@
 // Banked store backdoor loader
-// From the testbench call u_wts.u_backdoor.write_const(bank, offset, value) or write_byte(bank,
-// offset, data) while the access port is idle. Each call takes one clock cycle and ignores the bank rules.
 `include "aa_defines.vh"
 
 module aa_wts_backdoor (
@@ -95,6 +93,8 @@ module aa_wts_backdoor (
   endfunction
 
   // Commit a whole constant through the write strobes of the store
+  // Call it only while the access port is idle, because it drives the commit nets of the port for one
+  // cycle. It ignores the bank rules and writes all three copies.
   task automatic write_const(input bit bank, input int offset, input logic [47:0] value);
     int array;
     int index;

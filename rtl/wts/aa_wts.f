@@ -1,6 +1,5 @@
 +incdir+rtl/wts
-rtl/wts/aa_wts_or_bytes.v
-rtl/wts/aa_wts_const.v
+rtl/wts/aa_wts_fold.v
 rtl/wts/aa_wts_array.v
 rtl/wts/aa_wts_store.v
 rtl/wts/aa_wts_swap.v

@@ -53,7 +53,7 @@ module aa_wts (
   localparam [`AA_REG_ADDR_W-1:0] BANK_BASE = `AA_BANK_A_BASE;
   localparam integer REQUEST_W = 4 + OFFSET_W + 8;
   localparam integer READ_W = 8 * `AA_WTS_ARRAYS;
-  localparam integer STORE_MM_W = 2 * `AA_WTS_CONSTS;
+  localparam integer STORE_MM_W = 2 * `AA_WTS_ARRAYS;
   localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 3;
 
   // Request fields
@@ -250,11 +250,12 @@ module aa_wts (
   );
 
   // Merge the read and answer
-  aa_wts_or_bytes #(
-      .COUNT(`AA_WTS_ARRAYS)
-  ) u_read_or (
-      .lanes(read_reg),
-      .q    (read_merged)
+  aa_wts_fold #(
+      .COUNT(`AA_WTS_ARRAYS),
+      .WIDTH(8)
+  ) u_read_fold (
+      .fields(read_reg),
+      .q     (read_merged)
   );
 
   assign response_next = {
@@ -281,9 +282,11 @@ module aa_wts (
   assign wts_rdata = response_reg[RSP_DATA+:8];
 
   // Merge the copy comparisons of the WTS group
+  // Use a fan-in of four, which gives three register levels and keeps each event exactly four
+  // cycles after its cycle of disagreement.
   aa_or_tree #(
       .WIDTH(UPSET_W),
-      .FANIN(16)
+      .FANIN(4)
   ) u_upset_tree (
       .clk(clk),
       .d({

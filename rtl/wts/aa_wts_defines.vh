@@ -17,11 +17,8 @@
 `define AA_RD_OUT_K         10
 `define AA_RD_OUT_Q         11
 
-// Constant arrays and constants of one bank
+// Constant arrays of one bank
 `define AA_WTS_ARRAYS       21
-`define AA_WTS_CONSTS       (3 * `AA_NUM_CELLS + 1 + 3 * `AA_NUM_FEAT + `AA_L1_N * `AA_L1_IN + \
-                             3 * `AA_L1_N + `AA_L2_N * `AA_L2_IN + 3 * `AA_L2_N + \
-                             `AA_HEAD_N * `AA_HEAD_IN + 3 * `AA_HEAD_N + 2)
 
 // Holding register, one byte per position below the last byte
 `define AA_WTS_HOLD_BYTES   5

@@ -12,7 +12,7 @@ module aa_wts_store (
     input  wire                                      write_b,
     input  wire                                      read_bank,
     input  wire [               `AA_WTS_READERS-1:0] reader_bank,
-    output wire [              2*`AA_WTS_CONSTS-1:0] mismatch,
+    output wire [              2*`AA_WTS_ARRAYS-1:0] mismatch,
     output wire [            `AA_WTS_HOLD_BYTES-1:0] hold_hit,
     output wire [              8*`AA_WTS_ARRAYS-1:0] read_bytes,
     output wire [      `AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain,
@@ -43,12 +43,37 @@ module aa_wts_store (
   localparam integer NUM_L2W = `AA_L2_N * `AA_L2_IN;
   localparam integer NUM_HW = `AA_HEAD_N * `AA_HEAD_IN;
 
-  // Mismatch bits per array, two per constant
-  localparam integer MM_CAL = 2 * (2 * `AA_NUM_CELLS + 1 + `AA_NUM_CELLS);
-  localparam integer MM_FEAT = 2 * 3 * `AA_NUM_FEAT;
-  localparam integer MM_L1 = 2 * (NUM_L1W + 3 * `AA_L1_N);
-  localparam integer MM_L2 = 2 * (NUM_L2W + 3 * `AA_L2_N);
-  localparam integer MM_HEAD = 2 * (NUM_HW + 3 * `AA_HEAD_N);
+  `include "aa_grid.vh"
+
+  // Default neighbor table, one row per cell
+  // Look the coordinates up once per cell instead of calling aa_hex_row for every row, because the
+  // whole table in one call exceeds the constant evaluation step limit of slang.
+  function [`AA_NBR_W-1:0] hex_table;
+    input integer rows;
+    integer row;
+    integer other;
+    integer du;
+    integer dv;
+    integer cell_u[0:`AA_NUM_CELLS-1];
+    integer cell_v[0:`AA_NUM_CELLS-1];
+    begin
+      for (row = 0; row < rows; row = row + 1) begin
+        cell_u[row] = aa_cell_u(row);
+        cell_v[row] = aa_cell_v(row);
+      end
+      hex_table = {`AA_NBR_W{1'b0}};
+      for (row = 0; row < rows; row = row + 1) begin
+        for (other = 0; other < rows; other = other + 1) begin
+          du = cell_u[other] - cell_u[row];
+          dv = cell_v[other] - cell_v[row];
+          hex_table[`AA_NUM_CELLS*row+other] = ((du == 1 || du == -1) && dv == 0) ||
+              (du == 0 && (dv == 1 || dv == -1)) || (du == dv && (du == 1 || du == -1));
+        end
+      end
+    end
+  endfunction
+
+  localparam [`AA_NBR_W-1:0] HEX_TABLE = hex_table(`AA_NUM_CELLS);
 
   // Bank A and bank B images
   wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] gain_a;
@@ -121,7 +146,7 @@ module aa_wts_store (
       .WIDTH      (`AA_GAIN_W),
       .BASE       (`AA_OFS_GAIN),
       .STRIDE     (2),
-      .RESET_VALUE(`AA_GAIN_ONE)
+      .RESET_VALUE({`AA_NUM_CELLS{`AA_GAIN_ONE}})
   ) u_gain (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -132,7 +157,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (gain_a),
       .value_b     (gain_b),
-      .mismatch    (mismatch[0+:2*`AA_NUM_CELLS]),
+      .mismatch    (mismatch[0*2+:2]),
       .hold_hit    (array_hold_hit[0*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[0*8+:8])
   );
@@ -152,7 +177,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (thr_a),
       .value_b     (thr_b),
-      .mismatch    (mismatch[2*`AA_NUM_CELLS+:2*`AA_NUM_CELLS]),
+      .mismatch    (mismatch[1*2+:2]),
       .hold_hit    (array_hold_hit[1*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[1*8+:8])
   );
@@ -173,17 +198,17 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (seed_thr_a),
       .value_b     (seed_thr_b),
-      .mismatch    (mismatch[4*`AA_NUM_CELLS+:2]),
+      .mismatch    (mismatch[2*2+:2]),
       .hold_hit    (array_hold_hit[2*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[2*8+:8])
   );
 
   aa_wts_array #(
-      .COUNT    (`AA_NUM_CELLS),
-      .WIDTH    (`AA_NUM_CELLS),
-      .BASE     (`AA_OFS_NBR),
-      .STRIDE   (6),
-      .HEX_TABLE(1)
+      .COUNT      (`AA_NUM_CELLS),
+      .WIDTH      (`AA_NUM_CELLS),
+      .BASE       (`AA_OFS_NBR),
+      .STRIDE     (6),
+      .RESET_VALUE(HEX_TABLE)
   ) u_nbr (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -194,7 +219,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (nbr_a),
       .value_b     (nbr_b),
-      .mismatch    (mismatch[4*`AA_NUM_CELLS+2+:2*`AA_NUM_CELLS]),
+      .mismatch    (mismatch[3*2+:2]),
       .hold_hit    (array_hold_hit[3*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[3*8+:8])
   );
@@ -215,7 +240,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (feat_offset_a),
       .value_b     (feat_offset_b),
-      .mismatch    (mismatch[MM_CAL+:2*`AA_NUM_FEAT]),
+      .mismatch    (mismatch[4*2+:2]),
       .hold_hit    (array_hold_hit[4*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[4*8+:8])
   );
@@ -235,7 +260,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (feat_scale_a),
       .value_b     (feat_scale_b),
-      .mismatch    (mismatch[MM_CAL+2*`AA_NUM_FEAT+:2*`AA_NUM_FEAT]),
+      .mismatch    (mismatch[5*2+:2]),
       .hold_hit    (array_hold_hit[5*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[5*8+:8])
   );
@@ -255,7 +280,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (feat_shift_a),
       .value_b     (feat_shift_b),
-      .mismatch    (mismatch[MM_CAL+4*`AA_NUM_FEAT+:2*`AA_NUM_FEAT]),
+      .mismatch    (mismatch[6*2+:2]),
       .hold_hit    (array_hold_hit[6*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[6*8+:8])
   );
@@ -276,7 +301,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l1_weight_a),
       .value_b     (l1_weight_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+:2*NUM_L1W]),
+      .mismatch    (mismatch[7*2+:2]),
       .hold_hit    (array_hold_hit[7*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[7*8+:8])
   );
@@ -296,7 +321,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l1_bias_a),
       .value_b     (l1_bias_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+2*NUM_L1W+:2*`AA_L1_N]),
+      .mismatch    (mismatch[8*2+:2]),
       .hold_hit    (array_hold_hit[8*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[8*8+:8])
   );
@@ -316,7 +341,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l1_mult_a),
       .value_b     (l1_mult_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+2*NUM_L1W+2*`AA_L1_N+:2*`AA_L1_N]),
+      .mismatch    (mismatch[9*2+:2]),
       .hold_hit    (array_hold_hit[9*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[9*8+:8])
   );
@@ -336,7 +361,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l1_shift_a),
       .value_b     (l1_shift_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+2*NUM_L1W+4*`AA_L1_N+:2*`AA_L1_N]),
+      .mismatch    (mismatch[10*2+:2]),
       .hold_hit    (array_hold_hit[10*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[10*8+:8])
   );
@@ -357,7 +382,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l2_weight_a),
       .value_b     (l2_weight_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+:2*NUM_L2W]),
+      .mismatch    (mismatch[11*2+:2]),
       .hold_hit    (array_hold_hit[11*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[11*8+:8])
   );
@@ -377,7 +402,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l2_bias_a),
       .value_b     (l2_bias_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+2*NUM_L2W+:2*`AA_L2_N]),
+      .mismatch    (mismatch[12*2+:2]),
       .hold_hit    (array_hold_hit[12*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[12*8+:8])
   );
@@ -397,7 +422,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l2_mult_a),
       .value_b     (l2_mult_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+2*NUM_L2W+2*`AA_L2_N+:2*`AA_L2_N]),
+      .mismatch    (mismatch[13*2+:2]),
       .hold_hit    (array_hold_hit[13*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[13*8+:8])
   );
@@ -417,7 +442,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (l2_shift_a),
       .value_b     (l2_shift_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+2*NUM_L2W+4*`AA_L2_N+:2*`AA_L2_N]),
+      .mismatch    (mismatch[14*2+:2]),
       .hold_hit    (array_hold_hit[14*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[14*8+:8])
   );
@@ -438,7 +463,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (head_weight_a),
       .value_b     (head_weight_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+:2*NUM_HW]),
+      .mismatch    (mismatch[15*2+:2]),
       .hold_hit    (array_hold_hit[15*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[15*8+:8])
   );
@@ -458,7 +483,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (head_bias_a),
       .value_b     (head_bias_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+2*NUM_HW+:2*`AA_HEAD_N]),
+      .mismatch    (mismatch[16*2+:2]),
       .hold_hit    (array_hold_hit[16*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[16*8+:8])
   );
@@ -478,7 +503,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (head_mult_a),
       .value_b     (head_mult_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+2*NUM_HW+2*`AA_HEAD_N+:2*`AA_HEAD_N]),
+      .mismatch    (mismatch[17*2+:2]),
       .hold_hit    (array_hold_hit[17*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[17*8+:8])
   );
@@ -498,7 +523,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (head_shift_a),
       .value_b     (head_shift_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+2*NUM_HW+4*`AA_HEAD_N+:2*`AA_HEAD_N]),
+      .mismatch    (mismatch[18*2+:2]),
       .hold_hit    (array_hold_hit[18*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[18*8+:8])
   );
@@ -519,7 +544,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (qthr_a),
       .value_b     (qthr_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+MM_HEAD+:2]),
+      .mismatch    (mismatch[19*2+:2]),
       .hold_hit    (array_hold_hit[19*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[19*8+:8])
   );
@@ -539,7 +564,7 @@ module aa_wts_store (
       .read_bank   (read_bank),
       .value_a     (eshift_a),
       .value_b     (eshift_b),
-      .mismatch    (mismatch[MM_CAL+MM_FEAT+MM_L1+MM_L2+MM_HEAD+2+:2]),
+      .mismatch    (mismatch[20*2+:2]),
       .hold_hit    (array_hold_hit[20*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
       .read_byte   (read_bytes[20*8+:8])
   );

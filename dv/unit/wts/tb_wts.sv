@@ -7,6 +7,7 @@ module tb_wts;
   localparam int IMAGE_W = 6144;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam longint REPLY_MAX = 8;
+  localparam longint UPSET_LATENCY = 4;
   localparam longint BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam int BANK_END = 'h2000;
 
@@ -178,8 +179,11 @@ module tb_wts;
 
   // Check switches and tallies
   bit checking;
+  bit reset_seen;
   bit upset_allowed;
   int upset_pulses;
+  longint injected_at;
+  longint first_pulse;
   int dones;
   int bus_checks;
 
@@ -365,10 +369,13 @@ module tb_wts;
       if (wts_upset && !upset_allowed) fail("upset pulse without an injection");
       check_buses();
     end
-    if (wts_upset === 1'b1) upset_pulses++;
+    if (wts_upset === 1'b1) begin
+      upset_pulses++;
+      if (first_pulse < 0) first_pulse = cycle;
+    end
 
-    // Answer to the request
-    if (wts_done === 1'b1) begin
+    // Answer to the request, once a reset edge has replaced the random start state
+    if (reset_seen && wts_done === 1'b1) begin
       dones++;
       if (!reply_due) fail("done without a request");
       else begin
@@ -380,7 +387,7 @@ module tb_wts;
           fail($sformatf("read %02h at %04h, expected %02h", wts_rdata, pending_addr, reply_data));
         reply_due = 1'b0;
       end
-    end else if (wts_refused === 1'b1) begin
+    end else if (reset_seen && wts_refused === 1'b1) begin
       fail("refused pulse without done");
     end
     if (reply_due && cycle - reply_cycle > REPLY_MAX) begin
@@ -429,7 +436,10 @@ module tb_wts;
     else if (ctl_arm_clr) model_armed = 1'b0;
     if (phase == 1) crossing_bank[crossing] = model_active;
 
-    if (all_reset) reset_model();
+    if (all_reset) begin
+      reset_model();
+      reset_seen = 1'b1;
+    end
 
     // Advance the phase and the crossing
     if (phase == `AA_CYCLES - 1) crossing++;
@@ -510,7 +520,17 @@ module tb_wts;
     if (upset_pulses - start_count < low || upset_pulses - start_count > high)
       fail($sformatf("%s: %0d upset pulses, expected %0d to %0d", what, upset_pulses - start_count, low, high));
     else $display("[%0d] %s: %0d upset pulses", cycle, what, upset_pulses - start_count);
+    if (injected_at >= 0 && upset_pulses != start_count && first_pulse != injected_at + UPSET_LATENCY)
+      fail($sformatf("%s: upset pulse %0d cycles after the flip, expected %0d", what, first_pulse - injected_at,
+                     UPSET_LATENCY));
+    injected_at = -1;
   endtask
+
+  // Note the cycle of a flip made at this negedge
+  function automatic void mark_injection();
+    injected_at = cycle;
+    first_pulse = -1;
+  endfunction
 
   // Read every offset of a bank and a few beyond the layout
   task automatic read_bank_all(bit bank);
@@ -707,47 +727,64 @@ module tb_wts;
   task automatic test_upsets();
     bit ack;
     bit [7:0] old_value;
-    int flips = 0;
+    bit [`AA_L1W_W-1:0] weights;
+    bit [`AA_NBR_W-1:0] rows;
+    bit [`AA_BANK_HIST-1:0] history;
+    bit [11:0] readers;
+    bit [`AA_L1W_W-1:0] copy_a;
+    bit [`AA_L1W_W-1:0] copy_b;
     $display("[%0d] upsets: single copies flipped", cycle);
     upset_allowed = 1'b1;
 
+    // Flip one weight in copy 1 of bank A
     @(negedge clk);
-    force u_dut.u_store.u_l1_weight.g_elem[100].g_plain.u_const.u_bank_a.u_copy1.value_reg =
-        ~u_dut.u_store.u_l1_weight.g_elem[100].g_plain.u_const.u_bank_a.u_copy1.value_reg;
-    release u_dut.u_store.u_l1_weight.g_elem[100].g_plain.u_const.u_bank_a.u_copy1.value_reg;
+    weights = u_dut.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg;
+    weights[8*100+:8] = ~weights[8*100+:8];
+    force u_dut.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg = weights;
+    release u_dut.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg;
+    mark_injection();
     @(negedge clk);
-    if (u_dut.u_store.u_l1_weight.g_elem[100].g_plain.u_const.u_bank_a.u_copy1.value_reg !==
-        u_dut.u_store.u_l1_weight.g_elem[100].g_plain.u_const.u_bank_a.u_copy0.value_reg)
+    if (u_dut.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg !==
+        u_dut.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg)
       fail("weight copy not repaired after one cycle");
     expect_upsets(1, 1, "bank A weight copy");
 
+    // Flip one neighbor bit in copy 2 of bank B
     @(negedge clk);
-    force u_dut.u_store.u_nbr.g_elem[20].g_hex.u_const.u_bank_b.u_copy2.value_reg =
-        ~u_dut.u_store.u_nbr.g_elem[20].g_hex.u_const.u_bank_b.u_copy2.value_reg;
-    release u_dut.u_store.u_nbr.g_elem[20].g_hex.u_const.u_bank_b.u_copy2.value_reg;
+    rows = u_dut.u_store.u_nbr.u_bank_b.u_copy2.value_reg;
+    rows[48*20+7] = ~rows[48*20+7];
+    force u_dut.u_store.u_nbr.u_bank_b.u_copy2.value_reg = rows;
+    release u_dut.u_store.u_nbr.u_bank_b.u_copy2.value_reg;
+    mark_injection();
     @(negedge clk);
-    if (u_dut.u_store.u_nbr.g_elem[20].g_hex.u_const.u_bank_b.u_copy2.value_reg !==
-        u_dut.u_store.u_nbr.g_elem[20].g_hex.u_const.u_bank_b.u_copy0.value_reg)
+    if (u_dut.u_store.u_nbr.u_bank_b.u_copy2.value_reg !== u_dut.u_store.u_nbr.u_bank_b.u_copy0.value_reg)
       fail("neighbor row copy not repaired after one cycle");
     expect_upsets(1, 1, "bank B neighbor copy");
 
+    // Flip control copies of the swap state
     wait_phase(5);
-    force u_dut.u_swap.u_history_reg.u_copy0.value_reg = ~u_dut.u_swap.u_history_reg.u_copy0.value_reg;
+    history = u_dut.u_swap.u_history_reg.u_copy0.value_reg;
+    force u_dut.u_swap.u_history_reg.u_copy0.value_reg = ~history;
     release u_dut.u_swap.u_history_reg.u_copy0.value_reg;
+    mark_injection();
     expect_upsets(1, 1, "bank history copy");
 
-    force u_dut.u_swap.u_reader_reg.u_copy2.value_reg = ~u_dut.u_swap.u_reader_reg.u_copy2.value_reg;
+    readers = u_dut.u_swap.u_reader_reg.u_copy2.value_reg;
+    force u_dut.u_swap.u_reader_reg.u_copy2.value_reg = ~readers;
     release u_dut.u_swap.u_reader_reg.u_copy2.value_reg;
+    mark_injection();
     expect_upsets(1, 1, "reader select copy");
 
     force u_dut.u_swap.u_armed_reg.u_copy1.value_reg = ~u_dut.u_swap.u_armed_reg.u_copy1.value_reg;
     release u_dut.u_swap.u_armed_reg.u_copy1.value_reg;
     force u_dut.u_swap.u_active_reg.u_copy2.value_reg = ~u_dut.u_swap.u_active_reg.u_copy2.value_reg;
     release u_dut.u_swap.u_active_reg.u_copy2.value_reg;
+    mark_injection();
     expect_upsets(1, 1, "armed and active bank copies in one cycle");
 
     force u_dut.g_hold[1].u_hold_reg.u_copy0.value_reg = ~u_dut.g_hold[1].u_hold_reg.u_copy0.value_reg;
     release u_dut.g_hold[1].u_hold_reg.u_copy0.value_reg;
+    mark_injection();
     expect_upsets(1, 1, "holding register copy");
 
     // An upset of the copy being written in its commit cycle loses to the write
@@ -757,23 +794,32 @@ module tb_wts;
         @(negedge clk);
         @(negedge clk);
         if (model_active) begin
-          force u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_a.u_copy0.value_reg = 8'h94;
-          release u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_a.u_copy0.value_reg;
+          weights = u_dut.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg;
+          weights[8*200+:8] = 8'h94;
+          weights[8*201+:8] = ~weights[8*201+:8];
+          force u_dut.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg = weights;
+          release u_dut.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg;
         end else begin
-          force u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_b.u_copy0.value_reg = 8'h94;
-          release u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_b.u_copy0.value_reg;
+          weights = u_dut.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg;
+          weights[8*200+:8] = 8'h94;
+          weights[8*201+:8] = ~weights[8*201+:8];
+          force u_dut.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg = weights;
+          release u_dut.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg;
         end
       end
     join
     if (!ack) fail("write during upset refused");
-    if (u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_a.u_copy0.value_reg !==
-        u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_a.u_copy2.value_reg ||
-        u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_b.u_copy0.value_reg !==
-        u_dut.u_store.u_l1_weight.g_elem[200].g_plain.u_const.u_bank_b.u_copy2.value_reg)
-      fail("copies disagree after a write met an upset");
+    copy_a = u_dut.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg ^
+        u_dut.u_store.u_l1_weight.u_bank_a.u_copy2.value_reg;
+    copy_b = u_dut.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg ^
+        u_dut.u_store.u_l1_weight.u_bank_b.u_copy2.value_reg;
+    if (copy_a != '0 || copy_b != '0) fail("copies disagree after a write met an upset");
     expect_upsets(0, 1, "upset in the commit cycle");
     bank_read(!model_active, first_of(A_L1W, 200), old_value);
     if (old_value !== 8'h6B) fail("write lost to an upset");
+    bank_read(!model_active, first_of(A_L1W, 201), old_value);
+    if (old_value !== model_read(!model_active, first_of(A_L1W, 201)))
+      fail("neighbor of the written weight not repaired");
 
     upset_allowed = 1'b0;
   endtask
@@ -823,8 +869,11 @@ module tb_wts;
     errors = 0;
     phase = '0;
     checking = 1'b0;
+    reset_seen = 1'b0;
     upset_allowed = 1'b0;
     upset_pulses = 0;
+    injected_at = -1;
+    first_pulse = -1;
     dones = 0;
     bus_checks = 0;
     rst_tree = 3'b111;
