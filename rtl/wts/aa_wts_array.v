@@ -37,6 +37,18 @@ module aa_wts_array #(
     end
   endfunction
 
+  // Offsets of one byte position in every constant
+  function [STRIDE*COUNT-1:0] position_mask;
+    input integer position;
+    integer element;
+    begin
+      position_mask = {(STRIDE * COUNT) {1'b0}};
+      for (element = 0; element < COUNT; element = element + 1) begin
+        position_mask[STRIDE*element+position] = 1'b1;
+      end
+    end
+  endfunction
+
   localparam integer BYTES = (WIDTH + 7) / 8;
   localparam integer PADDED_W = 8 * BYTES;
   localparam integer ARRAY_W = COUNT * WIDTH;
@@ -71,30 +83,29 @@ module aa_wts_array #(
       assign write_mask = {{(ARRAY_W - WIDTH) {1'b0}}, {WIDTH{in_range}}} << first_bit;
       assign read_value = read_image[first_bit+:WIDTH] & {WIDTH{in_range}};
     end else begin : g_sparse
-      wire [BYTES*COUNT-1:0] byte_hit;
-      wire [      COUNT-1:0] last_hit;
-      wire [      COUNT-1:0] element_hit;
-      wire [    ARRAY_W-1:0] read_mask;
+      localparam integer SPAN = STRIDE * COUNT;
+      localparam [SPAN-1:0] FIRST_HIT = 1;
+      wire [`AA_BANK_OFFSET_W-1:0] relative;
+      wire [             SPAN-1:0] offset_hit;
+      wire [            COUNT-1:0] last_hit;
+      wire [            COUNT-1:0] element_hit;
+      wire [          ARRAY_W-1:0] read_mask;
 
-      // Decode the byte addresses of every constant
-      for (b = 0; b < BYTES; b = b + 1) begin : g_byte
-        for (i = 0; i < COUNT; i = i + 1) begin : g_elem
-          localparam [`AA_BANK_OFFSET_W-1:0] INDEX = i;
-          localparam [`AA_BANK_OFFSET_W-1:0] POSITION = b;
-          assign byte_hit[COUNT*b+i] = (offset == BASE + STRIDE * INDEX + POSITION);
-        end
-        assign position_hit[b] = |byte_hit[COUNT*b+:COUNT];
+      // Decode the offset inside the array, where a lower offset wraps beyond the span
+      assign relative   = offset - BASE;
+      assign offset_hit = FIRST_HIT << relative;
+
+      // Collect the hits of each byte position over all constants
+      for (b = 0; b < BYTES; b = b + 1) begin : g_position
+        localparam [SPAN-1:0] POSITIONS = position_mask(b);
+        assign position_hit[b] = |(offset_hit & POSITIONS);
       end
 
-      assign last_hit = byte_hit[COUNT*(BYTES-1)+:COUNT];
-
-      aa_wts_fold #(
-          .COUNT(BYTES),
-          .WIDTH(COUNT)
-      ) u_hit_fold (
-          .fields(byte_hit),
-          .q     (element_hit)
-      );
+      // Collect the hits of each constant
+      for (i = 0; i < COUNT; i = i + 1) begin : g_elem
+        assign last_hit[i]    = offset_hit[STRIDE*i+BYTES-1];
+        assign element_hit[i] = |offset_hit[STRIDE*i+:BYTES];
+      end
 
       // Spread the hits over the bits of each constant
       for (i = 0; i < COUNT; i = i + 1) begin : g_mask
