@@ -29,16 +29,21 @@ module aa_ctl_chk (
 
   assign in_reset = |rst_tree;
 
+  // Check nothing before the first reset, while registers hold their power-up values
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+
   // Skip the first cycle out of reset, when the past is the reset itself
   always_ff @(posedge clk) settled <= !in_reset;
 
   // Phase stays in range and steps by one, or restarts at 1 on a lock
   a_phase_range :
-  assert property (@(posedge clk) disable iff (in_reset) phase <= PHASE_LAST)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) phase <= PHASE_LAST)
   else $error("phase %0d out of range", phase);
 
   a_phase_step :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) (phase == (($past(
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) (phase == (($past(
       phase
   ) == PHASE_LAST) ? '0 : $past(
       phase
@@ -47,31 +52,31 @@ module aa_ctl_chk (
 
   // A lock is never lost
   a_lock_kept :
-  assert property (@(posedge clk) disable iff (in_reset) locked |=> locked)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) locked |=> locked)
   else $error("lock lost without reset");
 
   // Commands only in the crossing-start cycle of a locked grid
   a_cmd_phase :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       (xs_cmd_bc0 || xs_cmd_resync || xs_cmd_link_reset || xs_cmd_swap) |-> (phase == 1))
   else $error("fast command outside phase 1 (phase %0d)", phase);
 
   // Fill state changes only when entering phase 2
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
       fill_done
   ) |-> (phase == 2))
   else $error("fill_done changed in phase %0d", phase);
 
   // I2C target state and bit count stay legal
   a_i2c_state :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       (i2c_state <= I2C_STATE_LAST) && (i2c_bit <= I2C_BIT_LAST))
   else $error("I2C target in state %0d bit %0d", i2c_state, i2c_bit);
 
   // SDA changes only while the filtered clock is low
   a_sda_low_clock :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
       i2c_sda_oe
   ) |-> !scl_level)
   else $error("SDA drive changed while SCL high");
@@ -92,11 +97,11 @@ module aa_ctl_chk (
   end
 
   a_wts_single :
-  assert property (@(posedge clk) disable iff (in_reset) wts_req |-> (wait_cycles == 0) || wts_done)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_req |-> (wait_cycles == 0) || wts_done)
   else $error("bank request while another is open");
 
   a_wts_reply_time :
-  assert property (@(posedge clk) disable iff (in_reset) wait_cycles <= WTS_REPLY_MAX)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wait_cycles <= WTS_REPLY_MAX)
   else $error("bank request not answered within %0d cycles", WTS_REPLY_MAX);
 
 endmodule

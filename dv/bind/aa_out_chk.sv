@@ -22,6 +22,11 @@ module aa_out_chk (
 
   assign in_reset = |rst_tree;
 
+  // Check nothing before the first reset, while registers hold their power-up values
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+
   // Glitch campaigns spoil single copies on purpose
   initial glitching = $test$plusargs("aa_glitch");
 
@@ -29,7 +34,7 @@ module aa_out_chk (
 
   // New words are flagged once, right after the phase-13 edge of a locked grid
   a_valid_phase :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) m_valid |-> ($past(
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) m_valid |-> ($past(
       phase
   ) == OUTREG_PHASE) && $past(
       locked
@@ -37,16 +42,16 @@ module aa_out_chk (
   else $error("m_valid after phase %0d", $past(phase));
 
   a_valid_single :
-  assert property (@(posedge clk) disable iff (in_reset) m_valid |=> !m_valid)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) m_valid |=> !m_valid)
   else $error("m_valid held for two cycles");
 
   a_valid_locked :
-  assert property (@(posedge clk) disable iff (in_reset) !locked |-> !m_valid && (m_data == '0))
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) !locked |-> !m_valid && (m_data == '0))
   else $error("output before the phase locked");
 
   // Words change only at the output load
   a_data_hold :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
       m_data
   ) |-> ($past(
       phase
@@ -55,13 +60,13 @@ module aa_out_chk (
 
   // The three output copies agree unless a glitch is injected
   a_copies_agree :
-  assert property (@(posedge clk) disable iff (in_reset || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
       (word0 == word1) && (word1 == word2))
   else $error("output copies disagree");
 
   // Counter events go with a sent crossing
   a_event_with_valid :
-  assert property (@(posedge clk) disable iff (in_reset) out_evt_valid |-> m_valid)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) out_evt_valid |-> m_valid)
   else $error("output event without m_valid");
 
 endmodule

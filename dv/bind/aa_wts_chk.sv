@@ -65,6 +65,11 @@ module aa_wts_chk (
   assign in_reset = (rst_tree[0] && rst_tree[1]) || (rst_tree[1] && rst_tree[2]) ||
       (rst_tree[0] && rst_tree[2]);
 
+  // Check nothing before the first reset, while registers hold their power-up values
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+
   assign swap_command = xs_cmd_swap && (phase == SWAP_PHASE);
   assign swap_execute = swap_command && wts_armed;
 
@@ -105,78 +110,78 @@ module aa_wts_chk (
 
   // Access port
   a_req_single :
-  assert property (@(posedge clk) disable iff (in_reset) wts_req |-> !outstanding || wts_done)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_req |-> !outstanding || wts_done)
   else $error("request while another is outstanding");
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (in_reset) outstanding |-> (age < REPLY_MAX) || wts_done)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) outstanding |-> (age < REPLY_MAX) || wts_done)
   else $error("no done within %0d cycles of the request", REPLY_MAX);
 
   a_done_asked :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) wts_done |-> outstanding)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) wts_done |-> outstanding)
   else $error("done without a request");
 
   a_refused_pulse :
-  assert property (@(posedge clk) disable iff (in_reset) wts_refused |-> wts_done && !wts_ack)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_refused |-> wts_done && !wts_ack)
   else $error("refused outside a done");
 
   a_nack_refused :
-  assert property (@(posedge clk) disable iff (in_reset) wts_done && !wts_ack |-> wts_refused)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_done && !wts_ack |-> wts_refused)
   else $error("negative acknowledge without refusal");
 
   // Writes reach the inactive bank only, and a refused one touches nothing
   a_write_inactive :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       write_accept |-> request_bank != wts_active_bank && !wts_blocked)
   else $error("accepted write to bank %0d (active %0d, armed %0d, blocked %0d)",
               request_bank, wts_active_bank, wts_armed, wts_blocked);
 
   a_refused_inert :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       request_refused |-> !write_accept && hold_we == '0)
   else $error("refused write enabled a store");
 
   a_refused_hold :
-  assert property (@(posedge clk) disable iff (in_reset) request_refused |=> $stable(hold_value))
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) request_refused |=> $stable(hold_value))
   else $error("refused write changed the holding register");
 
   // Arm state
   a_arm_rise :
-  assert property (@(posedge clk) disable iff (in_reset || !settled) $rose(wts_armed) |-> $past(ctl_arm_set))
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $rose(wts_armed) |-> $past(ctl_arm_set))
   else $error("armed without a set");
 
   a_arm_fall :
-  assert property (@(posedge clk) disable iff (in_reset || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
       $fell(wts_armed) |-> $past(ctl_arm_clr) || $past(swap_execute))
   else $error("disarmed without a clear or swap");
 
   a_arm_set :
-  assert property (@(posedge clk) disable iff (in_reset) ctl_arm_set |=> wts_armed)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) ctl_arm_set |=> wts_armed)
   else $error("set did not arm");
 
   // Swap and blocked window
   a_bank_change :
-  assert property (@(posedge clk) disable iff (in_reset || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
       $changed(wts_active_bank) |-> $past(swap_execute))
   else $error("active bank changed without an armed swap");
 
   a_swap_done :
-  assert property (@(posedge clk) disable iff (in_reset) swap_execute |=> wts_swapped && !wts_armed)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) swap_execute |=> wts_swapped && !wts_armed)
   else $error("armed swap not executed");
 
   a_swap_unarmed :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       swap_command && !wts_armed |=> wts_unarmed_swap && $stable(wts_active_bank))
   else $error("unarmed swap not reported");
 
   a_blocked_window :
-  assert property (@(posedge clk) disable iff (in_reset || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
       wts_blocked == (wts_armed || (swap_seen && since_swap < BLOCK_CYCLES)))
   else $error("blocked %0d, %0d cycles after the swap", wts_blocked, since_swap);
 
   // History shifts only at the crossing start
   a_history_shift :
-  assert property (@(posedge clk) disable iff (in_reset || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
       $changed(history) |-> $past(phase) == SWAP_PHASE)
   else $error("bank history changed in phase %0d", $past(phase));
 
@@ -184,7 +189,7 @@ module aa_wts_chk (
   for (genvar r = 0; r < `AA_WTS_READERS; r++) begin : g_reader
     localparam logic [`AA_PHASE_W-1:0] FIRST = `AA_PHASE_W'(WINDOW[r] % `AA_CYCLES);
     a_window_bank :
-    assert property (@(posedge clk) disable iff (in_reset || !settled || !phase_steady)
+    assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || !phase_steady)
         $changed(reader_bank[r]) |-> phase == FIRST)
     else $error("reader %0d changed bank in phase %0d", r, phase);
   end

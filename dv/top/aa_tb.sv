@@ -63,6 +63,7 @@ module aa_tb;
   int seed;
   longint max_cycles;
   int errors;
+  bit test_ready;
 
   `include "aa_tb_grid.svh"
   `include "aa_tb_stim.svh"
@@ -91,14 +92,18 @@ module aa_tb;
   initial begin
     errors = 0;
     max_cycles = 0;
+    test_ready = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "empty";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model = aa_model_new();
     stim_init();
     $display("[%0d] test %s seed %0d", cyc, test_name, seed);
-    run_test(test_name);
-    finish_test();
+    if (!known_test(test_name)) begin
+      tb_error($sformatf("unknown test %s", test_name));
+      $fatal(1, "unknown test");
+    end
+    test_ready = 1'b1;
   end
 
 endmodule

@@ -12,6 +12,8 @@ typedef struct {
 } i2c_write_t;
 
 i2c_write_t i2c_pending[$];
+i2c_write_t i2c_queued;
+bit i2c_queue_armed;
 bit i2c_result_ready[int];
 bit i2c_result_ack[int];
 int i2c_sequence;
@@ -24,6 +26,7 @@ function automatic void i2c_init();
   scl_drive = 1'b1;
   sda_drive = 1'b1;
   i2c_pending.delete();
+  i2c_queue_armed = 1'b0;
   i2c_sequence = 0;
   i2c_pointer = 0;
   i2c_bytes = 0;
@@ -90,6 +93,13 @@ task automatic i2c_write_bit(bit value, output longint rise);
   i2c_wait(I2C_HALF - I2C_SETUP);
   scl_drive = 1'b1;
   rise = cyc;
+
+  // Queue a written byte for the model at its eighth rise, ahead of its commit
+  if (i2c_queue_armed) begin
+    i2c_queued.commit = rise + `AA_I2C_COMMIT;
+    i2c_pending.push_back(i2c_queued);
+    i2c_queue_armed = 1'b0;
+  end
   i2c_wait(I2C_HALF / 2);
   if (value && i2c_sda_oe) tb_error("target pulls SDA while the controller sends");
   i2c_wait(I2C_HALF - I2C_HALF / 2);
@@ -150,12 +160,21 @@ task automatic i2c_write(int addr, bit [7:0] data[$]);
       bit ack;
       longint rise;
       i2c_write_t entry;
-      i2c_send(data[k], ack, rise);
+      bit level;
+
+      // Send the byte, queued for the model at its eighth rise, then take the acknowledge
       entry.addr = i2c_pointer;
       entry.data = data[k];
-      entry.commit = rise + `AA_I2C_COMMIT;
       entry.serial = i2c_sequence++;
-      i2c_pending.push_back(entry);
+      for (int position = 7; position >= 0; position--) begin
+        if (position == 0) begin
+          i2c_queued = entry;
+          i2c_queue_armed = 1'b1;
+        end
+        i2c_write_bit(data[k][position], rise);
+      end
+      i2c_read_bit(level);
+      ack = ~level;
       if (!i2c_result_ready.exists(entry.serial)) begin
         tb_error($sformatf("write to %04h did not commit before its acknowledge", entry.addr));
       end else if (ack !== i2c_result_ack[entry.serial]) begin

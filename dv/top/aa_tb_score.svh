@@ -45,16 +45,15 @@ endfunction
 
 // Crossings of the old phase never leave after a phase-moving relock
 function automatic void score_relock(longint relock_cycle);
-  longint due;
+  longint late[$];
   int flushed = 0;
-  if (expected_words.last(due)) begin
-    do begin
-      if (due > relock_cycle) begin
-        expected_words.delete(due);
-        expected_crossing.delete(due);
-        flushed++;
-      end
-    end while (expected_words.prev(due));
+
+  // Collect the keys first, because deleting while stepping loses the iterator
+  foreach (expected_words[key]) if (key > relock_cycle) late.push_back(key);
+  foreach (late[k]) begin
+    expected_words.delete(late[k]);
+    expected_crossing.delete(late[k]);
+    flushed++;
   end
   $display("[%0d] relock flushes %0d crossings in flight", relock_cycle, flushed);
 endfunction

@@ -109,7 +109,9 @@ task automatic test_link_errors();
 endtask
 
 task automatic test_full_occupancy();
-  payload_mode = PAY_FULL;
+  // The generator's full mode gives every cell energy and at least three seeds
+  generator_mode = 1;
+  payload_mode = PAY_GENERATOR;
   wait_locked();
   run_crossings(500);
   wait_crossings(11);
@@ -495,45 +497,64 @@ function automatic string bank_path(string name);
   return {"dv/tests/cases/", name, ".bank"};
 endfunction
 
-// Run one test by name
-task automatic run_test(string name);
-  max_cycles = 2000000;
+// Run each test from its own process, which keeps every generated coroutine small
+`define AA_TB_TEST(NAME, LIMIT) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == `"NAME`") begin \
+      max_cycles = LIMIT; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+`AA_TB_TEST(empty, 2000000)
+`AA_TB_TEST(showers, 2000000)
+`AA_TB_TEST(shower_empty, 2000000)
+`AA_TB_TEST(link_errors, 2000000)
+`AA_TB_TEST(full_occupancy, 2000000)
+`AA_TB_TEST(max_exponent, 2000000)
+`AA_TB_TEST(equal_seeds, 2000000)
+`AA_TB_TEST(link_delay, 2000000)
+`AA_TB_TEST(bc0_header, 2000000)
+`AA_TB_TEST(misalign, 2000000)
+`AA_TB_TEST(mask_tp, 2000000)
+`AA_TB_TEST(bank_i2c, 40000000)
+`AA_TB_TEST(swaps, 2000000)
+`AA_TB_TEST(resets, 2000000)
+`AA_TB_TEST(strobe, 2000000)
+`AA_TB_TEST(lost_bc0, 2000000)
+`AA_TB_TEST(counters, 2000000)
+`AA_TB_TEST(random, 20000000)
+`AA_TB_TEST(accuracy, 100000000)
+`AA_TB_TEST(campaign, 100000000)
+
+// Names of the tests above
+function automatic bit known_test(string name);
   case (name)
-    "empty": test_empty();
-    "showers": test_showers();
-    "shower_empty": test_shower_empty();
-    "link_errors": test_link_errors();
-    "full_occupancy": test_full_occupancy();
-    "max_exponent": test_max_exponent();
-    "equal_seeds": test_equal_seeds();
-    "link_delay": test_link_delay();
-    "bc0_header": test_bc0_header();
-    "misalign": test_misalign();
-    "mask_tp": test_mask_tp();
-    "bank_i2c": begin
-      max_cycles = 40000000;
-      test_bank_i2c();
-    end
-    "swaps": test_swaps();
-    "resets": test_resets();
-    "strobe": test_strobe();
-    "lost_bc0": test_lost_bc0();
-    "counters": test_counters();
-    "random": begin
-      max_cycles = 20000000;
-      test_random();
-    end
-    "accuracy": begin
-      max_cycles = 100000000;
-      test_accuracy();
-    end
-    "campaign": begin
-      max_cycles = 100000000;
-      test_campaign();
-    end
-    default: tb_error($sformatf("unknown test %s", name));
+    "empty",
+    "showers",
+    "shower_empty",
+    "link_errors",
+    "full_occupancy",
+    "max_exponent",
+    "equal_seeds",
+    "link_delay",
+    "bc0_header",
+    "misalign",
+    "mask_tp",
+    "bank_i2c",
+    "swaps",
+    "resets",
+    "strobe",
+    "lost_bc0",
+    "counters",
+    "random",
+    "accuracy",
+    "campaign": return 1'b1;
+    default: return 1'b0;
   endcase
-endtask
+endfunction
 
 // Let the last crossings leave, then report
 task automatic finish_test();
@@ -544,8 +565,9 @@ task automatic finish_test();
   if (errors == 0 && checked > 0) begin
     $display("PASS %s", test_name);
     $finish;
+  end else begin
+    if (checked == 0) $display("ERROR no output slot was checked");
+    $display("FAIL %s", test_name);
+    $fatal(1, "test failed");
   end
-  if (checked == 0) $display("ERROR no output slot was checked");
-  $display("FAIL %s", test_name);
-  $fatal(1, "test failed");
 endtask

@@ -25,8 +25,8 @@ $(TOP_BIN): $(TOP_DEPS)
 	  -Mdir $(TOP_DIR)/obj -o $(CURDIR)/$(TOP_BIN)
 
 $(addprefix run-top_,$(TOP_NAMES)): run-top_%: $(TOP_BIN)
-	$(TOP_RUN) +test=$*
+	$(TOP_RUN) +test=$* $(if $(filter campaign,$*),+aa_glitch)
 
 # All 200,000 crossings of the upset and glitch campaign, outside CI
 campaign: $(TOP_BIN)
-	$(TOP_RUN) +test=campaign +crossings=200000
+	$(TOP_RUN) +test=campaign +aa_glitch +crossings=200000

@@ -8,6 +8,7 @@ FEAT_SOURCES := -f rtl/feat/aa_feat.f dv/bind/aa_feat_chk.sv dv/unit/feat/tb_fea
 .PHONY: run-feat
 run-feat:
 	@echo "feat: building the default build"
+	@mkdir -p $(BUILD)/feat
 	$(VERILATOR) $(VSIM_FLAGS) $(FEAT_FLAGS) --top-module tb_feat --Mdir $(BUILD)/feat/default $(FEAT_SOURCES)
 	@echo "feat: running the default build"
 	$(BUILD)/feat/default/Vtb_feat $(VSIM_RUN)
