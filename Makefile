@@ -31,7 +31,7 @@ all: lint elab test
 # Everything CI runs, lint and elaboration of the three builds side by side
 ci:
 	$(MAKE) -j 6 lint elab
-	$(MAKE) test
+	TEST_PARALLEL=6 JOBS=4 $(MAKE) test
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -52,7 +52,7 @@ function automatic bit read_bank_file(string path);
 endfunction
 
 // Write bank_image into a bank over I2C, one transaction per contiguous run
-task automatic load_bank_i2c(int base);
+task automatic load_bank_i2c(int base, int first = 0, int last = `AA_OFS_END - 1);
   int offset;
   int run_start;
   bit [7:0] run[$];
@@ -60,6 +60,7 @@ task automatic load_bank_i2c(int base);
   longint start = cyc;
   if (!bank_image.first(offset)) return;
   do begin
+    if (offset < first || offset > last) continue;
     if (offset != previous + 1 || run.size() >= 64) begin
       if (run.size() > 0) i2c_write(base + run_start, run);
       run.delete();
@@ -69,8 +70,8 @@ task automatic load_bank_i2c(int base);
     previous = offset;
   end while (bank_image.next(offset));
   if (run.size() > 0) i2c_write(base + run_start, run);
-  $display("[%0d] loaded %0d bytes at %04h over I2C in %0d cycles", cyc, bank_image.size(), base,
-           cyc - start);
+  $display("[%0d] loaded offsets %04h to %04h at %04h over I2C in %0d cycles", cyc, first, last,
+           base, cyc - start);
 endtask
 
 // Read a bank back over I2C in runs; the model checks every byte

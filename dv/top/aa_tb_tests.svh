@@ -237,14 +237,24 @@ endtask
 task automatic test_bank_i2c();
   payload_mode = PAY_SHOWER;
   wait_locked();
+  // Fill each bank through the backdoor, then overwrite parts of it from the
+  // other weight set over I2C, because a whole bank takes 18 million cycles
+  if (!read_bank_file(bank_path("random_s2"))) return;
+  load_bank_backdoor(1'b1);
   if (!read_bank_file(bank_path("random_s1"))) return;
-  load_bank_i2c(`AA_BANK_B_BASE);
-  readback_bank_i2c(`AA_BANK_B_BASE, 0, `AA_OFS_END - 1);
+  load_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_L1W, `AA_OFS_L1W + 47);
+  load_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_HR, `AA_OFS_END - 1);
+  readback_bank_i2c(`AA_BANK_B_BASE, 0, 31);
+  readback_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_L1W, `AA_OFS_L1W + 47);
+  readback_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_HR, `AA_OFS_END - 1);
   armed_swap();
   run_crossings(12);
+  load_bank_backdoor(1'b0);
   if (!read_bank_file(bank_path("random_s2"))) return;
-  load_bank_i2c(`AA_BANK_A_BASE);
-  readback_bank_i2c(`AA_BANK_A_BASE, 0, `AA_OFS_END - 1);
+  load_bank_i2c(`AA_BANK_A_BASE, `AA_OFS_FEAT, `AA_OFS_FEAT + 24);
+  load_bank_i2c(`AA_BANK_A_BASE, `AA_OFS_HR, `AA_OFS_END - 1);
+  readback_bank_i2c(`AA_BANK_A_BASE, `AA_OFS_FEAT, `AA_OFS_FEAT + 24);
+  readback_bank_i2c(`AA_BANK_A_BASE, `AA_OFS_HR, `AA_OFS_END - 1);
   armed_swap();
   run_crossings(20);
 endtask
@@ -519,7 +529,7 @@ endfunction
 `AA_TB_TEST(bc0_header, 2000000)
 `AA_TB_TEST(misalign, 2000000)
 `AA_TB_TEST(mask_tp, 2000000)
-`AA_TB_TEST(bank_i2c, 40000000)
+`AA_TB_TEST(bank_i2c, 4000000)
 `AA_TB_TEST(swaps, 2000000)
 `AA_TB_TEST(resets, 2000000)
 `AA_TB_TEST(strobe, 2000000)

@@ -238,7 +238,9 @@ module aa_out (
 
   assign packed_words = pack_fill_reg ? pack_reg : {`AA_OUT_W{1'b0}};
 
-  // Sample three times, then load the output copies together
+  // Sample three times, then load the output copies together. The copies take
+  // the voted reset, because a pulse on one reset tree would otherwise clear one
+  // copy for a whole crossing and leave a glitch on another copy undefended.
   genvar copy;
   generate
     for (copy = 0; copy < 3; copy = copy + 1) begin : g_copy
@@ -248,7 +250,7 @@ module aa_out (
       reg [`AA_OUT_W-1:0] word_reg;
 
       always @(posedge clk) begin
-        if (rst_tree[copy]) begin
+        if (rst_voted) begin
           stage_reg <= {`AA_OUT_W{1'b0}};
         end else if (phase == PH_STAGE) begin
           stage_reg <= packed_words;
@@ -256,7 +258,7 @@ module aa_out (
       end
 
       always @(posedge clk) begin
-        if (rst_tree[copy]) begin
+        if (rst_voted) begin
           word_reg <= {`AA_OUT_W{1'b0}};
         end else if (phase == PH_OUTREG) begin
           word_reg <= stage_reg;
