@@ -117,3 +117,6 @@ reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
   because the testbench cannot attribute every flipped copy to its group.
 - `top_bank_i2c` loads only parts of each bank over I2C and the rest through
   the testbench backdoor, because a whole bank takes about 18 million cycles.
+- aa_l1 and aa_l23 repeat about 120 lines of MAC-array structure (weight row
+  select, products and beat accumulation) that belong in one parameterized
+  module shared by both layers.
