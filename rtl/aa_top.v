@@ -19,161 +19,163 @@ module aa_top #(
   localparam integer SB_OUT_W = `AA_NUM_CLUS * (2 * `AA_CENTROID_W + 1) + `AA_BC_W + `AA_XST_W;
 
   // Reset trees
-  wire [2:0] rst_tree;
-  wire       rst_voted;
+  wire [                               2:0] rst_tree;
+  wire                                      rst_voted;
 
   // Crossing control
-  wire [`AA_PHASE_W-1:0] phase;
-  wire locked;
-  wire fill_done;
-  wire [`AA_BC_W-1:0] xs_bc;
-  wire xs_bc_synced;
-  wire xs_cmd_bc0;
-  wire xs_cmd_resync;
-  wire xs_cmd_link_reset;
-  wire xs_cmd_swap;
+  wire [                   `AA_PHASE_W-1:0] phase;
+  wire [                 3*`AA_PHASE_W-1:0] phase_copy;
+  wire [                `AA_PIPE_UNITS-1:0] pipe_upset;
+  wire                                      locked;
+  wire                                      fill_done;
+  wire [                      `AA_BC_W-1:0] xs_bc;
+  wire                                      xs_bc_synced;
+  wire                                      xs_cmd_bc0;
+  wire                                      xs_cmd_resync;
+  wire                                      xs_cmd_link_reset;
+  wire                                      xs_cmd_swap;
 
   // Link configuration and status
-  wire [`AA_DELAYS_W-1:0] cfg_link_delay;
-  wire [`AA_NUM_LINKS-1:0] cfg_link_mask;
-  wire cfg_tp_enable;
-  wire [`AA_NUM_LINKS-1:0] cfg_tp_links;
-  wire [`AA_TP_CELLS_W-1:0] cfg_tp_cells;
-  wire [`AA_NUM_LINKS-1:0] rx_link_err;
-  wire [`AA_NUM_LINKS-1:0] rx_misaligned;
-  wire [`AA_DELAYS_W-1:0] rx_offset;
-  wire rx_upset;
+  wire [                  `AA_DELAYS_W-1:0] cfg_link_delay;
+  wire [                 `AA_NUM_LINKS-1:0] cfg_link_mask;
+  wire                                      cfg_tp_enable;
+  wire [                 `AA_NUM_LINKS-1:0] cfg_tp_links;
+  wire [                `AA_TP_CELLS_W-1:0] cfg_tp_cells;
+  wire [                 `AA_NUM_LINKS-1:0] rx_link_err;
+  wire [                 `AA_NUM_LINKS-1:0] rx_misaligned;
+  wire [                  `AA_DELAYS_W-1:0] rx_offset;
+  wire                                      rx_upset;
 
   // Bank access
-  wire wts_req;
-  wire wts_we;
-  wire [`AA_REG_ADDR_W-1:0] wts_addr;
-  wire [7:0] wts_wdata;
-  wire wts_done;
-  wire wts_ack;
-  wire [7:0] wts_rdata;
-  wire ctl_arm_set;
-  wire ctl_arm_clr;
-  wire wts_armed;
-  wire wts_active_bank;
-  wire wts_blocked;
-  wire wts_unarmed_swap;
-  wire wts_refused;
-  wire wts_swapped;
-  wire wts_upset;
+  wire                                      wts_req;
+  wire                                      wts_we;
+  wire [                `AA_REG_ADDR_W-1:0] wts_addr;
+  wire [                               7:0] wts_wdata;
+  wire                                      wts_done;
+  wire                                      wts_ack;
+  wire [                               7:0] wts_rdata;
+  wire                                      ctl_arm_set;
+  wire                                      ctl_arm_clr;
+  wire                                      wts_armed;
+  wire                                      wts_active_bank;
+  wire                                      wts_blocked;
+  wire                                      wts_unarmed_swap;
+  wire                                      wts_refused;
+  wire                                      wts_swapped;
+  wire                                      wts_upset;
 
   // Section buses
-  wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain;
-  wire [`AA_NUM_CELLS*`AA_THR_W-1:0] cal_thr;
-  wire [`AA_THR_W-1:0] seed_thr;
-  wire [`AA_NBR_W-1:0] seed_nbr;
-  wire [`AA_NBR_W-1:0] clus_nbr;
+  wire [      `AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain;
+  wire [       `AA_NUM_CELLS*`AA_THR_W-1:0] cal_thr;
+  wire [                     `AA_THR_W-1:0] seed_thr;
+  wire [                     `AA_NBR_W-1:0] seed_nbr;
+  wire [                     `AA_NBR_W-1:0] clus_nbr;
   wire [`AA_NUM_FEAT*`AA_FEAT_OFFSET_W-1:0] feat_offset;
-  wire [`AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale;
-  wire [`AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift;
-  wire [`AA_L1W_W-1:0] l1_weight;
-  wire [`AA_L1_N*`AA_BIAS_W-1:0] l1_bias;
-  wire [`AA_L1_N*`AA_MULT_W-1:0] l1_mult;
-  wire [`AA_L1_N*`AA_SHIFT_W-1:0] l1_shift;
-  wire [`AA_L2W_W-1:0] l2_weight;
-  wire [`AA_L2_N*`AA_BIAS_W-1:0] l2_bias;
-  wire [`AA_L2_N*`AA_MULT_W-1:0] l2_mult;
-  wire [`AA_L2_N*`AA_SHIFT_W-1:0] l2_shift;
-  wire [`AA_HW_W-1:0] head_weight;
-  wire [`AA_HEAD_N*`AA_BIAS_W-1:0] head_bias;
-  wire [`AA_HEAD_N*`AA_MULT_W-1:0] head_mult;
-  wire [`AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift;
-  wire [`AA_ESHIFT_W-1:0] out_eshift;
-  wire [`AA_QUAL_W-1:0] out_qthr;
-  wire out_bank;
+  wire [ `AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale;
+  wire [      `AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift;
+  wire [                     `AA_L1W_W-1:0] l1_weight;
+  wire [           `AA_L1_N*`AA_BIAS_W-1:0] l1_bias;
+  wire [           `AA_L1_N*`AA_MULT_W-1:0] l1_mult;
+  wire [          `AA_L1_N*`AA_SHIFT_W-1:0] l1_shift;
+  wire [                     `AA_L2W_W-1:0] l2_weight;
+  wire [           `AA_L2_N*`AA_BIAS_W-1:0] l2_bias;
+  wire [           `AA_L2_N*`AA_MULT_W-1:0] l2_mult;
+  wire [          `AA_L2_N*`AA_SHIFT_W-1:0] l2_shift;
+  wire [                      `AA_HW_W-1:0] head_weight;
+  wire [         `AA_HEAD_N*`AA_BIAS_W-1:0] head_bias;
+  wire [         `AA_HEAD_N*`AA_MULT_W-1:0] head_mult;
+  wire [        `AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift;
+  wire [                  `AA_ESHIFT_W-1:0] out_eshift;
+  wire [                    `AA_QUAL_W-1:0] out_qthr;
+  wire                                      out_bank;
 
   // Receiver record
-  wire [`AA_CODES_W-1:0] rx_codes;
-  wire [`AA_NUM_LINKS-1:0] rx_link_bad;
-  wire [`AA_BC_W-1:0] rx_bc;
-  wire [`AA_XST_W-1:0] rx_status;
+  wire [                   `AA_CODES_W-1:0] rx_codes;
+  wire [                 `AA_NUM_LINKS-1:0] rx_link_bad;
+  wire [                      `AA_BC_W-1:0] rx_bc;
+  wire [                     `AA_XST_W-1:0] rx_status;
 
   // Calibration record
-  wire [`AA_ES_W-1:0] cal_energy;
-  wire [`AA_NUM_CELLS-1:0] cal_sat;
-  wire [`AA_SUM_W-1:0] cal_total;
-  wire [`AA_NUM_LINKS-1:0] cal_link_bad;
-  wire [`AA_BC_W-1:0] cal_bc;
-  wire [`AA_XST_W-1:0] cal_status;
+  wire [                      `AA_ES_W-1:0] cal_energy;
+  wire [                 `AA_NUM_CELLS-1:0] cal_sat;
+  wire [                     `AA_SUM_W-1:0] cal_total;
+  wire [                 `AA_NUM_LINKS-1:0] cal_link_bad;
+  wire [                      `AA_BC_W-1:0] cal_bc;
+  wire [                     `AA_XST_W-1:0] cal_status;
 
   // Seed record
-  wire [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] seed_idx;
-  wire [`AA_NUM_CLUS-1:0] seed_valid;
-  wire [`AA_ES_W-1:0] seed_energy;
-  wire [`AA_NUM_CELLS-1:0] seed_sat;
-  wire [`AA_SUM_W-1:0] seed_total;
-  wire [`AA_NUM_LINKS-1:0] seed_link_bad;
-  wire [`AA_BC_W-1:0] seed_bc;
-  wire [`AA_XST_W-1:0] seed_status;
+  wire [   `AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] seed_idx;
+  wire [                  `AA_NUM_CLUS-1:0] seed_valid;
+  wire [                      `AA_ES_W-1:0] seed_energy;
+  wire [                 `AA_NUM_CELLS-1:0] seed_sat;
+  wire [                     `AA_SUM_W-1:0] seed_total;
+  wire [                 `AA_NUM_LINKS-1:0] seed_link_bad;
+  wire [                      `AA_BC_W-1:0] seed_bc;
+  wire [                     `AA_XST_W-1:0] seed_status;
 
   // Cluster record
-  wire [`AA_NUM_CLUS*`AA_RINGS_W-1:0] clus_ring;
-  wire [`AA_NUM_CLUS-1:0] clus_valid;
-  wire [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] clus_seed_idx;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r0;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r1;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r2;
-  wire [`AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt;
-  wire [`AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_r1;
-  wire [`AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_r2;
-  wire [`AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_sat;
-  wire [`AA_NUM_CLUS-1:0] clus_link_err;
-  wire [`AA_SUM_W-1:0] clus_unclustered;
-  wire [`AA_SUM_W-1:0] clus_total;
-  wire [`AA_ES_W-1:0] clus_energy;
-  wire [`AA_BC_W-1:0] clus_bc;
-  wire [`AA_XST_W-1:0] clus_status;
+  wire [      `AA_NUM_CLUS*`AA_RINGS_W-1:0] clus_ring;
+  wire [                  `AA_NUM_CLUS-1:0] clus_valid;
+  wire [   `AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] clus_seed_idx;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r0;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r1;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] clus_sum_r2;
+  wire [      `AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt;
+  wire [      `AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_r1;
+  wire [      `AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_r2;
+  wire [      `AA_NUM_CLUS*`AA_COUNT_W-1:0] clus_cnt_sat;
+  wire [                  `AA_NUM_CLUS-1:0] clus_link_err;
+  wire [                     `AA_SUM_W-1:0] clus_unclustered;
+  wire [                     `AA_SUM_W-1:0] clus_total;
+  wire [                      `AA_ES_W-1:0] clus_energy;
+  wire [                      `AA_BC_W-1:0] clus_bc;
+  wire [                     `AA_XST_W-1:0] clus_status;
 
   // Features and sideband
-  wire [`AA_NUM_CLUS*`AA_FEATS_W-1:0] feat_x;
-  wire [`AA_NUM_CLUS-1:0] feat_valid;
-  wire [`AA_NUM_CLUS-1:0] feat_sat;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v;
-  wire [`AA_NUM_CLUS-1:0] sb_link_err;
-  wire [`AA_BC_W-1:0] sb_bc;
-  wire [`AA_XST_W-1:0] sb_status;
+  wire [      `AA_NUM_CLUS*`AA_FEATS_W-1:0] feat_x;
+  wire [                  `AA_NUM_CLUS-1:0] feat_valid;
+  wire [                  `AA_NUM_CLUS-1:0] feat_sat;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy;
+  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u;
+  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v;
+  wire [                  `AA_NUM_CLUS-1:0] sb_link_err;
+  wire [                      `AA_BC_W-1:0] sb_bc;
+  wire [                     `AA_XST_W-1:0] sb_status;
 
   // Network
-  wire [`AA_L1_ACTS_W-1:0] l1_act;
-  wire l1_valid;
-  wire [`AA_FLAG_W-1:0] l1_flags;
-  wire [`AA_CORR_W-1:0] l23_corr;
-  wire [`AA_QUAL_W-1:0] l23_quality;
-  wire l23_valid;
-  wire [`AA_FLAG_W-1:0] l23_flags;
+  wire [                 `AA_L1_ACTS_W-1:0] l1_act;
+  wire                                      l1_valid;
+  wire [                    `AA_FLAG_W-1:0] l1_flags;
+  wire [                    `AA_CORR_W-1:0] l23_corr;
+  wire [                    `AA_QUAL_W-1:0] l23_quality;
+  wire                                      l23_valid;
+  wire [                    `AA_FLAG_W-1:0] l23_flags;
 
   // Corrected clusters
-  wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy;
-  wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality;
-  wire [`AA_NUM_CLUS-1:0] exp_valid;
-  wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags;
+  wire [       `AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy;
+  wire [       `AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality;
+  wire [                  `AA_NUM_CLUS-1:0] exp_valid;
+  wire [       `AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags;
 
   // Output events
-  wire out_evt_valid;
-  wire [1:0] out_evt_crossing;
-  wire [13:0] out_evt_clusters;
-  wire out_upset;
+  wire                                      out_evt_valid;
+  wire [                               1:0] out_evt_crossing;
+  wire [                              13:0] out_evt_clusters;
+  wire                                      out_upset;
 
   // Sideband delay lines
-  wire [SB_OUT_W-1:0] sb_in;
-  wire [SB_OUT_W-1:0] sb_out;
-  wire [`AA_NUM_CLUS*`AA_SUM_W-1:0] sb_exp_energy;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_u;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_v;
-  wire [`AA_NUM_CLUS-1:0] sb_out_link_err;
-  wire [`AA_BC_W-1:0] sb_out_bc;
-  wire [`AA_XST_W-1:0] sb_out_status;
-  wire sb_shift;
-  wire [2*`AA_NUM_CLUS*`AA_SUM_W-1:0] unused_energy_taps;
-  wire [4*SB_OUT_W-1:0] unused_out_taps;
+  wire [                      SB_OUT_W-1:0] sb_in;
+  wire [                      SB_OUT_W-1:0] sb_out;
+  wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_exp_energy;
+  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_u;
+  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_v;
+  wire [                  `AA_NUM_CLUS-1:0] sb_out_link_err;
+  wire [                      `AA_BC_W-1:0] sb_out_bc;
+  wire [                     `AA_XST_W-1:0] sb_out_status;
+  wire                                      sb_shift;
+  wire [      2*`AA_NUM_CLUS*`AA_SUM_W-1:0] unused_energy_taps;
+  wire [                    4*SB_OUT_W-1:0] unused_out_taps;
 
   // Reset synchronizers, one per tree
   genvar tree;
@@ -202,6 +204,7 @@ module aa_top #(
       .i2c_sda          (i2c_sda),
       .i2c_sda_oe       (i2c_sda_oe),
       .phase            (phase),
+      .phase_copy       (phase_copy),
       .locked           (locked),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
@@ -238,7 +241,8 @@ module aa_top #(
       .out_evt_valid    (out_evt_valid),
       .out_evt_crossing (out_evt_crossing),
       .out_evt_clusters (out_evt_clusters),
-      .out_upset        (out_upset)
+      .out_upset        (out_upset),
+      .pipe_upset       (pipe_upset)
   );
 
   aa_wts u_wts (
@@ -315,6 +319,7 @@ module aa_top #(
 
   aa_cal u_cal (
       .clk         (clk),
+      .rst_tree    (rst_tree),
       .phase       (phase),
       .rx_codes    (rx_codes),
       .rx_link_bad (rx_link_bad),
@@ -327,11 +332,13 @@ module aa_top #(
       .cal_total   (cal_total),
       .cal_link_bad(cal_link_bad),
       .cal_bc      (cal_bc),
-      .cal_status  (cal_status)
+      .cal_status  (cal_status),
+      .upset       (pipe_upset[`AA_PIPE_CAL])
   );
 
   aa_seed u_seed (
       .clk          (clk),
+      .rst_tree     (rst_tree),
       .phase        (phase),
       .cal_energy   (cal_energy),
       .cal_sat      (cal_sat),
@@ -348,11 +355,13 @@ module aa_top #(
       .seed_total   (seed_total),
       .seed_link_bad(seed_link_bad),
       .seed_bc      (seed_bc),
-      .seed_status  (seed_status)
+      .seed_status  (seed_status),
+      .upset        (pipe_upset[`AA_PIPE_SEED])
   );
 
   aa_clus u_clus (
       .clk             (clk),
+      .rst_tree        (rst_tree),
       .phase           (phase),
       .seed_idx        (seed_idx),
       .seed_valid      (seed_valid),
@@ -379,11 +388,13 @@ module aa_top #(
       .clus_total      (clus_total),
       .clus_energy     (clus_energy),
       .clus_bc         (clus_bc),
-      .clus_status     (clus_status)
+      .clus_status     (clus_status),
+      .upset           (pipe_upset[`AA_PIPE_CLUS])
   );
 
   aa_feat u_feat (
       .clk             (clk),
+      .rst_tree        (rst_tree),
       .phase           (phase),
       .clus_ring       (clus_ring),
       .clus_valid      (clus_valid),
@@ -413,7 +424,8 @@ module aa_top #(
       .sb_v            (sb_v),
       .sb_link_err     (sb_link_err),
       .sb_bc           (sb_bc),
-      .sb_status       (sb_status)
+      .sb_status       (sb_status),
+      .upset           (pipe_upset[`AA_PIPE_FEAT])
   );
 
   // Carry the sideband to aa_exp and aa_out, one shift per crossing
@@ -446,6 +458,7 @@ module aa_top #(
 
   aa_l1 u_l1 (
       .clk       (clk),
+      .rst_tree  (rst_tree),
       .phase     (phase),
       .feat_x    (feat_x),
       .feat_valid(feat_valid),
@@ -456,11 +469,13 @@ module aa_top #(
       .l1_shift  (l1_shift),
       .l1_act    (l1_act),
       .l1_valid  (l1_valid),
-      .l1_flags  (l1_flags)
+      .l1_flags  (l1_flags),
+      .upset     (pipe_upset[`AA_PIPE_L1])
   );
 
   aa_l23 u_l23 (
       .clk        (clk),
+      .rst_tree   (rst_tree),
       .phase      (phase),
       .l1_act     (l1_act),
       .l1_valid   (l1_valid),
@@ -476,11 +491,13 @@ module aa_top #(
       .l23_corr   (l23_corr),
       .l23_quality(l23_quality),
       .l23_valid  (l23_valid),
-      .l23_flags  (l23_flags)
+      .l23_flags  (l23_flags),
+      .upset      (pipe_upset[`AA_PIPE_L23])
   );
 
   aa_exp u_exp (
       .clk        (clk),
+      .rst_tree   (rst_tree),
       .phase      (phase),
       .l23_corr   (l23_corr),
       .l23_quality(l23_quality),
@@ -491,13 +508,15 @@ module aa_top #(
       .exp_energy (exp_energy),
       .exp_quality(exp_quality),
       .exp_valid  (exp_valid),
-      .exp_flags  (exp_flags)
+      .exp_flags  (exp_flags),
+      .upset      (pipe_upset[`AA_PIPE_EXP])
   );
 
   aa_out u_out (
       .clk             (clk),
       .rst_tree        (rst_tree),
       .phase           (phase),
+      .phase_copy      (phase_copy),
       .locked          (locked),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),

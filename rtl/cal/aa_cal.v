@@ -3,6 +3,7 @@
 
 module aa_cal (
     input wire clk,
+    input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
     input wire [`AA_CODES_W-1:0] rx_codes,
     input wire [`AA_NUM_LINKS-1:0] rx_link_bad,
@@ -15,7 +16,8 @@ module aa_cal (
     output wire [`AA_SUM_W-1:0] cal_total,
     output wire [`AA_NUM_LINKS-1:0] cal_link_bad,
     output wire [`AA_BC_W-1:0] cal_bc,
-    output wire [`AA_XST_W-1:0] cal_status
+    output wire [`AA_XST_W-1:0] cal_status,
+    output wire upset
 );
 
   localparam integer EXP_W = 4;
@@ -172,5 +174,10 @@ module aa_cal (
   assign cal_link_bad = link_bad_out_reg;
   assign cal_bc = bc_out_reg;
   assign cal_status = status_out_reg;
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

@@ -3,6 +3,7 @@
 
 module aa_clus (
     input wire clk,
+    input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
     input wire [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] seed_idx,
     input wire [`AA_NUM_CLUS-1:0] seed_valid,
@@ -29,7 +30,8 @@ module aa_clus (
     output wire [`AA_SUM_W-1:0] clus_total,
     output wire [`AA_ES_W-1:0] clus_energy,
     output wire [`AA_BC_W-1:0] clus_bc,
-    output wire [`AA_XST_W-1:0] clus_status
+    output wire [`AA_XST_W-1:0] clus_status,
+    output wire upset
 );
 
   localparam integer CELLS = `AA_NUM_CELLS;
@@ -353,5 +355,10 @@ module aa_clus (
   assign clus_energy = energy_out_reg;
   assign clus_bc = bc_out_reg;
   assign clus_status = status_out_reg;
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

@@ -245,4 +245,14 @@
 `define AA_OFS_END          13'h09B3
 `define AA_REQ_STRIDE       5
 
+// Data-path units reporting copy disagreement to the CTL group
+`define AA_PIPE_UNITS       7
+`define AA_PIPE_CAL         0
+`define AA_PIPE_SEED        1
+`define AA_PIPE_CLUS        2
+`define AA_PIPE_FEAT        3
+`define AA_PIPE_L1          4
+`define AA_PIPE_L23         5
+`define AA_PIPE_EXP         6
+
 `endif

@@ -12,6 +12,7 @@ module aa_ctl #(
     input wire i2c_sda,
     output wire i2c_sda_oe,
     output wire [`AA_PHASE_W-1:0] phase,
+    output wire [3*`AA_PHASE_W-1:0] phase_copy,
     output wire locked,
     output wire fill_done,
     output wire [`AA_BC_W-1:0] xs_bc,
@@ -48,11 +49,12 @@ module aa_ctl #(
     input wire out_evt_valid,
     input wire [1:0] out_evt_crossing,
     input wire [13:0] out_evt_clusters,
-    input wire out_upset
+    input wire out_upset,
+    input wire [`AA_PIPE_UNITS-1:0] pipe_upset
 );
 
   localparam integer REG_UPSETS = 12 + `AA_NUM_COUNTERS + 3;
-  localparam integer CTL_UPSETS = 5 + 11 + 2;
+  localparam integer CTL_UPSETS = 5 + 11 + 2 + `AA_PIPE_UNITS;
   localparam integer UPSET_FANIN = 16;
 
   // Crossing control
@@ -166,6 +168,9 @@ module aa_ctl #(
       .upset           (upset_regs)
   );
 
+  // Give every copy of the schedule the voted phase until the copies are brought out
+  assign phase_copy = {3{phase}};
+
   // Merge the disagreement flags per group
   aa_or_tree #(
       .WIDTH(REG_UPSETS),
@@ -181,7 +186,7 @@ module aa_ctl #(
       .FANIN(UPSET_FANIN)
   ) u_ctl_upset (
       .clk(clk),
-      .d  ({out_upset, rx_upset, upset_i2c_ctl, upset_phase}),
+      .d  ({pipe_upset, out_upset, rx_upset, upset_i2c_ctl, upset_phase}),
       .q  (upset_ctl_group)
   );
 

@@ -4,6 +4,7 @@
 
 module aa_exp (
     input  wire                               clk,
+    input  wire [                        2:0] rst_tree,
     input  wire [            `AA_PHASE_W-1:0] phase,
     input  wire [             `AA_CORR_W-1:0] l23_corr,
     input  wire [             `AA_QUAL_W-1:0] l23_quality,
@@ -14,7 +15,8 @@ module aa_exp (
     output wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
     output wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     output wire [           `AA_NUM_CLUS-1:0] exp_valid,
-    output wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags
+    output wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
+    output wire                               upset
 );
 
   localparam integer SUM_W = `AA_SUM_W;
@@ -170,5 +172,10 @@ module aa_exp (
       assign exp_flags[clus*FLAG_W+:FLAG_W]   = flags_reg;
     end
   endgenerate
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

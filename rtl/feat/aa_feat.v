@@ -3,6 +3,7 @@
 
 module aa_feat (
     input  wire                                      clk,
+    input  wire [                               2:0] rst_tree,
     input  wire [                   `AA_PHASE_W-1:0] phase,
     input  wire [      `AA_NUM_CLUS*`AA_RINGS_W-1:0] clus_ring,
     input  wire [                  `AA_NUM_CLUS-1:0] clus_valid,
@@ -32,7 +33,8 @@ module aa_feat (
     output wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
     output wire [                  `AA_NUM_CLUS-1:0] sb_link_err,
     output wire [                      `AA_BC_W-1:0] sb_bc,
-    output wire [                     `AA_XST_W-1:0] sb_status
+    output wire [                     `AA_XST_W-1:0] sb_status,
+    output wire                                      upset
 );
 
   `include "aa_grid.vh"
@@ -567,5 +569,10 @@ module aa_feat (
   assign sb_link_err = sb_link_err_reg;
   assign sb_bc       = sb_bc_reg;
   assign sb_status   = sb_status_reg;
+
+  // No triplicated state yet
+  assign upset       = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

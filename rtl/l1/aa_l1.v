@@ -3,6 +3,7 @@
 
 module aa_l1 (
     input  wire                                clk,
+    input  wire [                         2:0] rst_tree,
     input  wire [             `AA_PHASE_W-1:0] phase,
     input  wire [`AA_NUM_CLUS*`AA_FEATS_W-1:0] feat_x,
     input  wire [            `AA_NUM_CLUS-1:0] feat_valid,
@@ -13,7 +14,8 @@ module aa_l1 (
     input  wire [    `AA_L1_N*`AA_SHIFT_W-1:0] l1_shift,
     output wire [           `AA_L1_ACTS_W-1:0] l1_act,
     output wire                                l1_valid,
-    output wire [              `AA_FLAG_W-1:0] l1_flags
+    output wire [              `AA_FLAG_W-1:0] l1_flags,
+    output wire                                upset
 );
 
   // Schedule
@@ -305,8 +307,13 @@ module aa_l1 (
     end
   end
 
-  assign l1_act   = l1_act_reg;
+  assign l1_act = l1_act_reg;
   assign l1_valid = l1_valid_reg;
   assign l1_flags = l1_flags_reg;
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

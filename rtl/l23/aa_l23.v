@@ -3,6 +3,7 @@
 
 module aa_l23 (
     input  wire                              clk,
+    input  wire [                       2:0] rst_tree,
     input  wire [           `AA_PHASE_W-1:0] phase,
     input  wire [         `AA_L1_ACTS_W-1:0] l1_act,
     input  wire                              l1_valid,
@@ -18,7 +19,8 @@ module aa_l23 (
     output wire [            `AA_CORR_W-1:0] l23_corr,
     output wire [            `AA_QUAL_W-1:0] l23_quality,
     output wire                              l23_valid,
-    output wire [            `AA_FLAG_W-1:0] l23_flags
+    output wire [            `AA_FLAG_W-1:0] l23_flags,
+    output wire                              upset
 );
 
   // Schedule
@@ -434,5 +436,10 @@ module aa_l23 (
   assign l23_quality = l23_quality_reg;
   assign l23_valid   = l23_valid_reg;
   assign l23_flags   = l23_flags_reg;
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

@@ -5,6 +5,7 @@ module aa_out (
     input wire clk,
     input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
+    input wire [3*`AA_PHASE_W-1:0] phase_copy,
     input wire locked,
     input wire fill_done,
     input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
@@ -89,6 +90,8 @@ module aa_out (
 
   // Status bits 7:6 carry nothing for the output words
   wire                           unused_status;
+  wire                           unused_phase_copy;
+  assign unused_phase_copy = &{1'b0, phase_copy};
   assign unused_status = &{1'b0, sb_status[`AA_XST_W-1:`AA_XST_SEED_OVF+1]};
 
   assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |

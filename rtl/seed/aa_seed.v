@@ -3,6 +3,7 @@
 
 module aa_seed (
     input wire clk,
+    input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
     input wire [`AA_ES_W-1:0] cal_energy,
     input wire [`AA_NUM_CELLS-1:0] cal_sat,
@@ -19,7 +20,8 @@ module aa_seed (
     output wire [`AA_SUM_W-1:0] seed_total,
     output wire [`AA_NUM_LINKS-1:0] seed_link_bad,
     output wire [`AA_BC_W-1:0] seed_bc,
-    output wire [`AA_XST_W-1:0] seed_status
+    output wire [`AA_XST_W-1:0] seed_status,
+    output wire upset
 );
 
   // Broadcast schedule
@@ -398,5 +400,10 @@ module aa_seed (
   assign seed_link_bad = link_bad_out_reg;
   assign seed_bc = bc_out_reg;
   assign seed_status = status_out_reg;
+
+  // No triplicated state yet
+  assign upset = 1'b0;
+  wire unused_rst_tree;
+  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule
