@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutant candidates, fault picking and application to a copy of the tree."""
+"""Mutant candidates, fault picking, row location and application to a copy."""
 import os
 import re
 import sys
@@ -24,6 +24,11 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|"
                   r"integer|genvar|module|always|for\s*\(|`|\*|/\*)")
 
+COLUMNS = ["id", "pool", "file", "line", "old", "new", "test", "verdict", "anchor"]
+
+# A moved line is looked for this far below its anchor
+ANCHOR_REACH = 40
+
 
 def split_comment(text):
     """Return the code part and the trailing comment of a line."""
@@ -42,28 +47,122 @@ def pick(text):
     return None
 
 
+def read_lines(path):
+    with open(path) as source:
+        return source.read().split("\n")
+
+
 def candidates(paths):
     """Print file:line:text for every line that has a fault to pick."""
     for path in paths:
-        with open(path) as source:
-            for number, text in enumerate(source.read().split("\n"), 1):
-                if pick(text) is not None:
-                    print(f"{path}:{number}:{text}")
+        for number, text in enumerate(read_lines(path), 1):
+            if pick(text) is not None:
+                print(f"{path}:{number}:{text}")
+
+
+def anchor(lines, line):
+    """Return the nearest line above a drawn line whose text is unique in its file."""
+    counts = {}
+    for text in lines:
+        counts[text] = counts.get(text, 0) + 1
+    for index in range(int(line) - 2, -1, -1):
+        text = lines[index]
+        if counts[text] == 1 and re.search(r"[A-Za-z_]\w*", text) and text.strip() != "end":
+            return text
+    return ""
+
+
+def locate(lines, line, old, anchor_text):
+    """Find a row's line: its text where unique, else the first one below its anchor."""
+    matches = [index + 1 for index, text in enumerate(lines) if text == old]
+    if len(matches) == 1:
+        return matches[0]
+    if not matches or not anchor_text:
+        return None
+    anchors = [index + 1 for index, text in enumerate(lines) if text == anchor_text]
+    if len(anchors) != 1:
+        return None
+    below = [number for number in matches if 0 < number - anchors[0] <= ANCHOR_REACH]
+    return below[0] if below else None
+
+
+def read_table(path):
+    """Return the header and the rows of the table as dictionaries."""
+    with open(path) as table:
+        records = [text.rstrip("\n").split("\t") for text in table if text.strip()]
+    rows = []
+    for record in records[1:]:
+        record += [""] * (len(COLUMNS) - len(record))
+        rows.append(dict(zip(COLUMNS, record)))
+    return rows
+
+
+def write_table(path, rows):
+    with open(path, "w") as table:
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def live(row):
+    return not row["verdict"].startswith("left")
+
+
+def rows(table, root):
+    """Print every live row with its line located in the tree under root."""
+    out = []
+    for row in read_table(table):
+        if not live(row):
+            continue
+        path = os.path.join(root, row["file"])
+        found = None
+        if os.path.isfile(path):
+            found = locate(read_lines(path), row["line"], row["old"], row["anchor"])
+        fields = [row["id"], row["file"], str(found) if found else "gone", row["old"],
+                  row["new"], row["test"], row["verdict"]]
+        out.append("\0".join(fields) + "\0")
+    sys.stdout.write("".join(out))
+
+
+def relocate(table):
+    """Record the new line of every live row, and mark rows whose line is gone."""
+    table_rows = read_table(table)
+    for row in table_rows:
+        if not live(row):
+            continue
+        found = None
+        if os.path.isfile(row["file"]):
+            found = locate(read_lines(row["file"]), row["line"], row["old"], row["anchor"])
+        if found is None:
+            row["verdict"] = "left: line gone"
+            print(f"mutate.py: {row['id']} line gone, the row leaves the table")
+        elif str(found) != row["line"]:
+            print(f"mutate.py: {row['id']} moved from line {row['line']} to {found}")
+            row["line"] = str(found)
+    write_table(table, table_rows)
+
+
+def unused(table):
+    """Pass on the candidate lines of stdin whose text no row of the table holds."""
+    taken = {(row["file"], row["old"]) for row in read_table(table)}
+    for hit in sys.stdin.read().splitlines():
+        path, _, rest = hit.partition(":")
+        text = rest.partition(":")[2]
+        if (path, text) not in taken:
+            print(hit)
 
 
 def apply(root, path, line, old, new):
-    """Replace the drawn line, or the nearest identical one if it moved."""
+    """Replace the located line of a copy, after checking that it holds the old text."""
     full = f"{root}/{path}"
     if not os.path.isfile(full):
         print(f"mutate.py: {full} is missing", file=sys.stderr)
         sys.exit(2)
-    with open(full) as source:
-        lines = source.read().split("\n")
-    matches = [index for index, text in enumerate(lines) if text == old]
-    if not matches:
+    lines = read_lines(full)
+    index = int(line) - 1
+    if index >= len(lines) or lines[index] != old:
         return False
-    target = min(matches, key=lambda index: abs(index + 1 - int(line)))
-    lines[target] = new
+    lines[index] = new
     with open(full, "w") as source:
         source.write("\n".join(lines))
     return True
@@ -78,6 +177,14 @@ if __name__ == "__main__":
         print(mutated)
     elif command == "candidates":
         candidates(sys.argv[2:])
+    elif command == "anchor":
+        print(anchor(read_lines(sys.argv[2]), sys.argv[3]))
+    elif command == "rows":
+        rows(sys.argv[2], sys.argv[3])
+    elif command == "unused":
+        unused(sys.argv[2])
+    elif command == "relocate":
+        relocate(sys.argv[2])
     elif command == "apply":
         sys.exit(0 if apply(*sys.argv[2:7]) else 1)
     else:

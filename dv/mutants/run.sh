@@ -6,7 +6,7 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 work=${MUTANT_WORK:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
-limit=${MUTANT_LIMIT:-2400}
+limit=${MUTANT_LIMIT:-900}
 
 # Run one row and print its result line
 run_one() {
@@ -18,22 +18,32 @@ run_one() {
   # Create the feature bench folder, because Verilator makes only the last level of its --Mdir
   mkdir -p "$dir/build/feat"
   (cd "$tree" && tar -cf - .) | tar -xf - -C "$dir"
-  python3 dv/mutants/mutate.py apply "$dir" "$file" "$line" "$old" "$new"
-  case $? in
-    0) ;;
-    1) result="line gone" ;;
-    *) result="not run, copy failed" ;;
-  esac
+  if [ "$line" = gone ]; then
+    result="line gone, the row must leave the table"
+  else
+    python3 dv/mutants/mutate.py apply "$dir" "$file" "$line" "$old" "$new"
+    case $? in
+      0) ;;
+      1) result="line gone, the row must leave the table" ;;
+      *) result="not run, copy failed" ;;
+    esac
+  fi
+
+  # Run the tests in order until one fails with a verdict
   for test in ${tests//,/ }; do
     [ "$result" = survived ] || break
-    echo "mutants: $id running $test"
+    if ! grep -qx "$test pass" "$baseline"; then
+      result="not run, $test fails without the mutant"
+      break
+    fi
+    echo "mutants: $id (line $line) running $test"
     (cd "$dir" && timeout "$limit" make --no-print-directory JOBS=2 "run-$test") \
       >"$dir/$test.log" 2>&1
     rc=$?
     if [ ! -f "$dir/$test.log" ]; then
       result="not run, copy removed during $test"
     elif [ $rc = 124 ]; then
-      result="time-out in $test"
+      result="time-out after ${limit}s in $test"
     elif [ $rc != 0 ] && grep -qE "%Error: Exiting due to|collect2: error|%Error: .make -C|\.(cpp|h):[0-9]+:[0-9]+: error:|No rule to make target" \
       "$dir/$test.log"; then
       result="build error in $test"
@@ -47,7 +57,7 @@ run_one() {
     survived) [ -n "$verdict" ] && result="survived, $verdict" ;;
     killed*) rm -rf "$dir/build" ;;
   esac
-  printf "%s\t%s\t%s\n" "$id" "$result" "$(($(date +%s) - start))s" >>"$results"
+  printf "%s\t%s\t%s\t%s\n" "$id" "$line" "$result" "$(($(date +%s) - start))s" >>"$results"
   echo "mutants: $id $result ($(($(date +%s) - start))s)"
 }
 export -f run_one
@@ -56,20 +66,57 @@ export -f run_one
 mkdir -p "$work"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
-export work limit tree results
+baseline=$tree.baseline
+export work limit tree results baseline
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 
-# Select the rows, all of them or those named in MUTANT_IDS or MUTANT_UNITS
-tail -n +2 "$table" | while IFS=$'\t' read -r id pool file line old new tests verdict; do
+# Locate every live row in the snapshot, then keep those named in MUTANT_IDS or MUTANT_UNITS
+if ! python3 dv/mutants/mutate.py rows "$table" "$tree" >"$tree.rows"; then
+  echo "mutants: FAIL, the table could not be read"
+  exit 1
+fi
+live=$(($(tr -cd '\0' <"$tree.rows" | wc -c) / 7))
+echo "mutants: $live live rows in the table"
+if [ -z "${MUTANT_IDS:-}${MUTANT_UNITS:-}" ] && [ "$live" != 30 ]; then
+  echo "mutants: FAIL, the table must hold 30 live rows (run dv/mutants/draw.sh with a new seed)"
+  exit 1
+fi
+while IFS= read -r -d '' id && IFS= read -r -d '' file && IFS= read -r -d '' line &&
+  IFS= read -r -d '' old && IFS= read -r -d '' new && IFS= read -r -d '' tests &&
+  IFS= read -r -d '' verdict; do
   unit=$(basename "$(dirname "$file")")
   if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
   if [ -n "${MUTANT_UNITS:-}" ] && [[ " $MUTANT_UNITS " != *" $unit "* ]]; then continue; fi
   printf "%s\0%s\0%s\0%s\0%s\0%s\0%s\0" "$id" "$file" "$line" "$old" "$new" "$tests" "$verdict"
-done | xargs -0 -n 7 -P "$parallel" bash -c 'cd "$0" && run_one "$@"' "$root"
+done <"$tree.rows" >"$tree.selected"
+
+# Run every listed test once without a mutant, because a kill counts only where it passes
+run_baseline() {
+  local test=$1 dir=$work/baseline/$1 rc
+  rm -rf "$dir"
+  mkdir -p "$dir/build/feat"
+  (cd "$tree" && tar -cf - .) | tar -xf - -C "$dir"
+  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS=2 "run-$test") >"$dir.log" 2>&1
+  rc=$?
+  if [ $rc = 0 ]; then
+    echo "$test pass" >>"$baseline"
+    rm -rf "$dir"
+  else
+    echo "$test fail" >>"$baseline"
+  fi
+  echo "mutants: baseline $test $([ $rc = 0 ] && echo passes || echo "FAILS (rc $rc), log in $dir.log")"
+}
+export -f run_baseline
+mkdir -p "$work/baseline"
+: >"$baseline"
+xargs -0 -n 7 <"$tree.selected" sh -c 'echo "$6"' sh | tr ',' '\n' | sort -u |
+  xargs -P "$parallel" -I{} bash -c 'cd "$0" && run_baseline "$1"' "$root" {}
+
+xargs -0 -n 7 -P "$parallel" bash -c 'cd "$0" && run_one "$@"' "$root" <"$tree.selected"
 
 # Summarize, failing on anything that is neither killed nor an accepted survivor
-rm -rf "$tree"
+rm -rf "$tree" "$tree.rows" "$tree.selected" "$baseline"
 [ -f "$results" ] || { echo "mutants: FAIL, no row ran"; exit 1; }
 sort -o "$results" "$results"
 cat "$results" >>"$work/results.tsv"
