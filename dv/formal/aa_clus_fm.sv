@@ -7,7 +7,8 @@ module aa_clus_fm #(
     parameter integer CHECK_OWNER = 1,
     parameter integer CHECK_SUMS = 1,
     parameter integer CHECK_BALANCE = 1,
-    parameter integer FIXED_TABLE = 0
+    parameter integer FIXED_TABLE = 0,
+    parameter integer FREE_TOTAL = 0
 ) (
     input wire clk
 );
@@ -44,20 +45,58 @@ module aa_clus_fm #(
   (* anyconst *) reg [`AA_BC_W-1:0] bc;
   (* anyconst *) reg [`AA_XST_W-1:0] status;
   (* anyconst *) reg [`AA_NBR_W-1:0] nbr_free;
+  (* anyconst *) reg [`AA_SUM_W-1:0] total_free;
   wire [`AA_NBR_W-1:0] nbr;
 
-  // Take the neighbor table free, or fixed to the default hexagonal table
-`include "aa_grid.vh"
+  // Cell coordinates u and v, row by row from the cell grid table, cell 47 first
+  localparam [CELLS*3-1:0] CELL_U = {
+      3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd7,
+      3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2,
+      3'd1, 3'd0, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0, 3'd5, 3'd4, 3'd3,
+      3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0, 3'd3, 3'd2, 3'd1, 3'd0
+  };
+  localparam [CELLS*3-1:0] CELL_V = {
+      3'd7, 3'd7, 3'd7, 3'd7, 3'd7, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd5,
+      3'd5, 3'd5, 3'd5, 3'd5, 3'd5, 3'd5, 3'd4, 3'd4, 3'd4, 3'd4, 3'd4, 3'd4,
+      3'd4, 3'd4, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd2, 3'd2, 3'd2,
+      3'd2, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd1, 3'd1, 3'd0, 3'd0, 3'd0, 3'd0
+  };
+
+  // Default hexagonal row of a cell: (u +- 1, v), (u, v +- 1), (u + 1, v + 1), (u - 1, v - 1)
+  function [CELLS-1:0] hex_row;
+    input integer row;
+    integer other;
+    integer du;
+    integer dv;
+    begin
+      hex_row = {CELLS{1'b0}};
+      for (other = 0; other < CELLS; other = other + 1) begin
+        du = CELL_U[3*other+:3];
+        du = du - CELL_U[3*row+:3];
+        dv = CELL_V[3*other+:3];
+        dv = dv - CELL_V[3*row+:3];
+        hex_row[other] = ((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
+                         (du == dv && (du == 1 || du == -1));
+      end
+    end
+  endfunction
+
+  // Take the neighbor table free, or fixed to the default table
   genvar row;
   generate
     for (row = 0; row < CELLS; row = row + 1) begin : g_table
-      assign nbr[CELLS*row+:CELLS] = (FIXED_TABLE != 0) ? aa_hex_row(row) :
-                                     nbr_free[CELLS*row+:CELLS];
+      if (FIXED_TABLE != 0) begin : g_fixed
+        localparam [CELLS-1:0] HEX_ROW = hex_row(row);
+        assign nbr[CELLS*row+:CELLS] = HEX_ROW;
+      end else begin : g_free
+        assign nbr[CELLS*row+:CELLS] = nbr_free[CELLS*row+:CELLS];
+      end
     end
   endgenerate
 
   wire [CELLS*E_W-1:0] energy;
-  reg  [SUM_W-1:0] total;
+  reg  [SUM_W-1:0] total_sum;
+  wire [SUM_W-1:0] total;
   integer cell;
 
   // Keep the low E_FREE bits of each energy free, and form the total as aa_cal does
@@ -73,11 +112,14 @@ module aa_clus_fm #(
   endgenerate
 
   always @(*) begin
-    total = {SUM_W{1'b0}};
+    total_sum = {SUM_W{1'b0}};
     for (cell = 0; cell < CELLS; cell = cell + 1) begin
-      total = total + {{(SUM_W - E_W) {1'b0}}, energy[E_W*cell+:E_W]};
+      total_sum = total_sum + {{(SUM_W - E_W) {1'b0}}, energy[E_W*cell+:E_W]};
     end
   end
+
+  // Take the total free where the property holds for any total
+  assign total = (FREE_TOTAL != 0) ? total_free : total_sum;
 
   // Seeds as aa_seed sends them: valid slots first, distinct cells
   always @(*) begin

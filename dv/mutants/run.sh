@@ -7,6 +7,7 @@ table=dv/mutants/mutants.tsv
 work=${MUTANT_WORK:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
 limit=${MUTANT_LIMIT:-900}
+jobs=${MUTANT_JOBS:-2}
 
 # Run one row and print its result line
 run_one() {
@@ -37,7 +38,7 @@ run_one() {
       break
     fi
     echo "mutants: $id (line $line) running $test"
-    (cd "$dir" && timeout "$limit" make --no-print-directory JOBS=2 "run-$test") \
+    (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") \
       >"$dir/$test.log" 2>&1
     rc=$?
     if [ ! -f "$dir/$test.log" ]; then
@@ -67,7 +68,7 @@ mkdir -p "$work"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
-export work limit tree results baseline
+export work limit jobs tree results baseline
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 
@@ -97,7 +98,7 @@ run_baseline() {
   rm -rf "$dir"
   mkdir -p "$dir/build/feat"
   (cd "$tree" && tar -cf - .) | tar -xf - -C "$dir"
-  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS=2 "run-$test") >"$dir.log" 2>&1
+  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") >"$dir.log" 2>&1
   rc=$?
   if [ $rc = 0 ]; then
     echo "$test pass" >>"$baseline"

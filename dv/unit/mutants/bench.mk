@@ -3,3 +3,8 @@
 .PHONY: mutants
 mutants:
 	dv/mutants/run.sh
+
+# Equivalence attempts for the surviving rows, outside CI
+.PHONY: mutants-equiv
+mutants-equiv:
+	dv/mutants/equiv.sh
