@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 known_file=dv/known_failing.txt
-log_dir=build/logs
+log_dir=${TEST_LOG_DIR:-build/logs}
 parallel=${TEST_PARALLEL:-4}
 mkdir -p "$log_dir"
 
