@@ -66,6 +66,7 @@ module aa_ctl_tb;
   logic [1:0] out_evt_crossing_in = '0;
   logic [13:0] out_evt_clusters_in = '0;
   logic out_upset_in = 1'b0;
+  logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
 
   // Output-packing stimulus
   logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy = '0;
@@ -163,7 +164,8 @@ module aa_ctl_tb;
       .out_evt_valid    (out_evt_valid_in),
       .out_evt_crossing (out_evt_crossing_in),
       .out_evt_clusters (out_evt_clusters_in),
-      .out_upset        (out_upset_in)
+      .out_upset        (out_upset_in),
+      .pipe_upset       (pipe_upset_in)
   );
 
   aa_out u_out (
