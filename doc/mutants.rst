@@ -10,13 +10,13 @@ fail is killed. A mutant that survives needs a new test, a proof of equivalence
 Drawing the lines
 -----------------
 
-``dv/mutants/draw.sh`` draws fifteen lines from the control pool (``rtl/ctl``,
-``rtl/wts``, ``rtl/out``, ``rtl/rx``) and fifteen from the data pool
-(``rtl/cal``, ``rtl/seed``, ``rtl/clus``, ``rtl/feat``, ``rtl/l1``,
-``rtl/l23``, ``rtl/exp``) with ``shuf`` on a fixed seed. A line is a candidate
-when its code, outside any trailing comment, holds one of the operators of the
-fixed list in ``dv/mutants/mutate.py``. Declarations and ``for`` headers are
-not candidates. The first operator of the list that matches the line gives its
+``dv/mutants/draw.sh`` draws lines with ``shuf`` on a fixed seed, fifteen from
+the control pool (``rtl/ctl``, ``rtl/wts``, ``rtl/out``, ``rtl/rx``) and
+fifteen from the data pool (``rtl/cal``, ``rtl/seed``, ``rtl/clus``,
+``rtl/feat``, ``rtl/l1``, ``rtl/l23``, ``rtl/exp``). A line is a candidate when
+its code, outside any trailing comment, holds one of the operators of the fixed
+list in ``dv/mutants/mutate.py``. Declarations and ``for`` headers are not
+candidates. The first operator of the list that matches the line gives its
 fault.
 
 ==========  ==========
@@ -38,83 +38,110 @@ Operator    Becomes
 ==========  ==========
 
 The table ``dv/mutants/mutants.tsv`` holds every row with its file, line
-number, old text, new text, the tests that are run against it and, for a
-survivor, its verdict. It was committed before any mutant ran. A row leaves the
-table only if it does not build or its line is gone, and a later draw (with a
-new seed) only appends rows.
+number, old text, new text, the tests that are run against it, the verdict of
+a survivor and an anchor. The anchor is the nearest line above the drawn line
+whose text was unique in its file at the draw. The first thirty rows were drawn
+with the seed ``aachen-mlp`` and committed before any mutant ran.
 
-Each row runs the unit bench of its unit where one exists (``ctl`` also
-contains the output packer). Rows in ``rtl/cal`` and ``rtl/wts`` had no
-committed unit bench when the table was drawn and were given top-level tests.
-Before those rows ran, the cell calibration bench ``mut_cal`` was added and the
-banked store bench ``wts`` was committed, and each was placed first in the test
-list of its rows. The tests of a row run in order until one kills the mutant.
+A row leaves the table only if it does not build or its line is gone. It then
+stays in the file with a verdict that starts with ``left`` and is never run
+again. ``dv/mutants/draw.sh SEED`` tops each pool up to fifteen live rows with
+lines that no row holds yet, drawn with a new seed, and appends them. The table
+is committed before the new rows run.
+
+Each row runs the unit bench of its unit. ``ctl`` also contains the output
+packer, ``mut_cal`` is the cell calibration bench and ``wts`` the banked store
+bench. Top-level tests are listed only for units without a bench of their own.
+
+Locating a row
+^^^^^^^^^^^^^^
+
+The RTL moves under the table, so the runner finds each row's line again before
+it applies the fault:
+
+1. where the old text occurs exactly once in its file, that line is used,
+2. otherwise the first occurrence within forty lines below the anchor is used,
+   provided the anchor itself is unique,
+3. otherwise the line is gone.
+
+``python3 dv/mutants/mutate.py relocate dv/mutants/mutants.tsv`` writes the
+located line numbers into the table and marks the rows whose line is gone.
 
 Running
 -------
 
-You run every row with ``make mutants``. The runner copies the committed tree
-(``git archive HEAD``) into ``build/mutants``, applies each row to its own copy
-in ``build/mutants/<id>`` and runs the listed tests there, four rows at a time
-with two compile jobs each. It prints one line per row and a summary, and it
-fails when any row is neither killed nor a survivor with an ``equivalent`` or
-``waived`` verdict. You can select rows with ``MUTANT_IDS="m01 m02"`` or by
-unit with ``MUTANT_UNITS="seed clus"``.
+You run every live row with ``make mutants``. The runner copies the committed
+tree (``git archive HEAD``) into ``build/mutants``, then runs every listed bench
+once without a mutant, because a kill counts only against a bench that passes.
+It applies each row to its own copy in ``build/mutants/<id>`` and runs the
+row's tests there in order until one fails. It prints one line per run and a
+summary.
+
+=====================  =======  ===============================================
+Variable               Default  Effect
+=====================  =======  ===============================================
+``MUTANT_PARALLEL``    4        rows and baseline runs at a time
+``MUTANT_JOBS``        2        compile jobs of each run
+``MUTANT_LIMIT``       900      wall-clock limit of one test run in seconds
+``MUTANT_IDS``         all      rows to run, for example ``"m01 m02"``
+``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
+=====================  =======  ===============================================
 
 A row counts as killed only when its test ends with a failing check, an
 assertion, ``$fatal`` or the cycle watchdog of the testbench. A build error, a
-wall-clock time-out (``MUTANT_LIMIT``, 2400 s per test) or a test that stops
-without a verdict is reported as such and is never a kill.
+wall-clock time-out or a test that stops without a verdict is reported as such
+and is never a kill. The target fails when any row is neither killed nor a
+survivor with an ``equivalent`` or ``waived`` verdict, when a bench fails
+without its mutant, when a row's line is gone, and, for a whole-table run, when
+the table does not hold exactly thirty live rows.
 
 Results
 -------
 
-The table lists every row with the result of its last run and the wall-clock
-time of that run, which includes the build of the bench, on a shared machine
-under heavy load. A row that reuses compiled objects from an earlier row
-builds in well under a minute. Rows m17 to m27 first ran with an earlier runner
-whose logs were lost when the build folder was removed, and every one of them
-was run again with the runner described above. The table gives that second
-run. All 30 rows ran on copies of the committed tree, but not all on the same
-commit, because the banked store and the phase logic changed between runs
-while their drawn lines stayed in place. The top-level tests listed after
-``mut_cal`` and ``wts`` were never reached, because those benches killed
-every row first.
+The table gives, for every row, its located line, the result of its last run
+and the wall-clock time of that run, which includes the build of the bench.
+Rows m17 and m25 last ran with the runner described above (``MUTANT_IDS="m17
+m25"``), on a shared machine under heavy load. Every other row last ran with
+the earlier runner, which had no baseline run and took a row's line only at
+its recorded number or the nearest identical line. A whole-table run with the
+runner above was started and stopped after thirty minutes, before its first two
+baseline builds had finished, because the machine was overloaded (load average
+about 40 on 8 cores), so it has no results.
 
-===  =======  ==================  ====================  =====================================  ====================  =====
-Row  Pool     Line                Fault                 Tests                                  Result                Time
-===  =======  ==================  ====================  =====================================  ====================  =====
-m01  control  aa_ctl_i2c.v:244    ``+`` to ``-``        ctl                                    killed by ctl         546s
-m02  control  aa_wts_swap.v:177   ``1'b1`` to ``1'b0``  wts, top_swaps, top_bank_i2c           killed by wts         1543s
-m03  control  aa_ctl_phase.v:125  ``&&`` to ``||``      ctl                                    killed by ctl         538s
-m04  control  aa_ctl_i2c.v:221    ``1'b0`` to ``1'b1``  ctl                                    survived, waived      549s
-m05  control  aa_ctl_i2c.v:204    ``==`` to ``!=``      ctl                                    killed by ctl         348s
-m06  control  aa_ctl_i2c.v:158    ``!=`` to ``==``      ctl                                    killed by ctl         349s
-m07  control  aa_ctl.v:204        ``1'b0`` to ``1'b1``  ctl                                    killed by ctl         351s
-m08  control  aa_wts_swap.v:189   ``1'b1`` to ``1'b0``  wts, top_swaps, top_bank_i2c           killed by wts         97s
-m09  control  aa_ctl.v:205        ``1'b0`` to ``1'b1``  ctl                                    killed by ctl         224s
-m10  control  aa_ctl_i2c.v:162    ``+`` to ``-``        ctl                                    killed by ctl         218s
-m11  control  aa_ctl_phase.v:106  ``1'b1`` to ``1'b0``  ctl                                    killed by ctl         235s
-m12  control  aa_wts_swap.v:83    ``&&`` to ``||``      wts, top_swaps, top_bank_i2c           killed by wts         77s
-m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl                                    killed by ctl         248s
-m14  control  aa_ctl_phase.v:127  ``&&`` to ``||``      ctl                                    killed by ctl         245s
-m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl                                    killed by ctl         243s
-m16  data     aa_feat.v:171       ``1'b0`` to ``1'b1``  feat                                   killed by feat        30s
-m17  data     aa_clus.v:274       ``+`` to ``-``        clus                                   killed by clus        45s
-m18  data     aa_cal.v:115        ``<`` to ``<=``       mut_cal, top_random, top_max_exponent  killed by mut_cal     18s
-m19  data     aa_feat.v:135       ``==`` to ``!=``      feat                                   killed by feat        35s
-m20  data     aa_clus.v:244       ``&`` to ``|``        clus                                   killed by clus        42s
-m21  data     aa_seed.v:180       ``==`` to ``!=``      seed                                   killed by seed        37s
-m22  data     aa_feat.v:541       ``&`` to ``|``        feat                                   killed by feat        36s
-m23  data     aa_seed.v:261       ``==`` to ``!=``      seed                                   killed by seed        36s
-m24  data     aa_seed.v:178       ``1'b0`` to ``1'b1``  seed                                   killed by seed        34s
-m25  data     aa_clus.v:314       ``-`` to ``+``        clus                                   killed by clus        38s
-m26  data     aa_exp.v:111        ``1'b1`` to ``1'b0``  exp, exp_no_exp                        killed by exp_no_exp  38s
-m27  data     aa_clus.v:243       ``&`` to ``|``        clus                                   killed by clus        42s
-m28  data     aa_cal.v:110        ``+`` to ``-``        mut_cal, top_random, top_max_exponent  killed by mut_cal     20s
-m29  data     aa_exp_scale.v:80   ``&`` to ``|``        exp, exp_no_exp                        killed by exp         22s
-m30  data     aa_feat.v:160       ``1'b0`` to ``1'b1``  feat                                   survived, waived      72s
-===  =======  ==================  ====================  =====================================  ====================  =====
+===  =======  ==================  ====================  ===============  ====================  =====  =======
+Row  Pool     Line                Fault                 Tests            Result                Time   Runner 
+===  =======  ==================  ====================  ===============  ====================  =====  =======
+m01  control  aa_ctl_i2c.v:244    ``+`` to ``-``        ctl              killed by ctl         546s   earlier
+m02  control  aa_wts_swap.v:177   ``1'b1`` to ``1'b0``  wts              killed by wts         1543s  earlier
+m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              killed by ctl         538s   earlier
+m04  control  aa_ctl_i2c.v:221    ``1'b0`` to ``1'b1``  ctl              survived, waived      549s   earlier
+m05  control  aa_ctl_i2c.v:204    ``==`` to ``!=``      ctl              killed by ctl         348s   earlier
+m06  control  aa_ctl_i2c.v:158    ``!=`` to ``==``      ctl              killed by ctl         349s   earlier
+m07  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         351s   earlier
+m08  control  aa_wts_swap.v:189   ``1'b1`` to ``1'b0``  wts              killed by wts         97s    earlier
+m09  control  aa_ctl.v:210        ``1'b0`` to ``1'b1``  ctl              killed by ctl         224s   earlier
+m10  control  aa_ctl_i2c.v:162    ``+`` to ``-``        ctl              killed by ctl         218s   earlier
+m11  control  aa_ctl_phase.v:109  ``1'b1`` to ``1'b0``  ctl              killed by ctl         235s   earlier
+m12  control  aa_wts_swap.v:83    ``&&`` to ``||``      wts              killed by wts         77s    earlier
+m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              killed by ctl         248s   earlier
+m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              killed by ctl         245s   earlier
+m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         243s   earlier
+m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        30s    earlier
+m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        234s   this
+m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     18s    earlier
+m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        35s    earlier
+m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        42s    earlier
+m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        37s    earlier
+m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        36s    earlier
+m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        36s    earlier
+m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        34s    earlier
+m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        233s   this
+m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  38s    earlier
+m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        42s    earlier
+m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     20s    earlier
+m29  data     aa_exp_scale.v:80   ``&`` to ``|``        exp, exp_no_exp  killed by exp         22s    earlier
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      72s    earlier
+===  =======  ==================  ====================  ===============  ====================  =====  =======
 
 Survivors
 ---------
@@ -123,33 +150,33 @@ m04 fills the vacated low bit of the I2C read shift register with one instead
 of zero. A read byte is shifted at most seven times before it is reloaded, so
 the filled bits never reach bit 7, which drives SDA. The same register supplies
 the write data, but a write shifts in all eight bits again before it commits.
-The row is waived with this argument. No equivalence proof was run, because
-the two designs differ in register state and a plain eqy run would not match
-them.
+``make mutants-equiv`` (``dv/mutants/equiv.sh``) runs eqy on aa_ctl_i2c
+against its mutant, with the sby strategy, smtbmc and yices at depth 10. It
+proves the other partitions but reports the partition of ``shift_next`` not
+equivalent, because the mutant really changes the shift register and with it
+the ``reg_wdata`` and ``wts_wdata`` ports in read cycles. The two designs agree
+only on outputs qualified by their write strobes and only in states reachable
+from reset, which a partition-by-partition proof does not express. A sequential
+miter of the two designs from reset with qualified outputs was tried with abc
+pdr and did not decide in 21 minutes. The row therefore stays waived with the
+argument above.
 
 m30 puts all ones instead of zero on the energy that enters the reciprocal
 divider in the phases in which no cluster enters it. The divider is a plain
 pipeline without enables or feedback, so such a value leaves it only in cycles
-whose quotient is never captured. The row is waived with this argument, and
-no equivalence proof was run. These two waivers are the most the requirements
-allow, so a further survivor must get a new test or a proof.
+whose quotient is never captured. An eqy run of aa_feat against the mutant was
+started and did not finish reading both designs before it was stopped, so the
+row stays waived with this argument, and no proof exists. These two waivers are
+the most the requirements allow, so a further survivor must get a new test or a
+proof.
 
 Running in CI
 -------------
 
-A unit's rows can join CI once its own tests pass, with
-``make mutants MUTANT_UNITS="..."``. The times below were measured with
-``make mutants`` on the shared machine and are the time of one row, which
-includes the build of its bench.
-
-==============  ====  ==============================  ===========================
-Unit            Rows  Test                            Time per row
-==============  ====  ==============================  ===========================
-aa_seed         3     ``seed``                        34 s to 37 s
-aa_clus         5     ``clus``                        38 s to 45 s
-aa_exp          2     ``exp``, ``exp_no_exp``         22 s to 38 s
-aa_cal          2     ``mut_cal``                     18 s to 20 s
-aa_feat         4     ``feat``                        30 s to 72 s
-aa_ctl          12    ``ctl``                         218 s to 549 s
-aa_wts          3     ``wts``                         77 s to 1543 s
-==============  ====  ==============================  ===========================
+``make mutants`` runs with the defaults above, four runs at a time with two
+compile jobs each, which uses the eight cores of a CI machine. Its run time
+with these settings was not measured, because the machine was overloaded
+throughout. The last measured times of the rows add up to 6,356 seconds on a
+loaded machine, which is about 27 minutes at four rows at a time, and the eight
+baseline runs add about one row time per bench. The twelve ``ctl`` rows and the
+``wts`` rows take most of it, because their benches build slowly.

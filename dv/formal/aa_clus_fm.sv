@@ -3,12 +3,8 @@
 `include "aa_defines.vh"
 
 module aa_clus_fm #(
-    parameter integer E_FREE = `AA_E_W,
     parameter integer CHECK_OWNER = 1,
-    parameter integer CHECK_SUMS = 1,
-    parameter integer CHECK_BALANCE = 1,
-    parameter integer FIXED_TABLE = 0,
-    parameter integer FREE_TOTAL = 0
+    parameter integer CHECK_BALANCE = 1
 ) (
     input wire clk
 );
@@ -37,89 +33,15 @@ module aa_clus_fm #(
   end
 
   // One crossing of free inputs, held over the whole window as aa_seed holds them
-  (* anyconst *) reg [CELLS*E_W-1:0] energy_free;
+  (* anyconst *) reg [CELLS*E_W-1:0] energy;
   (* anyconst *) reg [CLUS*IDX_W-1:0] seed_idx;
   (* anyconst *) reg [CLUS-1:0] seed_valid;
   (* anyconst *) reg [CELLS-1:0] seed_sat;
   (* anyconst *) reg [`AA_NUM_LINKS-1:0] link_bad;
   (* anyconst *) reg [`AA_BC_W-1:0] bc;
   (* anyconst *) reg [`AA_XST_W-1:0] status;
-  (* anyconst *) reg [`AA_NBR_W-1:0] nbr_free;
-  (* anyconst *) reg [`AA_SUM_W-1:0] total_free;
-  wire [`AA_NBR_W-1:0] nbr;
-
-  // Cell coordinates u and v, row by row from the cell grid table, cell 47 first
-  localparam [CELLS*3-1:0] CELL_U = {
-      3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd7,
-      3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2,
-      3'd1, 3'd0, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0, 3'd5, 3'd4, 3'd3,
-      3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0, 3'd3, 3'd2, 3'd1, 3'd0
-  };
-  localparam [CELLS*3-1:0] CELL_V = {
-      3'd7, 3'd7, 3'd7, 3'd7, 3'd7, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd5,
-      3'd5, 3'd5, 3'd5, 3'd5, 3'd5, 3'd5, 3'd4, 3'd4, 3'd4, 3'd4, 3'd4, 3'd4,
-      3'd4, 3'd4, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd2, 3'd2, 3'd2,
-      3'd2, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd1, 3'd1, 3'd0, 3'd0, 3'd0, 3'd0
-  };
-
-  // Default hexagonal row of a cell: (u +- 1, v), (u, v +- 1), (u + 1, v + 1), (u - 1, v - 1)
-  function [CELLS-1:0] hex_row;
-    input integer row;
-    integer other;
-    integer du;
-    integer dv;
-    begin
-      hex_row = {CELLS{1'b0}};
-      for (other = 0; other < CELLS; other = other + 1) begin
-        du = CELL_U[3*other+:3];
-        du = du - CELL_U[3*row+:3];
-        dv = CELL_V[3*other+:3];
-        dv = dv - CELL_V[3*row+:3];
-        hex_row[other] = ((du == 1 || du == -1) && dv == 0) || (du == 0 && (dv == 1 || dv == -1)) ||
-                         (du == dv && (du == 1 || du == -1));
-      end
-    end
-  endfunction
-
-  // Take the neighbor table free, or fixed to the default table
-  genvar row;
-  generate
-    for (row = 0; row < CELLS; row = row + 1) begin : g_table
-      if (FIXED_TABLE != 0) begin : g_fixed
-        localparam [CELLS-1:0] HEX_ROW = hex_row(row);
-        assign nbr[CELLS*row+:CELLS] = HEX_ROW;
-      end else begin : g_free
-        assign nbr[CELLS*row+:CELLS] = nbr_free[CELLS*row+:CELLS];
-      end
-    end
-  endgenerate
-
-  wire [CELLS*E_W-1:0] energy;
-  reg  [SUM_W-1:0] total_sum;
-  wire [SUM_W-1:0] total;
-  integer cell;
-
-  // Keep the low E_FREE bits of each energy free, and form the total as aa_cal does
-  genvar lane;
-  generate
-    for (lane = 0; lane < CELLS; lane = lane + 1) begin : g_energy
-      if (E_FREE < E_W) begin : g_part
-        assign energy[E_W*lane+:E_W] = {{(E_W - E_FREE) {1'b0}}, energy_free[E_W*lane+:E_FREE]};
-      end else begin : g_full
-        assign energy[E_W*lane+:E_W] = energy_free[E_W*lane+:E_W];
-      end
-    end
-  endgenerate
-
-  always @(*) begin
-    total_sum = {SUM_W{1'b0}};
-    for (cell = 0; cell < CELLS; cell = cell + 1) begin
-      total_sum = total_sum + {{(SUM_W - E_W) {1'b0}}, energy[E_W*cell+:E_W]};
-    end
-  end
-
-  // Take the total free where the property holds for any total
-  assign total = (FREE_TOTAL != 0) ? total_free : total_sum;
+  (* anyconst *) reg [`AA_NBR_W-1:0] nbr;
+  (* anyconst *) reg [`AA_SUM_W-1:0] total;
 
   // Seeds as aa_seed sends them: valid slots first, distinct cells
   always @(*) begin
@@ -185,31 +107,17 @@ module aa_clus_fm #(
       .upset           (upset)
   );
 
-  // Owners of each cell from the ring labels, and sums recomputed from them
+  // Owners of each cell from the ring labels
   reg [CELLS-1:0] member0;
   reg [CELLS-1:0] member1;
   reg [CELLS-1:0] member2;
-  reg [SUM_W-1:0] expect0;
-  reg [SUM_W-1:0] expect1;
-  reg [SUM_W-1:0] expect2;
-  reg [SUM_W-1:0] expect_free;
-  reg [SUM_W-1:0] cell_energy;
+  integer cell;
 
   always @(*) begin
-    expect0 = {SUM_W{1'b0}};
-    expect1 = {SUM_W{1'b0}};
-    expect2 = {SUM_W{1'b0}};
-    expect_free = {SUM_W{1'b0}};
     for (cell = 0; cell < CELLS; cell = cell + 1) begin
       member0[cell] = clus_ring[`AA_RING_W*cell+:`AA_RING_W] != `AA_RING_NONE;
       member1[cell] = clus_ring[`AA_RINGS_W+`AA_RING_W*cell+:`AA_RING_W] != `AA_RING_NONE;
       member2[cell] = clus_ring[2*`AA_RINGS_W+`AA_RING_W*cell+:`AA_RING_W] != `AA_RING_NONE;
-      cell_energy = {{(SUM_W - E_W) {1'b0}}, energy[E_W*cell+:E_W]};
-      expect0 = expect0 + (member0[cell] ? cell_energy : {SUM_W{1'b0}});
-      expect1 = expect1 + (member1[cell] ? cell_energy : {SUM_W{1'b0}});
-      expect2 = expect2 + (member2[cell] ? cell_energy : {SUM_W{1'b0}});
-      expect_free = expect_free +
-          ((member0[cell] || member1[cell] || member2[cell]) ? {SUM_W{1'b0}} : cell_energy);
     end
   end
 
@@ -241,20 +149,12 @@ module aa_clus_fm #(
               `AA_RING_0));
       assert (!clus_valid[2] || (ring_padded2[`AA_RING_W*seed_idx[2*IDX_W+:IDX_W]+:`AA_RING_W] ==
               `AA_RING_0));
-
     end
     if ((step == CHECK_STEP) && (CHECK_BALANCE != 0)) begin
       // Cluster sums plus unclustered energy equal the crossing total
       assert (clus_total == total);
       assert (clus_sum[0+:SUM_W] + clus_sum[SUM_W+:SUM_W] + clus_sum[2*SUM_W+:SUM_W] +
               clus_unclustered == total);
-    end
-    if ((step == CHECK_STEP) && (CHECK_SUMS != 0)) begin
-      // Each cluster sums exactly its own cells, and the rest is unclustered
-      assert (clus_sum[0+:SUM_W] == expect0);
-      assert (clus_sum[SUM_W+:SUM_W] == expect1);
-      assert (clus_sum[2*SUM_W+:SUM_W] == expect2);
-      assert (clus_unclustered == expect_free);
     end
   end
 

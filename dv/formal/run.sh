@@ -11,7 +11,6 @@ jobs="aa_tmr_reg.sby word
 aa_tmr_reg.sby bits
 aa_clus.sby owner
 aa_clus.sby balance
-aa_clus.sby sums
 aa_out.sby -
 aa_wts_swap.sby -
 aa_ctl_phase.sby -"

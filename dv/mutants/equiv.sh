@@ -35,15 +35,16 @@ for id in $ids; do
   module=$(basename "$file" .v)
   echo "equiv: $id, $module, line $line"
 
-  # Read the whole default build on both sides, flattened below the mutated module
+  # Read the unit and the common blocks on both sides, flattened below the mutated module
+  unit_dir=$(dirname "$file")
   for side in gold gate; do
     printf "[%s]\n" "$side"
-    printf "read_verilog -I %s/rtl/common -I %s/rtl/wts -I %s/rtl/exp" "$side" "$side" "$side"
-    printf " %s" "$dir/$side"/rtl/*/*.v | sed "s#$dir/##g"
+    printf "read_verilog -I %s/rtl/common -I %s/%s" "$side" "$side" "$unit_dir"
+    printf " %s" "$dir/$side"/rtl/common/*.v "$dir/$side/$unit_dir"/*.v | sed "s#$dir/##g"
     printf "\nprep -top %s\nsetattr -mod -unset keep_hierarchy *\nflatten\n\n" "$module"
   done >"$dir/$id.eqy"
   printf "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n" >>"$dir/$id.eqy"
-  (cd "$dir" && timeout "${EQUIV_LIMIT:-1800}" eqy -f -j 2 "$id.eqy") >"$dir/eqy.log" 2>&1
+  (cd "$dir" && timeout "${EQUIV_LIMIT:-1800}" eqy -f -j 1 "$id.eqy") >"$dir/eqy.log" 2>&1
   rc=$?
   if grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
     echo "equiv: $id proved equivalent by eqy"
@@ -53,17 +54,5 @@ for id in $ids; do
     status=1
   fi
 
-  # Run the miter of the row's module where one exists, which compares the outputs where
-  # they are used instead of at every cycle
-  miter=dv/mutants/equiv/${module}_miter
-  if [ -f "$miter.sby" ]; then
-    mkdir -p "$dir/miter/gate"
-    cp -r "$dir/gold" "$dir/miter/gold"
-    sed "s/^module $module /module ${module}_gate /" "$dir/gate/$file" >"$dir/miter/gate/${module}_gate.v"
-    cp "$miter.sv" "$miter.sby" "$dir/miter/"
-    (cd "$dir/miter" && timeout "${EQUIV_LIMIT:-1800}" sby -f -d run "$(basename "$miter").sby") \
-      >"$dir/miter.log" 2>&1
-    echo "equiv: $id miter of $module: $(cat "$dir/miter/run/status" 2>/dev/null || echo 'no status')"
-  fi
 done
 exit $status
