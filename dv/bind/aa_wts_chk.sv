@@ -30,7 +30,6 @@ module aa_wts_chk (
 );
 
   localparam int REPLY_MAX = 8;
-  localparam int BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam logic [`AA_PHASE_W-1:0] PHASE_LAST = `AA_PHASE_W'(`AA_CYCLES - 1);
   localparam logic [`AA_PHASE_W-1:0] SWAP_PHASE = `AA_SWAP_PHASE;
 
@@ -52,6 +51,8 @@ module aa_wts_chk (
 
   logic in_reset;
   logic settled;
+  logic phase_jump;
+  logic phase_jump_prev;
   logic phase_steady;
   logic [`AA_PHASE_W-1:0] phase_prev;
   logic swap_command;
@@ -59,7 +60,7 @@ module aa_wts_chk (
   logic outstanding;
   int age;
   logic swap_seen;
-  int since_swap;
+  int starts;
 
   // Treat the unit as in reset when two trees are, because one tree alone is outvoted
   assign in_reset = (rst_tree[0] && rst_tree[1]) || (rst_tree[1] && rst_tree[2]) ||
@@ -73,11 +74,14 @@ module aa_wts_chk (
   assign swap_command = xs_cmd_swap && (phase == SWAP_PHASE);
   assign swap_execute = swap_command && wts_armed;
 
-  // Track the phase so that relocks can be excluded
+  // Track the phase so that a relock cycle and the cycle after it can be excluded
+  assign phase_jump   = (phase != ((phase_prev == PHASE_LAST) ? '0 : phase_prev + 1'b1));
+  assign phase_steady = !phase_jump && !phase_jump_prev;
+
   always_ff @(posedge clk) begin
     settled <= !in_reset;
     phase_prev <= phase;
-    phase_steady <= (phase == ((phase_prev == PHASE_LAST) ? '0 : phase_prev + 1'b1));
+    phase_jump_prev <= phase_jump;
   end
 
   // Track the outstanding request
@@ -95,16 +99,16 @@ module aa_wts_chk (
     end
   end
 
-  // Track the cycles since the last executed swap
+  // Track the crossing starts since the last executed swap, relock crossings included
   always_ff @(posedge clk) begin
     if (in_reset) begin
       swap_seen <= 1'b0;
-      since_swap <= 0;
+      starts <= 0;
     end else if (swap_execute) begin
       swap_seen <= 1'b1;
-      since_swap <= 1;
-    end else if (swap_seen && since_swap < BLOCK_CYCLES) begin
-      since_swap <= since_swap + 1;
+      starts <= 0;
+    end else if (swap_seen && phase == SWAP_PHASE && starts < `AA_BLOCK_CROSSINGS) begin
+      starts <= starts + 1;
     end
   end
 
@@ -176,8 +180,8 @@ module aa_wts_chk (
 
   a_blocked_window :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
-      wts_blocked == (wts_armed || (swap_seen && since_swap < BLOCK_CYCLES)))
-  else $error("blocked %0d, %0d cycles after the swap", wts_blocked, since_swap);
+      wts_blocked == (wts_armed || (swap_seen && starts + int'(phase == SWAP_PHASE) < `AA_BLOCK_CROSSINGS)))
+  else $error("blocked %0d, %0d crossing starts after the swap", wts_blocked, starts);
 
   // History shifts only at the crossing start
   a_history_shift :

@@ -1,7 +1,8 @@
 // Pipelined OR reduction
 module aa_or_tree #(
     parameter integer WIDTH = 2,
-    parameter integer FANIN = 16
+    parameter integer FANIN = 16,
+    parameter integer LEVELS = 1
 ) (
     input  wire             clk,
     input  wire [WIDTH-1:0] d,
@@ -14,7 +15,13 @@ module aa_or_tree #(
   wire [PADDED-1:0] padded;
   reg  [GROUPS-1:0] group_reg;
 
-  assign padded = {{(PADDED - WIDTH) {1'b0}}, d};
+  generate
+    if (PADDED > WIDTH) begin : g_pad
+      assign padded = {{(PADDED - WIDTH) {1'b0}}, d};
+    end else begin : g_full
+      assign padded = d;
+    end
+  endgenerate
 
   // Reduce each group and register it
   integer g;
@@ -24,13 +31,15 @@ module aa_or_tree #(
     end
   end
 
+  // Continue until one group is left and at least LEVELS registers have passed
   generate
-    if (GROUPS == 1) begin : g_last
+    if (GROUPS == 1 && LEVELS <= 1) begin : g_last
       assign q = group_reg[0];
     end else begin : g_next
       aa_or_tree #(
-          .WIDTH(GROUPS),
-          .FANIN(FANIN)
+          .WIDTH (GROUPS),
+          .FANIN (FANIN),
+          .LEVELS(LEVELS - 1)
       ) u_next (
           .clk(clk),
           .d  (group_reg),

@@ -16,7 +16,21 @@ module aa_tmr_reg #(
   wire [WIDTH-1:0] copy1;
   wire [WIDTH-1:0] copy2;
   wire [WIDTH-1:0] we_bits;
-  reg              mismatch_reg;
+  wire [WIDTH-1:0] disagree;
+
+  // Square root of the width, the fan-in of a two-level comparison tree
+  function integer root_fanin;
+    input integer value;
+    integer f;
+    begin
+      root_fanin = 1;
+      for (f = 1; f * f < value; f = f + 1) begin
+        root_fanin = f + 1;
+      end
+    end
+  endfunction
+
+  localparam integer COMPARE_FANIN = root_fanin(WIDTH);
 
   // Write one enable for the whole register or one per bit
   generate
@@ -70,13 +84,23 @@ module aa_tmr_reg #(
       .q     (copy2)
   );
 
-  // Compare the copies, one event per cycle of disagreement
-  always @(posedge clk) begin
-    mismatch_reg <= (copy0 != copy1) || (copy1 != copy2);
-  end
+  // Compare the copies bit by bit
+  assign disagree = (copy0 ^ copy1) | (copy1 ^ copy2);
+
+  // Reduce the comparison in two registered levels of about the square root of the width each
+  // The latency is two cycles for every width: a disagreement in cycle t raises mismatch in cycle
+  // t + 2, once per cycle of disagreement.
+  aa_or_tree #(
+      .WIDTH (WIDTH),
+      .FANIN (COMPARE_FANIN),
+      .LEVELS(2)
+  ) u_compare (
+      .clk(clk),
+      .d  (disagree),
+      .q  (mismatch)
+  );
 
   // Vote the output
-  assign q        = (copy0 & copy1) | (copy1 & copy2) | (copy0 & copy2);
-  assign mismatch = mismatch_reg;
+  assign q = (copy0 & copy1) | (copy1 & copy2) | (copy0 & copy2);
 
 endmodule

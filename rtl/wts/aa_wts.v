@@ -282,8 +282,8 @@ module aa_wts (
   assign wts_rdata = response_reg[RSP_DATA+:8];
 
   // Merge the copy comparisons of the WTS group
-  // Use a fan-in of four, which gives three register levels and keeps each event exactly four
-  // cycles after its cycle of disagreement.
+  // Use a fan-in of four, which gives three register levels after the two of every register, so
+  // each event leaves exactly five cycles after its cycle of disagreement.
   aa_or_tree #(
       .WIDTH(UPSET_W),
       .FANIN(4)

@@ -23,20 +23,6 @@ module aa_wts_array #(
     output wire [                   7:0] read_byte
 );
 
-  // Address bits of a dense array
-  function integer ceil_log2;
-    input integer value;
-    integer remaining;
-    begin
-      ceil_log2 = 0;
-      remaining = value - 1;
-      while (remaining > 0) begin
-        ceil_log2 = ceil_log2 + 1;
-        remaining = remaining >> 1;
-      end
-    end
-  endfunction
-
   // Offsets of one byte position in every constant
   function [STRIDE*COUNT-1:0] position_mask;
     input integer position;
@@ -49,80 +35,77 @@ module aa_wts_array #(
     end
   endfunction
 
+  localparam integer OFFSET_W = `AA_BANK_OFFSET_W;
   localparam integer BYTES = (WIDTH + 7) / 8;
   localparam integer PADDED_W = 8 * BYTES;
   localparam integer ARRAY_W = COUNT * WIDTH;
+  localparam integer SPAN = STRIDE * COUNT;
+  localparam integer LOW_W = 5;
+  localparam integer LOW_SPAN = 1 << LOW_W;
+  localparam integer HIGH_SPAN = (SPAN + LOW_SPAN - 1) / LOW_SPAN;
 
-  wire [   BYTES-1:0] position_hit;
-  wire [ ARRAY_W-1:0] write_mask;
-  wire [ ARRAY_W-1:0] read_image;
-  wire [   WIDTH-1:0] read_value;
-  wire [PADDED_W-1:0] read_padded;
-  wire [PADDED_W-1:0] read_lanes;
+  wire [   OFFSET_W-1:0] relative;
+  wire [   LOW_SPAN-1:0] low_hit;
+  wire [  HIGH_SPAN-1:0] high_hit;
+  wire [       SPAN-1:0] offset_hit;
+  wire [      BYTES-1:0] position_hit;
+  wire [      COUNT-1:0] last_hit;
+  wire [      COUNT-1:0] element_hit;
+  wire [    ARRAY_W-1:0] write_mask;
+  wire [    ARRAY_W-1:0] read_mask_a;
+  wire [    ARRAY_W-1:0] read_mask_b;
+  wire [      WIDTH-1:0] read_value;
+  wire [   PADDED_W-1:0] read_padded;
+  wire [   PADDED_W-1:0] read_lanes;
 
-  assign read_image = read_bank ? value_b : value_a;
+  // Locate the offset inside the array, where a lower offset wraps beyond the span
+  assign relative = offset - BASE;
 
+  // Decode the offset one-hot from a predecode of its low and high bits
+  // A shift of a one-hot vector by the offset would build a barrel shifter as wide as the array.
   genvar b;
   genvar i;
   generate
-    if (STRIDE == 1 && WIDTH == 8 && COUNT > 1) begin : g_dense
-      localparam integer INDEX_W = ceil_log2(COUNT);
-      localparam integer LAST_INDEX = COUNT - 1;
-      localparam [`AA_BANK_OFFSET_W-1:0] LAST = BASE + LAST_INDEX[`AA_BANK_OFFSET_W-1:0];
-      wire [INDEX_W-1:0] index;
-      wire [INDEX_W+2:0] first_bit;
-      wire in_range;
+    for (i = 0; i < LOW_SPAN; i = i + 1) begin : g_low
+      localparam [LOW_W-1:0] LOW = i;
+      assign low_hit[i] = (relative[LOW_W-1:0] == LOW);
+    end
+    for (i = 0; i < HIGH_SPAN; i = i + 1) begin : g_high
+      localparam [OFFSET_W-LOW_W-1:0] HIGH = i;
+      assign high_hit[i] = (relative[OFFSET_W-1:LOW_W] == HIGH);
+    end
+    for (i = 0; i < SPAN; i = i + 1) begin : g_offset
+      assign offset_hit[i] = high_hit[i/LOW_SPAN] & low_hit[i%LOW_SPAN];
+    end
 
-      // Locate the weight from the offset
-      assign in_range = (offset >= BASE) && (offset <= LAST);
-      assign index = offset[INDEX_W-1:0] - BASE[INDEX_W-1:0];
-      assign first_bit = {index, 3'b000};
-      assign position_hit = in_range;
+    // Collect the hits of each byte position over all constants
+    for (b = 0; b < BYTES; b = b + 1) begin : g_position
+      localparam [SPAN-1:0] POSITIONS = position_mask(b);
+      assign position_hit[b] = |(offset_hit & POSITIONS);
+    end
 
-      // Decode the write mask and select the read with shifts
-      assign write_mask = {{(ARRAY_W - WIDTH) {1'b0}}, {WIDTH{in_range}}} << first_bit;
-      assign read_value = read_image[first_bit+:WIDTH] & {WIDTH{in_range}};
-    end else begin : g_sparse
-      localparam integer SPAN = STRIDE * COUNT;
-      localparam [SPAN-1:0] FIRST_HIT = 1;
-      wire [`AA_BANK_OFFSET_W-1:0] relative;
-      wire [             SPAN-1:0] offset_hit;
-      wire [            COUNT-1:0] last_hit;
-      wire [            COUNT-1:0] element_hit;
-      wire [          ARRAY_W-1:0] read_mask;
+    // Collect the hits of each constant
+    for (i = 0; i < COUNT; i = i + 1) begin : g_elem
+      assign last_hit[i]    = offset_hit[STRIDE*i+BYTES-1];
+      assign element_hit[i] = |offset_hit[STRIDE*i+:BYTES];
+    end
 
-      // Decode the offset inside the array, where a lower offset wraps beyond the span
-      assign relative   = offset - BASE;
-      assign offset_hit = FIRST_HIT << relative;
-
-      // Collect the hits of each byte position over all constants
-      for (b = 0; b < BYTES; b = b + 1) begin : g_position
-        localparam [SPAN-1:0] POSITIONS = position_mask(b);
-        assign position_hit[b] = |(offset_hit & POSITIONS);
-      end
-
-      // Collect the hits of each constant
-      for (i = 0; i < COUNT; i = i + 1) begin : g_elem
-        assign last_hit[i]    = offset_hit[STRIDE*i+BYTES-1];
-        assign element_hit[i] = |offset_hit[STRIDE*i+:BYTES];
-      end
-
-      // Spread the hits over the bits of each constant
-      for (i = 0; i < COUNT; i = i + 1) begin : g_mask
-        assign write_mask[WIDTH*i+:WIDTH] = {WIDTH{last_hit[i]}};
-        assign read_mask[WIDTH*i+:WIDTH]  = {WIDTH{element_hit[i]}};
-      end
-
-      // Merge the masked constants into the addressed one
-      aa_wts_fold #(
-          .COUNT(COUNT),
-          .WIDTH(WIDTH)
-      ) u_read_fold (
-          .fields(read_image & read_mask),
-          .q     (read_value)
-      );
+    // Spread the hits over the bits of each constant and the read bank
+    for (i = 0; i < COUNT; i = i + 1) begin : g_mask
+      assign write_mask[WIDTH*i+:WIDTH]  = {WIDTH{last_hit[i]}};
+      assign read_mask_a[WIDTH*i+:WIDTH] = {WIDTH{element_hit[i] && !read_bank}};
+      assign read_mask_b[WIDTH*i+:WIDTH] = {WIDTH{element_hit[i] && read_bank}};
     end
   endgenerate
+
+  // Merge the masked constants of both banks into the addressed one
+  aa_wts_fold #(
+      .COUNT(COUNT),
+      .WIDTH(WIDTH)
+  ) u_read_fold (
+      .fields((value_a & read_mask_a) | (value_b & read_mask_b)),
+      .q     (read_value)
+  );
 
   // Report hits on bytes that go to the holding register
   generate

@@ -21,6 +21,7 @@ module aa_wts_swap (
   localparam integer PHASES = 1 << `AA_PHASE_W;
   localparam [`AA_PHASE_W-1:0] LAST_PHASE = `AA_CYCLES - 1;
   localparam [`AA_BLOCK_W-1:0] BLOCK_START = `AA_BLOCK_CROSSINGS;
+  localparam [`AA_BLOCK_W-1:0] BLOCK_LAST = 1;
 
   // Window start of each reader
   function integer reader_window;
@@ -121,12 +122,13 @@ module aa_wts_swap (
       .mismatch(mismatch[1])
   );
 
-  // Count the blocked crossings down at every phase 0
+  // Count the blocked crossings down at every crossing start
+  // Count at the start phase rather than at phase 0, because a relock crossing has no phase 0.
   always @* begin
     block_next = block_reg;
     if (swap_execute) begin
       block_next = BLOCK_START;
-    end else if ((phase == {`AA_PHASE_W{1'b0}}) && (block_reg != {`AA_BLOCK_W{1'b0}})) begin
+    end else if (start && (block_reg != {`AA_BLOCK_W{1'b0}})) begin
       block_next = block_reg - 1'b1;
     end
   end
@@ -195,7 +197,9 @@ module aa_wts_swap (
   assign armed = armed_reg;
   assign active_bank = active_reg;
   // Report armed as blocked too, which is what software sees as WRITE_BLOCKED
-  assign blocked = armed_reg || (block_reg != {`AA_BLOCK_W{1'b0}});
+  // Release the window in the start cycle of the tenth crossing after the swap, where the count
+  // leaves one.
+  assign blocked = armed_reg || (block_reg > BLOCK_LAST) || ((block_reg == BLOCK_LAST) && !start);
   assign swapped = event_reg[0];
   assign unarmed_swap = event_reg[1];
   assign reader_bank = reader_reg;

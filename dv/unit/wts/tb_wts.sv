@@ -7,7 +7,7 @@ module tb_wts;
   localparam int IMAGE_W = 6144;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam longint REPLY_MAX = 8;
-  localparam longint UPSET_LATENCY = 4;
+  localparam longint UPSET_LATENCY = 5;
   localparam longint BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam int BANK_END = 'h2000;
 
@@ -161,7 +161,8 @@ module tb_wts;
   bit [7:0] hold[5];
   bit model_armed;
   bit model_active;
-  longint last_swap;
+  bit swapped_once;
+  int starts_since_swap;
   bit crossing_bank[longint];
   bit expect_swapped;
   bit expect_unarmed;
@@ -176,6 +177,13 @@ module tb_wts;
   bit reply_ack;
   bit [7:0] reply_data;
   longint reply_cycle;
+
+  // Relock in the next cycle, and the crossing it starts
+  bit relock_next;
+  longint relock_cycle;
+  longint relock_crossing;
+  int relock_checks[READERS];
+  int relock_skips;
 
   // Check switches and tallies
   bit checking;
@@ -263,7 +271,8 @@ module tb_wts;
     foreach (hold[k]) hold[k] = '0;
     model_armed = 1'b0;
     model_active = 1'b0;
-    last_swap = -1;
+    swapped_once = 1'b0;
+    starts_since_swap = 0;
     crossing_bank.delete();
     expect_swapped = 1'b0;
     expect_unarmed = 1'b0;
@@ -271,9 +280,9 @@ module tb_wts;
     reply_due = 1'b0;
   endfunction
 
-  // Blocked level in a cycle
-  function automatic bit blocked_in(longint at);
-    return model_armed || (last_swap >= 0 && at > last_swap && at < last_swap + BLOCK_CYCLES);
+  // Blocked level in the current cycle, counting crossing starts after the swap
+  function automatic bit blocked_now();
+    return model_armed || (swapped_once && starts_since_swap + int'(phase == 1) < `AA_BLOCK_CROSSINGS);
   endfunction
 
   // Byte read from the reference
@@ -304,12 +313,17 @@ module tb_wts;
     set_const(bank, array, index, value);
   endfunction
 
-  // Bank that a reader serves in the current cycle
-  function automatic bit served_bank(int reader);
+  // Crossing that a reader serves in the current cycle
+  function automatic longint served_crossing(int reader);
     int first = WINDOW[reader] % `AA_CYCLES;
     int served = WINDOW[reader] + (int'(phase) - first + `AA_CYCLES) % `AA_CYCLES;
     int back = (served - int'(phase)) / `AA_CYCLES;
-    longint owner = crossing - longint'(back);
+    return crossing - longint'(back);
+  endfunction
+
+  // Bank that a reader serves in the current cycle
+  function automatic bit served_bank(int reader);
+    longint owner = served_crossing(reader);
     return crossing_bank.exists(owner) ? crossing_bank[owner] : 1'b0;
   endfunction
 
@@ -319,7 +333,11 @@ module tb_wts;
     if (bus !== image[bank][array]) fail($sformatf("%s shows neither the bank %0d image (phase %0d)", name, bank, phase));
   endfunction
 
+  // Compare every section bus, counting the cycles that serve the relocked crossing
   function automatic void check_buses();
+    for (int r = 0; r < READERS; r++) begin
+      if (relock_crossing >= 0 && served_crossing(r) == relock_crossing) relock_checks[r]++;
+    end
     check_bus("cal_gain", 0, A_GAIN, IMAGE_W'(cal_gain));
     check_bus("cal_thr", 0, A_THR, IMAGE_W'(cal_thr));
     check_bus("seed_thr", 1, A_SEED_THR, IMAGE_W'(seed_thr));
@@ -362,12 +380,15 @@ module tb_wts;
       if (wts_armed !== model_armed) fail($sformatf("armed %0d, expected %0d", wts_armed, model_armed));
       if (wts_active_bank !== model_active)
         fail($sformatf("active bank %0d, expected %0d", wts_active_bank, model_active));
-      if (wts_blocked !== blocked_in(cycle))
-        fail($sformatf("blocked %0d, expected %0d", wts_blocked, blocked_in(cycle)));
+      if (wts_blocked !== blocked_now())
+        fail($sformatf("blocked %0d, expected %0d", wts_blocked, blocked_now()));
       if (wts_swapped !== expect_swapped) fail("swapped pulse wrong");
       if (wts_unarmed_swap !== expect_unarmed) fail("unarmed swap pulse wrong");
       if (wts_upset && !upset_allowed) fail("upset pulse without an injection");
-      check_buses();
+      // Skip the relock cycle itself, whose selects were set up for the old phase and serve only
+      // crossings started before the relock
+      if (cycle == relock_cycle) relock_skips++;
+      else check_buses();
     end
     if (wts_upset === 1'b1) begin
       upset_pulses++;
@@ -403,7 +424,7 @@ module tb_wts;
       reply_data = 8'h00;
       reply_ack = 1'b1;
       if (pending_we) begin
-        if (in_space && (bank == model_active || blocked_in(cycle))) reply_ack = 1'b0;
+        if (in_space && (bank == model_active || blocked_now())) reply_ack = 1'b0;
         else if (in_space) model_write(bank, offset, pending_data);
       end else if (in_space) begin
         reply_data = model_read(bank, offset);
@@ -427,10 +448,12 @@ module tb_wts;
     swap_execute = swap_command && model_armed;
     expect_swapped = swap_execute;
     expect_unarmed = swap_command && !model_armed;
+    if (phase == 1 && swapped_once && starts_since_swap < `AA_BLOCK_CROSSINGS) starts_since_swap++;
     if (swap_execute) begin
       model_active = !model_active;
       model_armed = 1'b0;
-      last_swap = cycle;
+      swapped_once = 1'b1;
+      starts_since_swap = 0;
     end
     if (ctl_arm_set) model_armed = 1'b1;
     else if (ctl_arm_clr) model_armed = 1'b0;
@@ -441,9 +464,16 @@ module tb_wts;
       reset_seen = 1'b1;
     end
 
-    // Advance the phase and the crossing
-    if (phase == `AA_CYCLES - 1) crossing++;
-    phase <= (phase == `AA_CYCLES - 1) ? '0 : phase + 1'b1;
+    // Advance the phase and the crossing, or relock to the start phase as the phase counter does
+    if (relock_next) begin
+      crossing++;
+      phase <= 4'd1;
+      relock_cycle = cycle + 1;
+      relock_crossing = crossing;
+    end else begin
+      if (phase == `AA_CYCLES - 1) crossing++;
+      phase <= (phase == `AA_CYCLES - 1) ? '0 : phase + 1'b1;
+    end
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
   end
@@ -723,6 +753,49 @@ module tb_wts;
     for (int offset = 0; offset < int'(`AA_OFS_END); offset += 7) bank_read(model_active, offset, data);
   endtask
 
+  // Relocks from every old phase, each followed by the whole life of the relocked crossing
+  task automatic test_relocks();
+    $display("[%0d] relocks: every old phase, with and without a swap", cycle);
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (image[0][a] == image[1][a]) fail($sformatf("array %0d is equal in both banks, so a wrong bank would pass", a));
+    end
+    for (int old = 1; old < `AA_CYCLES; old++) begin
+      bit swap_at_relock = (old % 2) == 1;
+      bit swap_before = (old % 3) == 0;
+      bit new_bank;
+
+      // Swap in the crossing before for some, so that neighbors differ
+      if (swap_before) begin
+        longint at;
+        arm(1'b1);
+        swap(at);
+      end
+      if (swap_at_relock) arm(1'b1);
+
+      // Jump from the old phase to the start phase, with the swap command in the relock cycle
+      wait_phase(old);
+      relock_next = 1'b1;
+      @(negedge clk);
+      relock_next = 1'b0;
+      if (phase != 1 || cycle != relock_cycle) fail("relock did not move the phase");
+      foreach (relock_checks[r]) relock_checks[r] = 0;
+      xs_cmd_swap = swap_at_relock;
+      @(negedge clk);
+      xs_cmd_swap = 1'b0;
+      new_bank = crossing_bank[relock_crossing];
+
+      // Every reader must have served the relocked crossing for its whole window
+      repeat (11 * `AA_CYCLES) @(negedge clk);
+      for (int r = 0; r < READERS; r++) begin
+        if (relock_checks[r] != `AA_CYCLES)
+          fail($sformatf("reader %0d checked in %0d cycles for the relocked crossing", r, relock_checks[r]));
+      end
+      $display("[%0d] relocks: from old phase %0d, swap %0d, crossing %0d on bank %0d, all %0d readers checked",
+               cycle, old, swap_at_relock, relock_crossing, new_bank, READERS);
+    end
+    relock_crossing = -1;
+  endtask
+
   // One copy flipped, outvoted at once and repaired at the next edge
   task automatic test_upsets();
     bit ack;
@@ -876,6 +949,10 @@ module tb_wts;
     first_pulse = -1;
     dones = 0;
     bus_checks = 0;
+    relock_next = 1'b0;
+    relock_cycle = -1;
+    relock_crossing = -1;
+    relock_skips = 0;
     rst_tree = 3'b111;
     xs_cmd_swap = 1'b0;
     wts_req = 1'b0;
@@ -897,12 +974,13 @@ module tb_wts;
     test_refusals();
     test_swaps();
     test_backdoor();
+    test_relocks();
     test_upsets();
     test_resets();
 
     repeat (4) @(negedge clk);
-    $display("[%0d] wts bench: %0d answers, %0d bus checks, %0d upset pulses", cycle, dones, bus_checks,
-             upset_pulses);
+    $display("[%0d] wts bench: %0d answers, %0d bus checks, %0d relock cycles skipped, %0d upset pulses", cycle,
+             dones, bus_checks, relock_skips, upset_pulses);
     if (errors != 0) $fatal(1, "FAIL: wts bench, %0d errors", errors);
     $display("PASS: wts bench");
     $finish;
