@@ -2,133 +2,74 @@
 `include "aa_defines.vh"
 
 module aa_l23_chk (
-    input logic                             clk,
-    input logic [          `AA_PHASE_W-1:0] phase,
-    input logic [            `AA_L2W_W-1:0] l2_weight,
-    input logic [  `AA_L2_N*`AA_BIAS_W-1:0] l2_bias,
-    input logic [             `AA_HW_W-1:0] head_weight,
-    input logic [`AA_HEAD_N*`AA_BIAS_W-1:0] head_bias,
-    input logic                             mul_active,
-    input logic                             acc_active,
-    input logic [                      1:0] acc_beat,
-    input logic [   `AA_L2_N*`AA_ACC_W-1:0] acc_next,
-    input logic                             head_mul,
-    input logic                             head_acc_load,
-    input logic [ `AA_HEAD_N*`AA_ACC_W-1:0] head_acc_next,
-    input logic [           `AA_CORR_W-1:0] l23_corr,
-    input logic [           `AA_QUAL_W-1:0] l23_quality,
-    input logic                             l23_valid,
-    input logic [           `AA_FLAG_W-1:0] l23_flags
+    input logic                   clk,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic                   l1_valid,
+    input logic [ `AA_FLAG_W-1:0] l1_flags,
+    input logic [   `AA_L2_N-1:0] l2_clipped,
+    input logic [ `AA_CORR_W-1:0] l23_corr,
+    input logic [ `AA_QUAL_W-1:0] l23_quality,
+    input logic                   l23_valid,
+    input logic [ `AA_FLAG_W-1:0] l23_flags
 );
 
-  localparam int WEIGHT_MAX = 127;
-  localparam int INPUT_MAX = 511;
-  localparam int BEAT_BOUND = `AA_L2_LANES * WEIGHT_MAX * INPUT_MAX;
-  localparam int HEAD_BOUND = `AA_HEAD_IN * WEIGHT_MAX * INPUT_MAX;
+  localparam int CYCLES = `AA_CYCLES;
+  localparam int STRIDE = `AA_CLUS_STRIDE;
 
-  // Output load phases, one per cluster
-  localparam int OUT_PHASE0 = `AA_T_L23 % `AA_CYCLES;
-  localparam int OUT_PHASE1 = (`AA_T_L23 + `AA_CLUS_STRIDE) % `AA_CYCLES;
-  localparam int OUT_PHASE2 = (`AA_T_L23 + 2 * `AA_CLUS_STRIDE) % `AA_CYCLES;
+  // Cycles from the last layer one output cycle, and from the first cycle of the layer two
+  // results, to the cycle after the output load
+  localparam int SIDE_DELAY = `AA_T_L23 - (`AA_T_L2_BEAT0 + `AA_BEATS - 1) + 1;
+  localparam int L2_DELAY = `AA_T_L23 - `AA_T_HEAD + 1;
 
-  // Stage tokens left from power-up or from before a phase jump drain within two crossings
-  localparam int FLUSH_CYCLES = 2 * `AA_CYCLES;
-  localparam int LAST_PHASE = `AA_CYCLES - 1;
+  // Results left from power-up or from before a phase jump drain within two crossings
+  localparam int FLUSH_CYCLES = 2 * CYCLES;
 
-  int                             settle;
-  logic [        `AA_PHASE_W-1:0] phase_last;
-  logic                           phase_jump;
-  logic                           started;
-  logic                           l2_legal;
-  logic                           head_legal;
-  logic                           beat_legal_reg;
-  logic                           cluster_legal;
-  logic                           cluster_legal_reg;
-  logic                           head_legal_reg;
-  logic [`AA_L2_N*`AA_BIAS_W-1:0] bias_reg;
-  logic [`AA_L2_N*`AA_BIAS_W-1:0] base_bias;
+  int                     settle;
+  logic [`AA_PHASE_W-1:0] phase_last;
+  logic                   phase_jump;
+  logic                   started;
+  logic                   valid_history[SIDE_DELAY];
+  logic [ `AA_FLAG_W-1:0] flags_history[SIDE_DELAY];
+  logic                   clip_history [  L2_DELAY];
 
   // Hold the schedule checks off after power-up and after every phase jump
-  initial settle = FLUSH_CYCLES;
-
-  assign phase_jump = int'(phase) != ((int'(phase_last) == LAST_PHASE) ? 0 : int'(phase_last) + 1);
+  assign phase_jump = int'(phase) != (int'(phase_last) + 1) % CYCLES;
   assign started = settle == 0;
 
-  // Find illegal weights on the buses
-  always_comb begin
-    l2_legal = 1'b1;
-    for (int i = 0; i < `AA_L2W_W / `AA_WGT_W; i++) begin
-      if (l2_weight[i*`AA_WGT_W+:`AA_WGT_W] == 8'h80) l2_legal = 1'b0;
-    end
-    head_legal = 1'b1;
-    for (int i = 0; i < `AA_HW_W / `AA_WGT_W; i++) begin
-      if (head_weight[i*`AA_WGT_W+:`AA_WGT_W] == 8'h80) head_legal = 1'b0;
-    end
-  end
-
-  assign cluster_legal = beat_legal_reg && ((acc_beat == 2'd0) || cluster_legal_reg);
-  assign base_bias     = (acc_beat == 2'd0) ? l2_bias : bias_reg;
+  initial settle = FLUSH_CYCLES;
 
   always @(posedge clk) begin
     phase_last <= phase;
     if (phase_jump) settle <= FLUSH_CYCLES;
     else if (settle != 0) settle <= settle - 1;
-    beat_legal_reg <= !mul_active || l2_legal;
-    if (acc_active) begin
-      cluster_legal_reg <= cluster_legal;
-      if (acc_beat == 2'd0) bias_reg <= l2_bias;
+  end
+
+  // Keep the inputs of the last cycles, entry k from k + 1 cycles back
+  always @(posedge clk) begin
+    valid_history[0] <= l1_valid;
+    flags_history[0] <= l1_flags;
+    clip_history[0]  <= |l2_clipped;
+    for (int k = 1; k < SIDE_DELAY; k++) begin
+      valid_history[k] <= valid_history[k-1];
+      flags_history[k] <= flags_history[k-1];
     end
-    if (head_mul) head_legal_reg <= head_legal;
+    for (int k = 1; k < L2_DELAY; k++) clip_history[k] <= clip_history[k-1];
   end
 
-  // Layer two accumulators stay inside the bound of legal weights
-  for (genvar j = 0; j < `AA_L2_N; j++) begin : g_bound
-    logic signed [`AA_ACC_W-1:0] acc;
-    logic signed [`AA_BIAS_W-1:0] bias;
-    int distance;
-    int bound;
-
-    assign acc      = acc_next[j*`AA_ACC_W+:`AA_ACC_W];
-    assign bias     = base_bias[j*`AA_BIAS_W+:`AA_BIAS_W];
-    assign distance = (int'(acc) >= int'(bias)) ? int'(acc) - int'(bias) : int'(bias) - int'(acc);
-    assign bound    = (int'(acc_beat) + 1) * BEAT_BOUND;
-
-    a_acc_bound :
-    assert property (@(posedge clk) disable iff (!started)
-        acc_active && cluster_legal |-> distance <= bound)
-    else
-      $error(
-          "layer two neuron %0d accumulator %0d is %0d from its bias, bound %0d",
-          j,
-          acc,
-          distance,
-          bound
-      );
-  end
-
-  // Head accumulators stay inside the bound of legal weights
-  for (genvar o = 0; o < `AA_HEAD_N; o++) begin : g_head_bound
-    logic signed [`AA_ACC_W-1:0] acc;
-    logic signed [`AA_BIAS_W-1:0] bias;
-    int distance;
-
-    assign acc      = head_acc_next[o*`AA_ACC_W+:`AA_ACC_W];
-    assign bias     = head_bias[o*`AA_BIAS_W+:`AA_BIAS_W];
-    assign distance = (int'(acc) >= int'(bias)) ? int'(acc) - int'(bias) : int'(bias) - int'(acc);
-
-    a_head_bound :
-    assert property (@(posedge clk) disable iff (!started)
-        head_acc_load && head_legal_reg |-> distance <= HEAD_BOUND)
-    else $error("head output %0d accumulator %0d is %0d from its bias", o, acc, distance);
-  end
+  function automatic bit is_out_phase(int at_phase);
+    for (int c = 0; c < `AA_NUM_CLUS; c++) begin
+      if (at_phase == (`AA_T_L23 + STRIDE * c) % CYCLES) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Outputs change only at the scheduled loads
   a_out_schedule :
   assert property (@(posedge clk) disable iff (!started) $changed(
       {l23_corr, l23_quality, l23_valid, l23_flags}
-  ) |-> (int'($past(
-      phase
-  )) inside {OUT_PHASE0, OUT_PHASE1, OUT_PHASE2}))
+  ) |-> is_out_phase(
+      int'($past(phase))
+  ))
   else $error("layer two outputs changed after phase %0d", $past(phase));
 
   // Empty slots raise no flag
@@ -136,24 +77,29 @@ module aa_l23_chk (
   assert property (@(posedge clk) disable iff (!started) !l23_valid |-> l23_flags == '0)
   else $error("layer two flags %b on an empty slot", l23_flags);
 
+  // Slot valid and the earlier flags are those of the same cluster
+  localparam logic [`AA_FLAG_W-1:0] L1_FLAGS = (1 << `AA_FLAG_FEAT_SAT) | (1 << `AA_FLAG_L1_SAT);
+  localparam logic [`AA_FLAG_W-1:0] HEAD_FLAGS = (1 << `AA_FLAG_HEAD_SAT) |
+      (1 << `AA_FLAG_EXP_CLAMP);
+
+  a_side :
+  assert property (@(posedge clk) disable iff (!started) is_out_phase(
+      int'(phase)
+  ) |=> l23_valid == valid_history[SIDE_DELAY-1] && (l23_flags & ~HEAD_FLAGS) ==
+      ({`AA_FLAG_W{l23_valid}} & ((flags_history[SIDE_DELAY-1] & L1_FLAGS) |
+                                  (`AA_FLAG_W'(clip_history[L2_DELAY-1]) << `AA_FLAG_L2_SAT))))
+  else $error("layer two slot valid or carried flags %b are not those of the cluster", l23_flags);
+
 endmodule
 
 bind aa_l23 aa_l23_chk u_l23_chk (
-    .clk          (clk),
-    .phase        (phase),
-    .l2_weight    (l2_weight),
-    .l2_bias      (l2_bias),
-    .head_weight  (head_weight),
-    .head_bias    (head_bias),
-    .mul_active   (mul_active_reg),
-    .acc_active   (acc_active_reg),
-    .acc_beat     (acc_beat_reg),
-    .acc_next     (acc_next),
-    .head_mul     (head_step_reg[0]),
-    .head_acc_load(head_step_reg[2]),
-    .head_acc_next(head_acc_next),
-    .l23_corr     (l23_corr),
-    .l23_quality  (l23_quality),
-    .l23_valid    (l23_valid),
-    .l23_flags    (l23_flags)
+    .clk        (clk),
+    .phase      (phase),
+    .l1_valid   (l1_valid),
+    .l1_flags   (l1_flags),
+    .l2_clipped (l2_clipped),
+    .l23_corr   (l23_corr),
+    .l23_quality(l23_quality),
+    .l23_valid  (l23_valid),
+    .l23_flags  (l23_flags)
 );

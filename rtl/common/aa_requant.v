@@ -31,6 +31,7 @@ module aa_requant #(
   reg         [     PART_W-1:0] low_product_reg;
   reg         [`AA_SHIFT_W-1:0] split_shift_reg;
 
+  wire signed [     PART_W-1:0] upper_sum;
   wire signed [  PRODUCT_W-1:0] product_next;
   reg signed  [  PRODUCT_W-1:0] product_reg;
   reg         [`AA_SHIFT_W-1:0] product_shift_reg;
@@ -57,8 +58,9 @@ module aa_requant #(
     split_shift_reg  <= shift;
   end
 
-  // Combine the partial products
-  assign product_next = {high_product_reg, {LOW_W{1'b0}}} + {{LOW_W{1'b0}}, low_product_reg};
+  // Add the upper half of the low product to the high product
+  assign upper_sum = high_product_reg + {{LOW_W{1'b0}}, low_product_reg[PART_W-1:LOW_W]};
+  assign product_next = {upper_sum, low_product_reg[LOW_W-1:0]};
 
   always @(posedge clk) begin
     product_reg       <= product_next;

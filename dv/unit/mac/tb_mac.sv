@@ -51,6 +51,12 @@ module tb_mac;
   localparam int JUMP_CYCLE = (CROSSINGS / 2) * CYCLES + 20;
   localparam int JUMP_SKIP = 5;
 
+  // Each reset tree pulses alone in mid-traffic, then all three together
+  localparam int RESET_FIRST = 100 * CYCLES + 3;
+  localparam int RESET_SPACING = 50 * CYCLES + 5;
+  localparam int RESET_PULSES = 4;
+  localparam int RESET_CYCLES = 3;
+
   // Crossing kinds
   localparam int KIND_GARBAGE = 0;
   localparam int KIND_TUNED = 1;
@@ -68,6 +74,9 @@ module tb_mac;
   localparam int SAT_QUAL = 3;
 
   logic clk;
+  logic [2:0] rst_tree;
+  logic l1_upset;
+  logic l23_upset;
 
   initial begin
     clk = 1'b0;
@@ -100,6 +109,7 @@ module tb_mac;
 
   aa_l1 u_l1 (
       .clk       (clk),
+      .rst_tree  (rst_tree),
       .phase     (phase),
       .feat_x    (feat_x),
       .feat_valid(feat_valid),
@@ -110,11 +120,13 @@ module tb_mac;
       .l1_shift  (l1_shift),
       .l1_act    (l1_act),
       .l1_valid  (l1_valid),
-      .l1_flags  (l1_flags)
+      .l1_flags  (l1_flags),
+      .upset     (l1_upset)
   );
 
   aa_l23 u_l23 (
       .clk        (clk),
+      .rst_tree   (rst_tree),
       .phase      (phase),
       .l1_act     (l1_act),
       .l1_valid   (l1_valid),
@@ -130,7 +142,8 @@ module tb_mac;
       .l23_corr   (l23_corr),
       .l23_quality(l23_quality),
       .l23_valid  (l23_valid),
-      .l23_flags  (l23_flags)
+      .l23_flags  (l23_flags),
+      .upset      (l23_upset)
   );
 
   // Stimulus of the crossings in flight
@@ -585,13 +598,13 @@ module tb_mac;
         slot = number % RING;
         a2_checks++;
         for (int j = 0; j < L2_N; j++) begin
-          if (int'(u_l23.a2_reg[j*ACT_W+:ACT_W]) != a2_exp[slot][c][j]) begin
+          if (int'(u_l23.a2[j*ACT_W+:ACT_W]) != a2_exp[slot][c][j]) begin
             report_error($sformatf(
                          "crossing %0d cluster %0d a2[%0d] = %0d, expected %0d",
                          number,
                          c,
                          j,
-                         u_l23.a2_reg[j*ACT_W+:ACT_W],
+                         u_l23.a2[j*ACT_W+:ACT_W],
                          a2_exp[slot][c][j]
                          ));
           end
@@ -630,6 +643,27 @@ module tb_mac;
     end
   endtask
 
+  // Pulse the reset trees, which the data path must ignore
+  int reset_pulses = 0;
+
+  task automatic drive_reset(input int next_cycle);
+    int pulse;
+    logic [2:0] trees;
+    trees = 3'b000;
+    if (next_cycle >= RESET_FIRST) begin
+      pulse = (next_cycle - RESET_FIRST) / RESET_SPACING;
+      if (pulse < RESET_PULSES && (next_cycle - RESET_FIRST) % RESET_SPACING < RESET_CYCLES) begin
+        trees = (pulse < 3) ? 3'(1 << pulse) : 3'b111;
+        if ((next_cycle - RESET_FIRST) % RESET_SPACING == 0) begin
+          reset_pulses++;
+          $display("mac: reset trees %b asserted for %0d cycles from cycle %0d", trees,
+                   RESET_CYCLES, next_cycle);
+        end
+      end
+    end
+    rst_tree <= trees;
+  endtask
+
   // Require every directed case to have been reached
   task automatic require(input string name, input int count);
     $display("  %-34s %0d", name, count);
@@ -647,12 +681,19 @@ module tb_mac;
     end
     for (int k = 0; k < KINDS; k++) kind_count[k] = 0;
     cycle = 0;
+    rst_tree = 3'b000;
     $display("mac: %0d crossings, reference network over DPI", CROSSINGS);
   end
 
   always @(posedge clk) begin
     int next_cycle;
     check_outputs();
+    if (l1_upset || l23_upset) begin
+      report_error($sformatf(
+                   "upset raised by a unit without control state, l1 %b l23 %b", l1_upset, l23_upset
+                   ));
+    end
+    drive_reset(cycle + 1);
     if (cycle % CYCLES == 0 && cycle / CYCLES < CROSSINGS) begin
       make_crossing(cycle / CYCLES);
       if ((cycle / CYCLES) % 100 == 0) begin
@@ -696,6 +737,7 @@ module tb_mac;
       require("q clipped to 511", cover_qual_high);
       require("q clipped to -512", cover_qual_low);
       require("rounding ties", cover_tie);
+      require("reset tree pulses in mid-traffic", reset_pulses);
       require("layer two activations inside range", cover_active);
       if (errors != 0) $fatal(1, "FAIL mac: %0d errors", errors);
       $display("PASS mac: %0d crossings, %0d cluster results compared", CROSSINGS,

@@ -1,0 +1,387 @@
+// Multiply-accumulate array with requantization
+`include "aa_defines.vh"
+
+module aa_mac_array #(
+    parameter integer NEURONS = `AA_L1_N,
+    parameter integer INPUTS = `AA_L1_IN,
+    parameter integer BEATS = `AA_BEATS,
+    parameter integer SOURCES = 1,
+    parameter integer FIRST_CYCLE = `AA_T_L1_BEAT0,
+    parameter integer RESULT_CYCLE = `AA_T_L1,
+    parameter integer RESULT_W = `AA_ACT_W,
+    parameter integer NARROW_W = RESULT_W,
+    parameter [NEURONS-1:0] NARROW_LANES = {NEURONS{1'b0}},
+    parameter integer RELU = 1
+) (
+    input  wire                                clk,
+    input  wire [             `AA_PHASE_W-1:0] phase,
+    input  wire [SOURCES*INPUTS*`AA_ACT_W-1:0] inputs,
+    input  wire [NEURONS*INPUTS*`AA_WGT_W-1:0] weight,
+    input  wire [      NEURONS*`AA_BIAS_W-1:0] bias,
+    input  wire [      NEURONS*`AA_MULT_W-1:0] mult,
+    input  wire [     NEURONS*`AA_SHIFT_W-1:0] shift,
+    output wire [        NEURONS*RESULT_W-1:0] result,
+    output wire [                 NEURONS-1:0] clipped
+);
+
+  localparam integer ACT_W = `AA_ACT_W;
+  localparam integer WGT_W = `AA_WGT_W;
+  localparam integer ACC_W = `AA_ACC_W;
+  localparam integer BIAS_W = `AA_BIAS_W;
+  localparam integer MULT_W = `AA_MULT_W;
+  localparam integer SHIFT_W = `AA_SHIFT_W;
+  localparam integer PROD_W = WGT_W + ACT_W;
+  localparam integer STRIDE = `AA_CLUS_STRIDE;
+
+  // Beat shape, products summed in parts of at most eight
+  localparam integer LANES = INPUTS / BEATS;
+  localparam integer PART_TERMS = (LANES > 8) ? 8 : LANES;
+  localparam integer PARTS = LANES / PART_TERMS;
+  localparam integer PART_W = PROD_W + $clog2(PART_TERMS);
+  localparam integer ROW_W = LANES * WGT_W;
+  localparam integer SOURCE_W = INPUTS * ACT_W;
+  localparam integer BEAT_IN_W = LANES * ACT_W;
+  localparam integer PRODS_W = NEURONS * LANES * PROD_W;
+  localparam integer PARTS_W = NEURONS * PARTS * PART_W;
+
+  // Stage offsets from the first read of a cluster
+  localparam integer ACC_OFFSET = 3;
+  localparam integer RQ_OFFSET = BEATS + ACC_OFFSET;
+  localparam integer RQ_DEPTH = 3;
+
+  // Requantization groups that fit before the result cycle
+  localparam integer GROUPS = RESULT_CYCLE - FIRST_CYCLE - RQ_OFFSET - RQ_DEPTH + 1;
+  localparam integer RQ_LANES = NEURONS / GROUPS;
+  localparam integer GROUP_ACC_W = RQ_LANES * ACC_W;
+  localparam integer GROUP_MULT_W = RQ_LANES * MULT_W;
+  localparam integer GROUP_SHIFT_W = RQ_LANES * SHIFT_W;
+  localparam integer GROUP_RESULT_W = RQ_LANES * RESULT_W;
+
+  wire    [           BEATS-1:0] beat_hit;
+  wire    [         SOURCES-1:0] source_hit;
+  reg     [        SOURCE_W-1:0] source_inputs;
+  reg     [       BEAT_IN_W-1:0] input_next;
+  reg     [   NEURONS*ROW_W-1:0] weight_next;
+  reg     [       BEAT_IN_W-1:0] input_reg;
+  reg     [   NEURONS*ROW_W-1:0] weight_reg;
+
+  wire    [         PRODS_W-1:0] product_next;
+  reg     [         PRODS_W-1:0] product_reg;
+  wire    [         PARTS_W-1:0] part_next;
+  reg     [         PARTS_W-1:0] part_reg;
+  wire                           acc_first;
+  wire    [   NEURONS*ACC_W-1:0] acc_next;
+  reg     [   NEURONS*ACC_W-1:0] acc_reg;
+
+  wire    [          GROUPS-1:0] group_hit;
+  wire    [     GROUP_ACC_W-1:0] lane_acc;
+  reg     [    GROUP_MULT_W-1:0] lane_mult;
+  reg     [   GROUP_SHIFT_W-1:0] lane_shift;
+  wire    [  GROUP_RESULT_W-1:0] lane_result;
+  wire    [        RQ_LANES-1:0] lane_clipped;
+  wire                           result_load;
+  reg     [NEURONS*RESULT_W-1:0] result_reg;
+  reg     [         NEURONS-1:0] clipped_reg;
+
+  integer                        beat_index;
+  integer                        source_index;
+  integer                        group_index;
+  integer                        neuron_index;
+
+  genvar beat;
+  genvar source;
+  genvar neuron;
+  genvar lane;
+  genvar part;
+  genvar group;
+
+  // Decode the beat and the source read in this cycle
+  generate
+    for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_beat_hit
+      aa_mac_phase #(
+          .FIRST(FIRST_CYCLE + beat)
+      ) u_beat (
+          .phase(phase),
+          .hit  (beat_hit[beat])
+      );
+    end
+
+    if (SOURCES == 1) begin : g_one_source
+      assign source_hit = 1'b1;
+    end else begin : g_sources
+      for (source = 0; source < SOURCES; source = source + 1) begin : g_source_hit
+        aa_mac_phase #(
+            .FIRST(FIRST_CYCLE + STRIDE * source),
+            .RUN  (BEATS),
+            .COUNT(1)
+        ) u_source (
+            .phase(phase),
+            .hit  (source_hit[source])
+        );
+      end
+    end
+  endgenerate
+
+  // Select the beat's inputs and weight rows
+  always @(*) begin
+    source_inputs = {SOURCE_W{1'b0}};
+    for (source_index = 0; source_index < SOURCES; source_index = source_index + 1) begin
+      source_inputs = source_inputs | ({SOURCE_W{source_hit[source_index]}} &
+                                       inputs[source_index*SOURCE_W+:SOURCE_W]);
+    end
+    input_next  = {BEAT_IN_W{1'b0}};
+    weight_next = {(NEURONS * ROW_W) {1'b0}};
+    for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
+      input_next = input_next | ({BEAT_IN_W{beat_hit[beat_index]}} &
+                                 source_inputs[beat_index*BEAT_IN_W+:BEAT_IN_W]);
+      for (neuron_index = 0; neuron_index < NEURONS; neuron_index = neuron_index + 1) begin
+        weight_next[neuron_index*ROW_W+:ROW_W] = weight_next[neuron_index*ROW_W+:ROW_W] |
+            ({ROW_W{beat_hit[beat_index]}} &
+             weight[(neuron_index*INPUTS+beat_index*LANES)*WGT_W+:ROW_W]);
+      end
+    end
+  end
+
+  // Register the operands so that the selects stay out of the multiply stage. The
+  // pipeline holds data only and has no reset, because every select is a phase decode.
+  always @(posedge clk) begin
+    input_reg  <= input_next;
+    weight_reg <= weight_next;
+  end
+
+  // Multiply every lane
+  generate
+    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_neuron
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        wire signed [ WGT_W-1:0] weight_operand;
+        wire signed [ ACT_W-1:0] input_operand;
+        wire signed [PROD_W-1:0] product;
+
+        assign weight_operand = weight_reg[(neuron*LANES+lane)*WGT_W+:WGT_W];
+        assign input_operand = input_reg[lane*ACT_W+:ACT_W];
+        assign product = weight_operand * input_operand;
+        assign product_next[(neuron*LANES+lane)*PROD_W+:PROD_W] = product;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    product_reg <= product_next;
+  end
+
+  // Sum the products of each part
+  generate
+    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_part_neuron
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        wire [PART_TERMS*PART_W-1:0] terms;
+
+        for (lane = 0; lane < PART_TERMS; lane = lane + 1) begin : g_term
+          localparam integer INDEX = neuron * LANES + part * PART_TERMS + lane;
+
+          assign terms[lane*PART_W+:PART_W] = {
+            {(PART_W - PROD_W) {product_reg[INDEX*PROD_W+PROD_W-1]}},
+            product_reg[INDEX*PROD_W+:PROD_W]
+          };
+        end
+
+        aa_mac_sum #(
+            .TERMS(PART_TERMS),
+            .WIDTH(PART_W)
+        ) u_sum (
+            .terms(terms),
+            .sum  (part_next[(neuron*PARTS+part)*PART_W+:PART_W])
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    part_reg <= part_next;
+  end
+
+  // Add the parts to the bias at beat 0 or to the running sum
+  generate
+    if (BEATS == 1) begin : g_single_beat
+      assign acc_first = 1'b1;
+    end else begin : g_beats
+      aa_mac_phase #(
+          .FIRST(FIRST_CYCLE + ACC_OFFSET)
+      ) u_acc_first (
+          .phase(phase),
+          .hit  (acc_first)
+      );
+    end
+
+    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_acc
+      wire [ACC_W-1:0] bias_wide;
+      wire [ACC_W-1:0] base;
+      wire [(PARTS+1)*ACC_W-1:0] terms;
+
+      assign bias_wide = {
+        {(ACC_W - BIAS_W) {bias[neuron*BIAS_W+BIAS_W-1]}}, bias[neuron*BIAS_W+:BIAS_W]
+      };
+      assign base = acc_first ? bias_wide : acc_reg[neuron*ACC_W+:ACC_W];
+      assign terms[0+:ACC_W] = base;
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_term
+        localparam integer INDEX = neuron * PARTS + part;
+
+        assign terms[(part+1)*ACC_W+:ACC_W] = {
+          {(ACC_W - PART_W) {part_reg[INDEX*PART_W+PART_W-1]}}, part_reg[INDEX*PART_W+:PART_W]
+        };
+      end
+
+      aa_mac_sum #(
+          .TERMS(PARTS + 1),
+          .WIDTH(ACC_W)
+      ) u_sum (
+          .terms(terms),
+          .sum  (acc_next[neuron*ACC_W+:ACC_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    acc_reg <= acc_next;
+  end
+
+  // Feed one group of accumulators per cycle to the requantization lanes
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group_hit
+      aa_mac_phase #(
+          .FIRST(FIRST_CYCLE + RQ_OFFSET + group)
+      ) u_group (
+          .phase(phase),
+          .hit  (group_hit[group])
+      );
+    end
+
+    if (GROUPS == 1) begin : g_one_group
+      assign lane_acc = acc_reg;
+    end else begin : g_groups
+      localparam integer PARKED_W = (GROUPS - 1) * GROUP_ACC_W;
+
+      reg     [PARKED_W-1:0] parked_reg;
+      integer                park_index;
+
+      // Park the later groups while group 0 enters the lanes
+      always @(posedge clk) begin
+        if (group_hit[0]) begin
+          parked_reg <= acc_reg[GROUP_ACC_W+:PARKED_W];
+        end else begin
+          for (park_index = 0; park_index < GROUPS - 2; park_index = park_index + 1) begin
+            parked_reg[park_index*GROUP_ACC_W+:GROUP_ACC_W] <=
+                parked_reg[(park_index+1)*GROUP_ACC_W+:GROUP_ACC_W];
+          end
+        end
+      end
+
+      assign lane_acc = group_hit[0] ? acc_reg[0+:GROUP_ACC_W] : parked_reg[0+:GROUP_ACC_W];
+    end
+  endgenerate
+
+  // Pick the group's multipliers and shifts
+  always @(*) begin
+    lane_mult  = {GROUP_MULT_W{1'b0}};
+    lane_shift = {GROUP_SHIFT_W{1'b0}};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      lane_mult  = lane_mult | ({GROUP_MULT_W{group_hit[group_index]}} &
+                                mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
+      lane_shift = lane_shift | ({GROUP_SHIFT_W{group_hit[group_index]}} &
+                                 shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
+    end
+  end
+
+  // Requantize, saturate and apply ReLU
+  generate
+    for (lane = 0; lane < RQ_LANES; lane = lane + 1) begin : g_requant
+      localparam integer LANE_W = NARROW_LANES[lane] ? NARROW_W : RESULT_W;
+
+      wire [LANE_W-1:0] lane_y;
+      wire [LANE_W-1:0] lane_value;
+
+      aa_requant #(
+          .OUT_W(LANE_W)
+      ) u_requant (
+          .clk    (clk),
+          .acc    (lane_acc[lane*ACC_W+:ACC_W]),
+          .mult   (lane_mult[lane*MULT_W+:MULT_W]),
+          .shift  (lane_shift[lane*SHIFT_W+:SHIFT_W]),
+          .y      (lane_y),
+          .clipped(lane_clipped[lane])
+      );
+
+      if (RELU != 0) begin : g_relu
+        assign lane_value = lane_y[LANE_W-1] ? {LANE_W{1'b0}} : lane_y;
+      end else begin : g_signed
+        assign lane_value = lane_y;
+      end
+
+      if (LANE_W < RESULT_W) begin : g_extend
+        assign lane_result[lane*RESULT_W+:RESULT_W] = {
+          {(RESULT_W - LANE_W) {lane_value[LANE_W-1]}}, lane_value
+        };
+      end else begin : g_full
+        assign lane_result[lane*RESULT_W+:RESULT_W] = lane_value;
+      end
+    end
+  endgenerate
+
+  // Collect the early groups and load the result with the last one
+  aa_mac_phase #(
+      .FIRST(RESULT_CYCLE)
+  ) u_result_load (
+      .phase(phase),
+      .hit  (result_load)
+  );
+
+  generate
+    if (GROUPS == 1) begin : g_direct
+      always @(posedge clk) begin
+        if (result_load) begin
+          result_reg  <= lane_result;
+          clipped_reg <= lane_clipped;
+        end
+      end
+    end else begin : g_collect
+      localparam integer COLLECT_W = (GROUPS - 1) * GROUP_RESULT_W;
+      localparam integer COLLECT_CLIP_W = (GROUPS - 1) * RQ_LANES;
+
+      wire                         collect_load;
+      reg     [     COLLECT_W-1:0] collect_reg;
+      reg     [COLLECT_CLIP_W-1:0] collect_clip_reg;
+      integer                      collect_index;
+
+      aa_mac_phase #(
+          .FIRST(FIRST_CYCLE + RQ_OFFSET + RQ_DEPTH),
+          .RUN  (GROUPS - 1)
+      ) u_collect_load (
+          .phase(phase),
+          .hit  (collect_load)
+      );
+
+      always @(posedge clk) begin
+        if (collect_load) begin
+          for (
+              collect_index = 0; collect_index < GROUPS - 2; collect_index = collect_index + 1
+          ) begin
+            collect_reg[collect_index*GROUP_RESULT_W+:GROUP_RESULT_W] <=
+                collect_reg[(collect_index+1)*GROUP_RESULT_W+:GROUP_RESULT_W];
+            collect_clip_reg[collect_index*RQ_LANES+:RQ_LANES] <=
+                collect_clip_reg[(collect_index+1)*RQ_LANES+:RQ_LANES];
+          end
+          collect_reg[(GROUPS-2)*GROUP_RESULT_W+:GROUP_RESULT_W] <= lane_result;
+          collect_clip_reg[(GROUPS-2)*RQ_LANES+:RQ_LANES]        <= lane_clipped;
+        end
+        if (result_load) begin
+          result_reg  <= {lane_result, collect_reg};
+          clipped_reg <= {lane_clipped, collect_clip_reg};
+        end
+      end
+    end
+  endgenerate
+
+  assign result  = result_reg;
+  assign clipped = clipped_reg;
+
+endmodule
