@@ -16,19 +16,20 @@ module aa_exp_scale #(
   localparam integer Y_W = `AA_EXP_Y_W;
   localparam integer E_W = `AA_SUM_W;
   localparam integer OUT_W = `AA_EOUT_W;
-  localparam integer PART_W = 16;
-  localparam integer E_HI_W = E_W - PART_W;
-  localparam integer Y_HI_W = Y_W - PART_W;
+  localparam integer E_LO_W = E_W / 2;
+  localparam integer E_HI_W = E_W - E_LO_W;
+  localparam integer Y_LO_W = Y_W / 2;
+  localparam integer Y_HI_W = Y_W - Y_LO_W;
   localparam integer PROD_W = E_W + Y_W;
   localparam integer QUOT_W = PROD_W - Y_FRAC;
 
-  wire [       PART_W-1:0] energy_lo;
+  wire [       E_LO_W-1:0] energy_lo;
   wire [       E_HI_W-1:0] energy_hi;
-  wire [       PART_W-1:0] y_lo;
+  wire [       Y_LO_W-1:0] y_lo;
   wire [       Y_HI_W-1:0] y_hi;
-  reg  [     2*PART_W-1:0] lo_lo_reg;
-  reg  [PART_W+Y_HI_W-1:0] lo_hi_reg;
-  reg  [E_HI_W+PART_W-1:0] hi_lo_reg;
+  reg  [E_LO_W+Y_LO_W-1:0] lo_lo_reg;
+  reg  [E_LO_W+Y_HI_W-1:0] lo_hi_reg;
+  reg  [E_HI_W+Y_LO_W-1:0] hi_lo_reg;
   reg  [E_HI_W+Y_HI_W-1:0] hi_hi_reg;
   wire [       PROD_W-1:0] product_next;
   reg  [       PROD_W-1:0] product_reg;
@@ -43,23 +44,24 @@ module aa_exp_scale #(
   reg                      over_reg;
   wire [          OUT_W:0] rounded;
 
-  assign energy_lo = s_energy[PART_W-1:0];
-  assign energy_hi = s_energy[E_W-1:PART_W];
-  assign y_lo      = s_y[PART_W-1:0];
-  assign y_hi      = s_y[Y_W-1:PART_W];
+  assign energy_lo = s_energy[E_LO_W-1:0];
+  assign energy_hi = s_energy[E_W-1:E_LO_W];
+  assign y_lo      = s_y[Y_LO_W-1:0];
+  assign y_hi      = s_y[Y_W-1:Y_LO_W];
 
-  // Form partial products, none wider than 16 by 16
+  // Form four partial products of about 12 by 11 bits, well inside one cycle
   always @(posedge clk) begin
-    lo_lo_reg <= energy_lo * y_lo;
-    lo_hi_reg <= energy_lo * y_hi;
-    hi_lo_reg <= energy_hi * y_lo;
-    hi_hi_reg <= energy_hi * y_hi;
+    lo_lo_reg <= {{Y_LO_W{1'b0}}, energy_lo} * {{E_LO_W{1'b0}}, y_lo};
+    lo_hi_reg <= {{Y_HI_W{1'b0}}, energy_lo} * {{E_LO_W{1'b0}}, y_hi};
+    hi_lo_reg <= {{Y_LO_W{1'b0}}, energy_hi} * {{E_HI_W{1'b0}}, y_lo};
+    hi_hi_reg <= {{Y_HI_W{1'b0}}, energy_hi} * {{E_HI_W{1'b0}}, y_hi};
   end
 
   // Sum the partial products
-  assign product_next = {hi_hi_reg, lo_lo_reg} +
-      {{(PROD_W - PART_W - Y_HI_W - PART_W) {1'b0}}, lo_hi_reg, {PART_W{1'b0}}} +
-      {{(PROD_W - E_HI_W - 2 * PART_W) {1'b0}}, hi_lo_reg, {PART_W{1'b0}}};
+  assign product_next = {hi_hi_reg, {(E_LO_W + Y_LO_W) {1'b0}}} +
+      {{(PROD_W - E_LO_W - Y_HI_W - Y_LO_W) {1'b0}}, lo_hi_reg, {Y_LO_W{1'b0}}} +
+      {{(PROD_W - E_HI_W - Y_LO_W - E_LO_W) {1'b0}}, hi_lo_reg, {E_LO_W{1'b0}}} +
+      {{(PROD_W - E_LO_W - Y_LO_W) {1'b0}}, lo_lo_reg};
 
   always @(posedge clk) begin
     product_reg <= product_next;
