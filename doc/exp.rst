@@ -193,7 +193,7 @@ Cycle    Step
 110      iteration 19 (x only)
 111      four partial products of *X_19* · *G*
 112      sum and rounding, *Y*
-113      four partial products of *E* · *Y*
+113      four partial products of *E* · *Y*, 12 by 11 bits each
 114      sum, the 46-bit product
 115      shift right by *k*, round bit and sticky bit
 116      rounding, saturation, the cluster's output registers
