@@ -74,8 +74,11 @@ module aa_tb;
   `include "aa_tb_tests.svh"
 
   // Report an error, printing the first few in full
+  string first_error_note;
+
   function automatic void tb_error(string msg);
     errors++;
+    if (first_error_note == "") first_error_note = $sformatf("[%0d] %s", cyc, msg);
     if (errors <= 20) $display("[%0d] ERROR %s", cyc, msg);
   endfunction
 

@@ -21,6 +21,7 @@ int i2c_pointer;
 longint i2c_bytes;
 longint i2c_refused;
 bit i2c_check_reads = 1;
+longint i2c_last_commit = -100;
 
 function automatic void i2c_init();
   scl_drive = 1'b1;
@@ -49,10 +50,18 @@ function automatic void i2c_flush(longint now);
   while (i2c_pending.size() > 0 && i2c_pending[0].commit <= now) begin
     i2c_write_t entry = i2c_pending.pop_front();
     bit ack = aa_model_i2c_write(model, entry.addr, entry.data);
+    i2c_last_commit = entry.commit;
     if (ack) shadow_write(entry.addr, entry.data);
     i2c_result_ack[entry.serial] = ack;
     i2c_result_ready[entry.serial] = 1;
   end
+endfunction
+
+// A byte commits within two cycles of this one
+function automatic bit i2c_commit_near(longint now);
+  if (now - i2c_last_commit <= 2) return 1;
+  foreach (i2c_pending[k]) if (i2c_pending[k].commit - now <= 2) return 1;
+  return 0;
 endfunction
 
 // Wait a number of cycles, acting just after the clock edge

@@ -122,6 +122,10 @@ function automatic void check_words(longint index, bit [127:0] expected);
   end
   if (m_data !== expected) begin
     mismatches++;
+    if (first_error_note == "") begin
+      first_error_note = $sformatf("[%0d] crossing %0d expected %s seen %s", cyc, index, words_text(expected),
+                                   words_text(m_data));
+    end
     if (mismatches <= 10) begin
       $display("[%0d] MISMATCH crossing %0d", cyc, index);
       $display("  expected %s", words_text(expected));

@@ -454,22 +454,104 @@ task automatic test_accuracy();
   if (status != 0) tb_error($sformatf("accuracy script failed with status %0d", status));
 endtask
 
+// Load one weight set into each bank before the first lock
+task automatic preload_banks(string bank_a, string bank_b);
+  auto_lock = 0;
+  wait (!rst && cyc > reset_fall + 2);
+  #4;
+  if (read_bank_file(bank_path(bank_a))) load_bank_backdoor(0);
+  csv_eshift = bank_eshift;
+  if (read_bank_file(bank_path(bank_b))) load_bank_backdoor(1);
+  auto_lock = 1;
+endtask
+
+// Step to a given phase of the crossing grid, just after the clock edge
+task automatic step_to_phase(int phase);
+  do begin
+    @(posedge clk);
+    #900;
+  end while (int'((cyc - grid_origin) % XC) != phase);
+endtask
+
+// Campaign traffic: register writes, bank writes, armed swaps and reads
+bit traffic_run;
+bit traffic_idle = 1;
+bit traffic_bank;
+longint traffic_writes;
+longint traffic_bank_writes;
+longint traffic_swaps;
+
+task automatic campaign_traffic();
+  bit [7:0] data[$];
+  traffic_idle = 0;
+  while (traffic_run) begin
+    int action = $urandom_range(99);
+    if (action < 30) begin
+      // Bank write of one constant into the inactive bank
+      int base = traffic_bank ? `AA_BANK_A_BASE : `AA_BANK_B_BASE;
+      int choice = $urandom_range(3);
+      case (choice)
+        0: write_constant(base + `AA_OFS_L1W + $urandom_range(767), 1, $urandom_range(254) - 127);
+        1: write_constant(base + `AA_OFS_L2W + $urandom_range(511), 1, $urandom_range(254) - 127);
+        2: write_constant(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - 1), 2, 1536 + $urandom_range(1024));
+        default: write_constant(base + `AA_OFS_HW + $urandom_range(31), 1, $urandom_range(254) - 127);
+      endcase
+      traffic_bank_writes++;
+    end else if (action < 45) begin
+      // Armed swap with the next crossing, then the other bank is the inactive one
+      i2c_write_byte(`AA_ADDR_CTRL, 1);
+      queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+      wait (directed_q.size() == 0);
+      traffic_bank = ~traffic_bank;
+      traffic_swaps++;
+    end else if (action < 75) begin
+      // Register write that the links see from the next crossing
+      case ($urandom_range(4))
+        0: write_constant(`AA_ADDR_BC0_PRESET, 2, $urandom_range(3563));
+        1: write_constant(`AA_ADDR_TP_CELLS, 4, {$urandom} & 32'h0FFF_FFFF);
+        2: write_constant(`AA_ADDR_TP_LINKS, 2, $urandom_range(4095));
+        3: i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
+        default: write_constant(`AA_ADDR_LINK_MASK, 2, ($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
+      endcase
+      traffic_writes++;
+    end else begin
+      // Reads of status and a counter
+      i2c_read(`AA_ADDR_STATUS, 1, data);
+      i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(15), 2, data);
+    end
+  end
+  traffic_idle = 1;
+endtask
+
 task automatic test_campaign();
   int crossings = 3000;
-  int value;
-  bit [7:0] data[$];
+  int wts_count;
+  int reg_count;
+  int ctl_count;
+  longint others;
+  longint low;
+  longint high;
   void'($value$plusargs("crossings=%d", crossings));
   payload_mode = PAY_SHOWER;
   bc0_every = 50;
+  preload_weights("random_s1");
   wait_locked();
   run_crossings(12);
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
   run_crossings(2);
-  upset_copies = aa_tb_upset_scan();
-  $display("[%0d] %0d register copies and %0d glitch points found", cyc, upset_copies,
-           aa_tb_inject_pkg::glitch_points);
-  if (upset_copies == 0) tb_error("no register copies found for upsets");
+  if (!upset_load()) return;
+  aa_tb_error_limit(1000000);
+  $display("[%0d] %0d glitch points found", cyc, aa_tb_inject_pkg::glitch_points);
   if (aa_tb_inject_pkg::glitch_points == 0) tb_error("no glitch points in the output path");
+  $display("[%0d] campaign: %0d crossings, one control upset and one output glitch in each, I2C traffic alongside",
+           cyc, crossings);
+
+  // Upsets and glitches, with register writes, bank writes and swaps alongside
+  traffic_run = 1;
+  traffic_bank = 0;
+  fork
+    campaign_traffic();
+  join_none
   for (int k = 0; k < crossings; k++) begin
     int upset_cycle = $urandom_range(XC - 1);
     int glitch_cycle = $urandom_range(XC - 1);
@@ -479,27 +561,177 @@ task automatic test_campaign();
       if (step == upset_cycle) inject_upset();
       if (step == glitch_cycle) inject_glitch();
     end
-    if ((k + 1) % 10000 == 0) $display("[%0d] %0d of %0d crossings, %0d mismatches", cyc, k + 1, crossings, mismatches);
-  end
-  $display("[%0d] %0d copy upsets (%0d in the banks), %0d synchronizer upsets, %0d glitches", cyc,
-           upsets_copy, upsets_copy_wts, upsets_sync, glitches);
-  run_crossings(12);
-  i2c_check_reads = 0;
-  read_counter(`AA_CNT_UPSET_WTS, value);
-  $display("[%0d] CNT_UPSET_WTS %0d", cyc, value);
-  if (value < upsets_copy_wts || value > upsets_copy_wts + upsets_sync) tb_error("CNT_UPSET_WTS out of range");
-  begin
-    int reg_count;
-    int ctl_count;
-    longint others = upsets_copy - upsets_copy_wts;
-    read_counter(`AA_CNT_UPSET_REG, reg_count);
-    read_counter(`AA_CNT_UPSET_CTL, ctl_count);
-    $display("[%0d] CNT_UPSET_REG %0d, CNT_UPSET_CTL %0d", cyc, reg_count, ctl_count);
-    if (reg_count + ctl_count < others || reg_count + ctl_count > others + 2 * upsets_sync) begin
-      tb_error("CNT_UPSET_REG plus CNT_UPSET_CTL out of range");
+    if ((k + 1) % 1000 == 0) begin
+      $display("[%0d] campaign %0d of %0d crossings, %0d mismatches, %0d errors, %0d failed assertions", cyc, k + 1,
+               crossings, mismatches, errors, aa_tb_error_count());
     end
   end
+  traffic_run = 0;
+  wait (traffic_idle);
+  $display("[%0d] upsets: %0d copies (%0d in the banks, %0d next to a write commit), %0d on the disagreement path",
+           cyc, upsets_copy, upsets_copy_wts, upsets_copy_uncertain, upsets_event);
+  $display("[%0d] upsets: %0d reset synchronizer stages, %0d unprotected control flops; %0d glitches", cyc,
+           upsets_sync, upsets_single, glitches);
+  $display("[%0d] traffic: %0d register writes, %0d bank writes, %0d armed swaps, %0d bytes refused", cyc,
+           traffic_writes, traffic_bank_writes, traffic_swaps, i2c_refused);
+  run_crossings(12);
+
+  // Each copy upset is one event in its group, unless a write commit next to it
+  // hid the event. A disagreement-path upset adds at most one event to its group,
+  // and a synchronizer upset at most one to every group. A phase copy upset can
+  // also make the m_valid copy decoded from it disagree, one event more. The
+  // register and control groups are checked together, because the testbench
+  // does not tell their copies apart.
+  i2c_check_reads = 0;
+  read_counter(`AA_CNT_UPSET_WTS, wts_count);
+  read_counter(`AA_CNT_UPSET_REG, reg_count);
+  read_counter(`AA_CNT_UPSET_CTL, ctl_count);
   i2c_check_reads = 1;
+  $display("[%0d] CNT_UPSET_WTS %0d, CNT_UPSET_REG %0d, CNT_UPSET_CTL %0d", cyc, wts_count, reg_count, ctl_count);
+  low = upsets_copy_wts - upsets_copy_uncertain;
+  high = upsets_copy_wts + upsets_event_wts + upsets_sync;
+  if (wts_count < low || wts_count > high) begin
+    tb_error($sformatf("CNT_UPSET_WTS %0d outside %0d to %0d", wts_count, low, high));
+  end
+  others = upsets_copy - upsets_copy_wts;
+  low = others - upsets_copy_uncertain;
+  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync + upsets_copy_phase;
+  if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
+    tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
+  end
+  $display("campaign summary: seed %0d, %0d crossings, %0d mismatches, %0d errors, %0d failed assertions", seed,
+           crossings, mismatches, errors, aa_tb_error_count());
+endtask
+
+// Flip every scanned control flop once in a busy crossing and blame the ones that corrupt output
+typedef struct {
+  int index;
+  int element;
+  int bit_index;
+} flip_t;
+
+task automatic test_upset_flops();
+  flip_t flips[$];
+  flip_t bank_pool[$];
+  string failed[$];
+  int all_bits = 0;
+  int bank_sample = 100;
+  int window = 12;
+  void'($value$plusargs("all_bits=%d", all_bits));
+  void'($value$plusargs("bank_bits=%d", bank_sample));
+  payload_mode = PAY_FULL;
+  bc0_every = 50;
+  preload_banks("random_s1", "random_s2");
+  wait_locked();
+  run_crossings(12);
+  if (!upset_load()) return;
+  if (aa_tb_upset_status() != "ok") tb_error($sformatf("upset scan: %s", aa_tb_upset_status()));
+
+  // Every bit of unprotected flops, one bit of each protected register, a sample of the banks
+  for (int index = 0; index < upset_targets; index++) begin
+    string path = aa_tb_upset_path(index);
+    int width = aa_tb_upset_width(index);
+    int depth = aa_tb_upset_depth(index);
+    if (path_has(path, "u_wts.u_store.")) begin
+      bank_pool.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
+    end else if (all_bits != 0 || !(target_is_copy[index] || target_is_event[index])) begin
+      for (int element = 0; element < depth; element++) begin
+        for (int bit_index = 0; bit_index < width; bit_index++) flips.push_back(flip_t'{index, element, bit_index});
+      end
+    end else begin
+      flips.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
+    end
+  end
+  bank_pool.shuffle();
+  for (int k = 0; k < bank_sample && k < bank_pool.size(); k++) flips.push_back(bank_pool[k]);
+  $display("[%0d] %0d flips, %0d of them into the banks, each followed by %0d crossings", cyc, flips.size(),
+           (bank_sample < bank_pool.size()) ? bank_sample : bank_pool.size(), window);
+
+  // Failed assertions are counted per flip, not fatal
+  aa_tb_error_limit(1000000);
+  foreach (flips[k]) begin
+    flip_t flip = flips[k];
+    int phase = $urandom_range(XC - 1);
+    int errors_before;
+    int asserts_before;
+    longint mismatches_before;
+    longint flip_cycle;
+    string path = aa_tb_upset_path(flip.index);
+    step_to_phase(phase);
+    errors_before = errors;
+    asserts_before = aa_tb_error_count();
+    mismatches_before = mismatches;
+    first_error_note = "";
+    flip_cycle = cyc;
+    flip_target(flip.index, flip.element, flip.bit_index);
+    wait_crossings(window);
+    if (errors != errors_before || aa_tb_error_count() != asserts_before) begin
+      string note = $sformatf("%s[%0d] bit %0d at cycle %0d phase %0d: %0d mismatches, %0d other errors, %0d assertions; first %s",
+                              path, flip.element, flip.bit_index, flip_cycle, phase, mismatches - mismatches_before,
+                              errors - errors_before - int'(mismatches - mismatches_before),
+                              aa_tb_error_count() - asserts_before, first_error_note);
+      $display("[%0d] UPSET-FAIL %s", cyc, note);
+      failed.push_back(note);
+
+      // Restart from reset with the same weights, so the next flip starts clean
+      auto_lock = 0;
+      hw_reset(8);
+      preload_banks("random_s1", "random_s2");
+      wait_locked();
+      run_crossings(12);
+    end
+    if ((k + 1) % 100 == 0) $display("[%0d] %0d of %0d flips, %0d corrupted", cyc, k + 1, flips.size(), failed.size());
+  end
+  $display("[%0d] %0d of %0d flips corrupted the output or tripped a check", cyc, failed.size(), flips.size());
+  foreach (failed[k]) $display("  %s", failed[k]);
+  if (failed.size() > 0) tb_error($sformatf("%0d control flops corrupt the output when flipped", failed.size()));
+endtask
+
+// Relocks that move the phase next to armed swaps, with a different weight set in each bank
+task automatic test_relock_bank();
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  preload_banks("random_s1", "random_s2");
+  aa_tb_error_limit(1000);
+  wait_locked();
+  run_crossings(12);
+  for (int phase = 1; phase < XC; phase++) begin
+    int variant = phase % 3;
+
+    // Arm, then swap in the relock crossing, one crossing before it, or one after
+    i2c_write_byte(`AA_ADDR_CTRL, 1);
+    step_to_phase(2);
+    case (variant)
+      0: begin
+        $display("[%0d] relock at phase %0d with a swap in the same crossing", cyc, phase);
+        relock_fcmd = fcmd_word(0, 1, 0, 1);
+        relock_phase = phase;
+        wait (relock_phase < 0);
+      end
+      1: begin
+        $display("[%0d] swap, then a relock at phase %0d in the same crossing period", cyc, phase);
+        queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+        wait (directed_q.size() == 0);
+        relock_fcmd = fcmd_word(0, 1, 0, 0);
+        relock_phase = phase;
+        wait (relock_phase < 0);
+      end
+      default: begin
+        $display("[%0d] relock at phase %0d, then a swap in the next crossing", cyc, phase);
+        relock_fcmd = fcmd_word(0, 1, 0, 0);
+        relock_phase = phase;
+        wait (relock_phase < 0);
+        queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+        wait (directed_q.size() == 0);
+      end
+    endcase
+    run_crossings(14);
+  end
+  $display("[%0d] relock without any swap armed", cyc);
+  relock_fcmd = fcmd_word(0, 1, 0, 0);
+  relock_phase = 9;
+  wait (relock_phase < 0);
+  run_crossings(14);
 endtask
 
 // Weight sets live with the test cases
@@ -538,6 +770,8 @@ endfunction
 `AA_TB_TEST(random, 20000000)
 `AA_TB_TEST(accuracy, 100000000)
 `AA_TB_TEST(campaign, 100000000)
+`AA_TB_TEST(upset_flops, 100000000)
+`AA_TB_TEST(relock_bank, 4000000)
 
 // Names of the tests above
 function automatic bit known_test(string name);
@@ -561,7 +795,10 @@ function automatic bit known_test(string name);
     "counters",
     "random",
     "accuracy",
-    "campaign": return 1'b1;
+    "campaign",
+    "cover_upset_write",
+    "upset_flops",
+    "relock_bank": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -572,7 +809,8 @@ task automatic finish_test();
   check_drained();
   score_summary();
   $display("[%0d] I2C bytes %0d, refused %0d, errors %0d", cyc, i2c_bytes, i2c_refused, errors);
-  if (errors == 0 && checked > 0) begin
+  if (aa_tb_error_count() > 0) $display("ERROR %0d failed assertions", aa_tb_error_count());
+  if (errors == 0 && checked > 0 && aa_tb_error_count() == 0) begin
     $display("PASS %s", test_name);
     $finish;
   end else begin

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Upset and glitch campaign split over seeds, a few runs at a time
+set -u
+cd "$(dirname "$0")/../.."
+seeds=$1
+crossings=$2
+parallel=$3
+shift 3
+log_dir=build/campaign
+mkdir -p "$log_dir"
+echo "campaign: $seeds seeds of $crossings crossings, $parallel runs at a time"
+
+# Run one seed and record its exit status
+run_seed() {
+  local seed=$1 start
+  start=$(date +%s)
+  "${@:2}" +test=campaign +aa_glitch +seed="$seed" +crossings="$crossings" >"$log_dir/seed_$seed.log" 2>&1
+  echo $? >"$log_dir/seed_$seed.status"
+  echo "campaign: seed $seed done after $(( $(date +%s) - start ))s, status $(cat "$log_dir/seed_$seed.status")"
+}
+
+running=0
+for seed in $(seq 1 "$seeds"); do
+  rm -f "$log_dir/seed_$seed.status" "$log_dir/seed_$seed.log"
+  run_seed "$seed" "$@" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# Sum the runs; a run without its summary line counts its last progress line and fails
+total=0
+mismatches=0
+failures=0
+for seed in $(seq 1 "$seeds"); do
+  log="$log_dir/seed_$seed.log"
+  status=$(cat "$log_dir/seed_$seed.status" 2>/dev/null || echo 1)
+  summary=$(grep -E '^campaign summary:' "$log" 2>/dev/null | tail -n 1)
+  if [ -n "$summary" ]; then
+    ran=$(echo "$summary" | sed -E 's/.* ([0-9]+) crossings.*/\1/')
+    bad=$(echo "$summary" | sed -E 's/.* ([0-9]+) mismatches.*/\1/')
+  else
+    progress=$(grep -E 'campaign [0-9]+ of [0-9]+ crossings' "$log" 2>/dev/null | tail -n 1)
+    ran=$(echo "$progress" | sed -nE 's/.*campaign ([0-9]+) of .*/\1/p')
+    bad=$(echo "$progress" | sed -nE 's/.* ([0-9]+) mismatches.*/\1/p')
+    ran=${ran:-0}
+    bad=${bad:-0}
+    echo "campaign: seed $seed ended without its summary, $ran crossings counted from its progress"
+  fi
+  if [ "$status" != 0 ] || ! grep -q "^PASS campaign" "$log"; then
+    failures=$((failures + 1))
+    echo "campaign: seed $seed FAILED, log in $log"
+    grep -E 'ERROR|MISMATCH|Assertion|%Error' "$log" | head -n 5
+  fi
+  total=$((total + ran))
+  mismatches=$((mismatches + bad))
+done
+echo "campaign: $total crossings run over $seeds seeds, $mismatches mismatches, $failures failing runs"
+[ "$failures" = 0 ]

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Upset scan: every flop of the design, split into data and control."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+from collections import OrderedDict
+
+UNITS = ["aa_top", "aa_rx", "aa_cal", "aa_seed", "aa_clus", "aa_feat", "aa_l1", "aa_l23", "aa_exp",
+         "aa_wts", "aa_out", "aa_ctl"]
+
+CELL_RE = re.compile(r"^\s*cell \$dff (\S+)$")
+CONNECT_RE = re.compile(r"^\s*connect \\Q (.*)$")
+WIRE_RE = re.compile(r"^\s*wire (?:width (\d+) )?.*?\\(\S+)$")
+MEMORY_RE = re.compile(r"^\s*memory width (\d+) size (\d+) \\(\S+)$")
+SRC_RE = re.compile(r'^\s*attribute \\src "([^"|:]+)')
+PART_RE = re.compile(r"\\(\S+)(?: \[(\d+)(?::(\d+))?\])?")
+
+
+def fail(message):
+    print(f"upset scan: ERROR {message}")
+    sys.exit(1)
+
+
+def run_yosys(args, rtlil, live):
+    # Elaborate, keep the processes' flops, then list the ones whose outputs are read
+    script = (f"read_slang --std 1364-2005 -f {args.filelist} --top {args.top}; proc; "
+              f"write_rtlil {rtlil}; opt_clean; tee -q -o {live} select -list t:$dff")
+    print(f"upset scan: running yosys on {args.filelist}", flush=True)
+    result = subprocess.run([args.yosys, "-q", "-p", script], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-4000:])
+        fail(f"yosys exited with status {result.returncode}")
+
+
+def parse_q(text, cell):
+    # Split a Q signal into register names and bit ranges
+    text = text.strip()
+    if text.startswith("{"):
+        if not text.endswith("}"):
+            fail(f"unparsed Q of {cell}: {text}")
+        text = text[1:-1]
+    parts = []
+    position = 0
+    for match in PART_RE.finditer(text):
+        if text[position:match.start()].strip():
+            fail(f"unparsed Q of {cell}: {text}")
+        name, high, low = match.group(1), match.group(2), match.group(3)
+        if high is None:
+            parts.append((name, None, None))
+        else:
+            parts.append((name, int(high), int(low if low is not None else high)))
+        position = match.end()
+    if text[position:].strip() or not parts:
+        fail(f"unparsed Q of {cell}: {text}")
+    return parts
+
+
+def read_flops(rtlil, live):
+    # Gather live flops by register name, and every memory
+    live_cells = set()
+    with open(live) as handle:
+        for line in handle:
+            line = line.strip()
+            if line:
+                live_cells.add(line.split("/", 1)[1] if "/" in line else line)
+    registers = OrderedDict()
+    widths = {}
+    dead = 0
+    cell = None
+    source = None
+    cell_source = None
+    with open(rtlil) as handle:
+        for line in handle:
+            match = SRC_RE.match(line)
+            if match:
+                source = match.group(1)
+                continue
+            match = CELL_RE.match(line)
+            if match:
+                cell = match.group(1)
+                cell_source, source = source, None
+                continue
+            wire = WIRE_RE.match(line)
+            if wire:
+                widths[wire.group(2)] = int(wire.group(1) or 1)
+                continue
+            memory = MEMORY_RE.match(line)
+            if memory:
+                width, size, name = int(memory.group(1)), int(memory.group(2)), memory.group(3)
+                registers[name] = {"bits": set(range(width)), "depth": size, "module": module_of(source)}
+                source = None
+                continue
+            if not line.startswith("    "):
+                source = None
+            if cell is None:
+                continue
+            match = CONNECT_RE.match(line)
+            if match:
+                if cell not in live_cells:
+                    dead += 1
+                else:
+                    for name, high, low in parse_q(match.group(1), cell):
+                        entry = registers.setdefault(name, {"bits": set(), "depth": 1,
+                                                            "module": module_of(cell_source)})
+                        if high is None:
+                            if name not in widths:
+                                fail(f"flop {cell} drives the undeclared wire {name}")
+                            entry["bits"].update(range(widths[name]))
+                        else:
+                            entry["bits"].update(range(low, high + 1))
+                cell = None
+            elif line.strip() == "end":
+                fail(f"flop {cell} has no Q connection")
+    return registers, dead
+
+
+def module_of(source):
+    # One module per file, so the file names the module that declares the flop
+    if source is None:
+        fail("a flop has no source location")
+    return os.path.splitext(os.path.basename(source))[0]
+
+
+def read_patterns(path):
+    # Class lines, each a class, a path pattern and a reason
+    patterns = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) != 3 or fields[0] not in ("data", "event"):
+                fail(f"{path}:{number}: expected a class (data or event), a pattern and a reason")
+            regex = re.compile("^" + re.escape(fields[1]).replace(r"\*", ".*") + "$")
+            patterns.append((fields[0], fields[1], regex))
+    return patterns
+
+
+def unit_of(name):
+    head = name.split(".", 1)[0]
+    if "." in name and head.startswith("u_") and "aa_" + head[2:] in UNITS:
+        return "aa_" + head[2:]
+    return "aa_top"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--filelist", default="rtl/aa_top.f")
+    parser.add_argument("--top", default="aa_top")
+    parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--classes", default="dv/top/aa_tb_data_regs.txt")
+    parser.add_argument("--out", default="build/top/scan")
+    parser.add_argument("--check", action="store_true", help="exit with an error when a unit has no control flop")
+    parser.add_argument("--list", action="store_true", help="print every register with its class")
+    parser.add_argument("--reuse", action="store_true", help="classify the flops of the last run again")
+    args = parser.parse_args()
+
+    os.makedirs(args.out, exist_ok=True)
+    rtlil = os.path.join(args.out, "flops.il")
+    live = os.path.join(args.out, "live.txt")
+    if not (args.reuse and os.path.exists(rtlil) and os.path.exists(live)):
+        run_yosys(args, rtlil, live)
+    registers, dead = read_flops(rtlil, live)
+    if not registers:
+        fail("yosys reported no flops")
+    patterns = read_patterns(args.classes)
+    used = set()
+
+    # Classify every register
+    counts = {unit: {"data": 0, "control": 0, "event": 0} for unit in UNITS}
+    targets = []
+    for name, entry in registers.items():
+        if not entry["bits"]:
+            fail(f"register {name} has no bits")
+        width = max(entry["bits"]) + 1
+        flops = len(entry["bits"]) * entry["depth"]
+        unit = unit_of(name)
+        kind = "control"
+        for pattern_kind, pattern, regex in patterns:
+            if regex.match(name):
+                kind = pattern_kind
+                used.add(pattern)
+                break
+        counts[unit][kind] += flops
+        if args.list:
+            print(f"{kind:7s} {unit:7s} {flops:6d} {name}")
+        if kind != "data":
+            targets.append((name, width, entry["depth"], unit, kind, entry["module"]))
+    for _, pattern, _ in patterns:
+        if pattern not in used:
+            print(f"upset scan: note, pattern {pattern} matches no register")
+
+    # Report flops per unit; event flops are control on the disagreement path
+    total = sum(len(entry["bits"]) * entry["depth"] for entry in registers.values())
+    print(f"upset scan: {total} flops in {len(registers)} registers, {dead} flops never read left out")
+    print(f"upset scan: {'unit':8s} {'data':>8s} {'control':>8s} {'of which':>9s}")
+    print(f"upset scan: {'':8s} {'':>8s} {'':>8s} {'events':>9s}")
+    missing = []
+    for unit in UNITS:
+        row = counts[unit]
+        control = row["control"] + row["event"]
+        print(f"upset scan: {unit:8s} {row['data']:8d} {control:8d} {row['event']:9d}")
+        if row["control"] == 0:
+            missing.append(unit)
+    status = "ok" if not missing else "no control flop in " + " ".join(missing)
+
+    # Write the target list and the Verilator configuration that makes the targets writable
+    with open(os.path.join(args.out, "upset_targets.txt"), "w") as handle:
+        handle.write(f"# generated by dv/scripts/upset_scan.py\n")
+        handle.write(f"status {status}\n")
+        for unit in UNITS:
+            row = counts[unit]
+            handle.write(f"unit {unit} {row['data']} {row['control'] + row['event']}\n")
+        for name, width, depth, unit, kind, _ in targets:
+            scope, var = name.rsplit(".", 1) if "." in name else (".", name)
+            handle.write(f"flop {unit} {kind} {scope} {var} {width} {depth}\n")
+    with open(os.path.join(args.out, "upset.vlt"), "w") as handle:
+        handle.write("`verilator_config\n")
+        handle.write("// Generated by dv/scripts/upset_scan.py from the control flops of the design\n")
+        for module, var in sorted({(module, name.rsplit(".", 1)[-1]) for name, _, _, _, _, module in targets}):
+            handle.write(f'public_flat_rw -module "{module}" -var "{var}"\n')
+    print(f"upset scan: {len(targets)} control registers written to {args.out}")
+    if missing:
+        print(f"upset scan: ERROR {status}")
+        if args.check:
+            sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
