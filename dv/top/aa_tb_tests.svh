@@ -540,7 +540,7 @@ task automatic test_campaign();
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
   run_crossings(2);
   if (!upset_load()) return;
-  aa_tb_error_limit(1000000);
+  aa_tb_error_limit(10000);
   $display("[%0d] %0d glitch points found", cyc, aa_tb_inject_pkg::glitch_points);
   if (aa_tb_inject_pkg::glitch_points == 0) tb_error("no glitch points in the output path");
   $display("[%0d] campaign: %0d crossings, one control upset and one output glitch in each, I2C traffic alongside",
