@@ -2,7 +2,7 @@
 `include "aa_defines.vh"
 
 module tb_clus;
-  import aa_fe_ref_pkg::*;
+  import aa_fe_pkg::*;
 
   localparam int CYCLES = `AA_CYCLES;
   localparam int FIRST_CYCLE = `AA_WIN_CLU_CLUS;
@@ -10,6 +10,7 @@ module tb_clus;
   localparam int DIRECTED = 10;
   localparam int RANDOM_CROSSINGS = 800;
   localparam int MAX_REPORTS = 10;
+  localparam int RESET_CYCLES = 4;
 
   typedef struct {
     string name;
@@ -26,6 +27,9 @@ module tb_clus;
   } crossing_t;
 
   logic clk;
+  logic [2:0] rst_tree = 3'b111;
+  wire upset;
+  int upsets = 0;
   logic [`AA_PHASE_W-1:0] phase = '0;
   logic [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] seed_idx;
   logic [`AA_NUM_CLUS-1:0] seed_valid;
@@ -63,6 +67,8 @@ module tb_clus;
 
   aa_clus u_dut (
       .clk             (clk),
+      .rst_tree        (rst_tree),
+      .upset           (upset),
       .phase           (phase),
       .seed_idx        (seed_idx),
       .seed_valid      (seed_valid),
@@ -324,6 +330,8 @@ module tb_clus;
     total_cycles = FIRST_CYCLE + CYCLES * crossings.size() + RESULT_CYCLE;
     for (int cycle = 0; cycle < total_cycles; cycle++) begin
       @(posedge clk);
+      if (cycle == RESET_CYCLES) rst_tree <= '0;
+      if (cycle > RESET_CYCLES + 8 && upset !== 1'b0) upsets++;
       if (cycle >= RESULT_CYCLE && (cycle - RESULT_CYCLE) / CYCLES < crossings.size())
         check((cycle - RESULT_CYCLE) / CYCLES, cycle);
       phase <= `AA_PHASE_W'((cycle + 1) % CYCLES);
@@ -346,8 +354,9 @@ module tb_clus;
         if (index % 100 == 0) $display("tb_clus: crossing %0d, %0d errors so far", index, errors);
       end
     end
-    $display("tb_clus: %0d cycles checked, %0d mismatching", checked, errors);
-    if (errors != 0 || checked == 0) begin
+    $display("tb_clus: %0d cycles checked, %0d mismatching, %0d cycles with upset raised", checked,
+             errors, upsets);
+    if (errors != 0 || checked == 0 || upsets != 0) begin
       $display("tb_clus: FAIL");
       $fatal(1, "tb_clus: %0d mismatching cycles", errors);
     end

@@ -1,13 +1,15 @@
-# Seed finder unit bench
+# Seed finder unit bench, expected seeds from the reference model
 UNIT_TESTS += seed
 
-SEED_DIR := $(BUILD)/seed
+SEED_DIR   := $(BUILD)/seed
+# Model sources for the seeding, clustering and feature benches
+FE_MODEL_C := $(addprefix $(CURDIR)/dv/model/,aa_common.c aa_cluster.c aa_network.c aa_exp.c aa_unit_fe.c)
 
 run-seed:
 	@echo "seed: building bench in $(SEED_DIR)"
 	@mkdir -p $(SEED_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_seed -Mdir $(SEED_DIR) -o tb_seed \
-	  -f rtl/seed/aa_seed.f dv/unit/seed/aa_fe_ref_pkg.sv dv/bind/aa_seed_chk.sv \
-	  dv/unit/seed/tb_seed.sv
+	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS "-I$(CURDIR)/dv/model" --top-module tb_seed -Mdir $(SEED_DIR) -o tb_seed \
+	  -f rtl/seed/aa_seed.f dv/unit/seed/aa_fe_pkg.sv dv/bind/aa_seed_chk.sv \
+	  dv/unit/seed/tb_seed.sv $(FE_MODEL_C)
 	@echo "seed: running"
 	$(SEED_DIR)/tb_seed $(VSIM_RUN)

@@ -2,13 +2,14 @@
 `include "aa_defines.vh"
 
 module tb_seed;
-  import aa_fe_ref_pkg::*;
+  import aa_fe_pkg::*;
 
   localparam int CYCLES = `AA_CYCLES;
   localparam int FIRST_CYCLE = `AA_WIN_CLU_SEED;
   localparam int RESULT_CYCLE = `AA_T_SEED + 1;
   localparam int RANDOM_CROSSINGS = 800;
   localparam int MAX_REPORTS = 10;
+  localparam int RESET_CYCLES = 4;
 
   typedef struct {
     string name;
@@ -24,6 +25,9 @@ module tb_seed;
   } crossing_t;
 
   logic clk;
+  logic [2:0] rst_tree = 3'b111;
+  wire upset;
+  int upsets = 0;
   logic [`AA_PHASE_W-1:0] phase = '0;
   logic [`AA_ES_W-1:0] cal_energy;
   logic [`AA_NUM_CELLS-1:0] cal_sat;
@@ -50,6 +54,8 @@ module tb_seed;
 
   aa_seed u_dut (
       .clk          (clk),
+      .rst_tree     (rst_tree),
+      .upset        (upset),
       .phase        (phase),
       .cal_energy   (cal_energy),
       .cal_sat      (cal_sat),
@@ -288,6 +294,8 @@ module tb_seed;
     total_cycles = FIRST_CYCLE + CYCLES * crossings.size() + RESULT_CYCLE;
     for (int cycle = 0; cycle < total_cycles; cycle++) begin
       @(posedge clk);
+      if (cycle == RESET_CYCLES) rst_tree <= '0;
+      if (cycle > RESET_CYCLES + 8 && upset !== 1'b0) upsets++;
       if (cycle >= RESULT_CYCLE && (cycle - RESULT_CYCLE) / CYCLES < crossings.size())
         check((cycle - RESULT_CYCLE) / CYCLES, cycle);
       phase <= `AA_PHASE_W'((cycle + 1) % CYCLES);
@@ -309,8 +317,9 @@ module tb_seed;
         if (index % 100 == 0) $display("tb_seed: crossing %0d, %0d errors so far", index, errors);
       end
     end
-    $display("tb_seed: %0d cycles checked, %0d mismatching", checked, errors);
-    if (errors != 0 || checked == 0) begin
+    $display("tb_seed: %0d cycles checked, %0d mismatching, %0d cycles with upset raised", checked,
+             errors, upsets);
+    if (errors != 0 || checked == 0 || upsets != 0) begin
       $display("tb_seed: FAIL");
       $fatal(1, "tb_seed: %0d mismatching cycles", errors);
     end
