@@ -13,6 +13,7 @@ module tb_feat;
   localparam int FIRST_FEAT_BUS = `AA_WIN_FEAT;
   localparam int FIRST_CHECK = `AA_T_FEAT + 1;
   localparam int HOLD = `AA_CYCLES - 1;
+  localparam int RESET_CYCLES = 4;
   localparam int MAX_CYCLES = `AA_CYCLES * (CROSSINGS + 8);
   localparam int E_MAX = (1 << `AA_E_W) - 1;
   localparam int RESULT_MAX = 511;
@@ -25,6 +26,9 @@ module tb_feat;
 `endif
 
   logic clk;
+  logic [2:0] rst_tree = 3'b111;
+  wire upset;
+  int upsets;
   logic [`AA_PHASE_W-1:0] phase;
   logic [NC*`AA_RINGS_W-1:0] clus_ring;
   logic [NC-1:0] clus_valid;
@@ -58,6 +62,8 @@ module tb_feat;
 
   aa_feat u_dut (
       .clk             (clk),
+      .rst_tree        (rst_tree),
+      .upset           (upset),
       .phase           (phase),
       .clus_ring       (clus_ring),
       .clus_valid      (clus_valid),
@@ -131,155 +137,87 @@ module tb_feat;
   int clusters_checked;
   int errors;
 
-  // Grid coordinates from the row rule of the cell grid
-  int grid_u[NCELL];
-  int grid_v[NCELL];
+  // Reference model entry point
+  import "DPI-C" function void aa_unit_features(
+    input int energy[NCELL],
+    input int ring[NC*NCELL],
+    input int seed[NC],
+    input longint sums[NC*4],
+    input int counts[NC*4],
+    input int link_error[NC],
+    input int total,
+    input int unclustered,
+    input int overflow,
+    input int offset[NF],
+    input int scale[NF],
+    input int shift[NF],
+    output int feat[NC*NF],
+    output int raw[NC*NF],
+    output int clip[NC*NF],
+    output int flags[NC],
+    output int ubar[NC],
+    output int vbar[NC]
+  );
 
-  function automatic void build_grid();
-    int index = 0;
-    for (int v = 0; v < 8; v++) begin
-      for (int u = (v > 4 ? v - 4 : 0); u <= (v + 3 < 7 ? v + 3 : 7); u++) begin
-        grid_u[index] = u;
-        grid_v[index] = v;
-        index++;
-      end
-    end
-    if (index != NCELL) $fatal(1, "grid has %0d cells", index);
-  endfunction
-
-  // Reference arithmetic
-  function automatic int floor_log2(longint x);
-    int p = 0;
-    while ((x >> (p + 1)) != 0) p++;
-    return p;
-  endfunction
-
-  function automatic int log_feature(longint x);
-    int p;
-    longint mantissa;
-    if (x == 0) return 0;
-    p = floor_log2(x);
-    if (p >= 4) mantissa = (x >> (p - 4)) & 15;
-    else mantissa = (x << (4 - p)) & 15;
-    return 16 * (p + 1) + int'(mantissa);
-  endfunction
-
-  function automatic longint rhe(longint p, int s);
-    longint q;
-    longint r;
-    longint half;
-    if (s == 0) return p;
-    q = p >>> s;
-    r = p - (q <<< s);
-    half = longint'(1) <<< (s - 1);
-    if (r > half || (r == half && q[0])) return q + 1;
-    return q;
-  endfunction
-
+  // Expected features of crossing n from the model
   function automatic void compute_expected(int n);
-    for (int c = 0; c < NC; c++) begin
-      longint e;
-      longint su;
-      longint sv;
-      longint suu;
-      longint svv;
-      longint suv;
-      longint recip;
-      int s;
-      longint raw[NF];
-      longint ubar;
-      longint vbar;
-      bit any_clip;
+    int energy[NCELL];
+    int ring[NC*NCELL];
+    int seed[NC];
+    longint sums[NC*4];
+    int counts[NC*4];
+    int link_error[NC];
+    int feat[NC*NF];
+    int raw[NC*NF];
+    int clip[NC*NF];
+    int flags[NC];
+    int ubar[NC];
+    int vbar[NC];
 
-      e   = 0;
-      su  = 0;
-      sv  = 0;
-      suu = 0;
-      svv = 0;
-      suv = 0;
+    for (int i = 0; i < NCELL; i++) energy[i] = int'(cell_energy[n][i]);
+    for (int c = 0; c < NC; c++) begin
+      longint e = 0;
       for (int i = 0; i < NCELL; i++) begin
-        if (ring_code[n][c][i] != `AA_RING_NONE) begin
-          longint w = cell_energy[n][i];
-          e += w;
-          su += w * grid_u[i];
-          sv += w * grid_v[i];
-          suu += w * grid_u[i] * grid_u[i];
-          svv += w * grid_v[i] * grid_v[i];
-          suv += w * grid_u[i] * grid_v[i];
-        end
+        ring[NCELL*c+i] = int'(ring_code[n][c][i]);
+        if (ring_code[n][c][i] != `AA_RING_NONE) e += cell_energy[n][i];
       end
       if (slot_valid[n][c] && e != longint'(sum_all[n][c]))
         $fatal(1, "stimulus crossing %0d cluster %0d sum mismatch", n, c);
+      seed[c] = slot_valid[n][c] ? seed_index[n][c] : -1;
+      sums[4*c] = sum_all[n][c];
+      for (int r = 0; r < 3; r++) sums[4*c+1+r] = sum_ring[n][c][r];
+      counts[4*c] = count_all[n][c];
+      counts[4*c+1] = count_ring[n][c][1];
+      counts[4*c+2] = count_ring[n][c][2];
+      counts[4*c+3] = count_sat[n][c];
+      link_error[c] = int'(link_err[n][c]);
+    end
+    aa_unit_features(energy, ring, seed, sums, counts, link_error, int'(total[n]),
+                     int'(unclustered[n]), (status[n] >> `AA_XST_SEED_OVF) & 1, offset[n], scale[n],
+                     shift[n], feat, raw, clip, flags, ubar, vbar);
+
+    for (int c = 0; c < NC; c++) begin
+      expect_sat[n][c] = flags[c][`AA_FLAG_FEAT_SAT];
+      expect_mean[n][c][0] = ubar[c] >> 3;
+      expect_mean[n][c][1] = vbar[c] >> 3;
+      for (int f = 0; f < NF; f++) expect_feature[n][c][f] = feat[NF*c+f];
       if (!slot_valid[n][c]) begin
-        for (int f = 0; f < NF; f++) expect_feature[n][c][f] = 0;
-        expect_sat[n][c] = 1'b0;
-        expect_mean[n][c][0] = 0;
-        expect_mean[n][c][1] = 0;
         hits_empty++;
         continue;
       end
 
-      s = floor_log2(e);
-      recip = (longint'(1) << (s + 16)) / e;
-      if (recip == (longint'(1) << 16)) hits_exact_recip++;
-      ubar = (su * recip) >> (s + 16 - 6);
-      vbar = (sv * recip) >> (s + 16 - 6);
-      raw[0] = log_feature(e);
-      raw[1] = log_feature(sum_ring[n][c][0]);
-      raw[2] = log_feature(sum_ring[n][c][1]);
-      raw[3] = log_feature(sum_ring[n][c][2]);
-      raw[4] = ubar;
-      raw[5] = vbar;
-      raw[6] = ((suu * recip) >> (s + 10)) - (ubar * ubar) / 64;
-      raw[7] = ((svv * recip) >> (s + 10)) - (vbar * vbar) / 64;
-      raw[8] = ((suv * recip) >> (s + 10)) - (ubar * vbar) / 64;
-      raw[9] = (longint'(sum_ring[n][c][0]) * recip) >> (s + 6);
-      raw[10] = (longint'(sum_ring[n][c][1]) * recip) >> (s + 6);
-      raw[11] = (longint'(sum_ring[n][c][2]) * recip) >> (s + 6);
-      raw[12] = count_all[n][c];
-      raw[13] = count_ring[n][c][1];
-      raw[14] = count_ring[n][c][2];
-      raw[15] = grid_u[seed_index[n][c]];
-      raw[16] = grid_v[seed_index[n][c]];
-      raw[17] = c;
-      raw[18] = int'(slot_valid[n][0]) + int'(slot_valid[n][1]) + int'(slot_valid[n][2]);
-      raw[19] = (status[n] >> `AA_XST_SEED_OVF) & 1;
-      raw[20] = link_err[n][c];
-      raw[21] = log_feature(total[n]);
-      raw[22] = log_feature(unclustered[n]);
-      raw[23] = count_sat[n][c];
-      if (raw[8] < 0) hits_negative_cov++;
-      if (raw[6] < 0 || raw[7] < 0)
-        $fatal(1, "reference variance below zero in crossing %0d cluster %0d", n, c);
-      if (e == longint'(NCELL) * E_MAX) hits_full_energy++;
+      // Tally the corner cases reached
+      if ((sum_all[n][c] & (sum_all[n][c] - 1)) == 0) hits_exact_recip++;
+      if (raw[NF*c+8] < 0) hits_negative_cov++;
+      if (sum_all[n][c] == NCELL * E_MAX) hits_full_energy++;
       if (count_all[n][c] == 1) hits_single_cell++;
-      expect_mean[n][c][0] = int'(ubar >> 3);
-      expect_mean[n][c][1] = int'(vbar >> 3);
-
-      any_clip = 1'b0;
       for (int f = 0; f < NF; f++) begin
-        longint value;
-        if (raw[f] < -32768 || raw[f] > 32767)
-          $fatal(1, "raw feature %0d out of 16 bits: %0d", f, raw[f]);
-        if (NO_SHAPE && f >= `AA_SHAPE_FIRST && f <= `AA_SHAPE_LAST) begin
-          expect_feature[n][c][f] = 0;
-          continue;
-        end
-        value = rhe((raw[f] - offset[n][f]) * scale[n][f], shift[n][f]);
+        if (NO_SHAPE && f >= `AA_SHAPE_FIRST && f <= `AA_SHAPE_LAST) continue;
         if (shift[n][f] == 0) hits_shift_zero++;
         if (shift[n][f] == 31) hits_shift_max++;
-        if (value > RESULT_MAX) begin
-          value = RESULT_MAX;
-          any_clip = 1'b1;
-          hits_clip_high++;
-        end else if (value < RESULT_MIN) begin
-          value = RESULT_MIN;
-          any_clip = 1'b1;
-          hits_clip_low++;
-        end
-        expect_feature[n][c][f] = int'(value);
+        if (clip[NF*c+f] > 0) hits_clip_high++;
+        if (clip[NF*c+f] < 0) hits_clip_low++;
       end
-      expect_sat[n][c] = any_clip;
     end
   endfunction
 
@@ -589,7 +527,6 @@ module tb_feat;
   int checked;
 
   initial begin
-    build_grid();
     void'($urandom(32'h5EA7));
     for (int n = 0; n < CROSSINGS; n++) make_crossing(n);
     $display("tb_feat: %0d crossings prepared (shape features %s)", CROSSINGS,
@@ -618,6 +555,8 @@ module tb_feat;
     forever begin
       @(negedge clk);
       phase = 4'(cycle % `AA_CYCLES);
+      if (cycle == RESET_CYCLES) rst_tree = '0;
+      if (cycle > RESET_CYCLES + 8 && upset !== 1'b0) upsets++;
       if (cycle >= FIRST_INPUT && (cycle - FIRST_INPUT) % `AA_CYCLES == 0 &&
           (cycle - FIRST_INPUT) / `AA_CYCLES < CROSSINGS)
         drive_clusters((cycle - FIRST_INPUT) / `AA_CYCLES);
@@ -649,8 +588,9 @@ module tb_feat;
              hits_exact_recip, hits_single_cell, hits_full_energy, hits_negative_cov);
     if (hits_clip_high == 0 || hits_clip_low == 0 || hits_shift_zero == 0 || hits_shift_max == 0 ||
         hits_exact_recip == 0 || hits_single_cell == 0 || hits_full_energy == 0 ||
-        hits_negative_cov == 0 || hits_empty == 0)
+        (!NO_SHAPE && hits_negative_cov == 0) || hits_empty == 0)
       $fatal(1, "FAIL: a directed case was not reached");
+    if (upsets != 0) $fatal(1, "FAIL: upset raised in %0d cycles without an injected upset", upsets);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS tb_feat");
     $finish;
