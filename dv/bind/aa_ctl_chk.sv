@@ -4,7 +4,10 @@
 module aa_ctl_chk (
     input logic                   clk,
     input logic [            2:0] rst_tree,
+    input logic                   s_strobe,
     input logic [`AA_PHASE_W-1:0] phase,
+    input logic [3*`AA_PHASE_W-1:0] phase_copy,
+    input logic                   phase_mismatch,
     input logic                   locked,
     input logic                   fill_done,
     input logic                   xs_cmd_bc0,
@@ -37,7 +40,7 @@ module aa_ctl_chk (
   // Skip the first cycle out of reset, when the past is the reset itself
   always_ff @(posedge clk) settled <= !in_reset;
 
-  // Phase stays in range and steps by one, or restarts at 1 on a lock
+  // Phase stays in range and steps by one, or restarts at 1 after a strobe
   a_phase_range :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) phase <= PHASE_LAST)
   else $error("phase %0d out of range", phase);
@@ -47,8 +50,38 @@ module aa_ctl_chk (
       phase
   ) == PHASE_LAST) ? '0 : $past(
       phase
-  ) + 1'b1)) || (phase == 1) || (!locked && phase == 0))
+  ) + 1'b1)) || ($past(
+      s_strobe
+  ) && phase == 1) || (!locked && phase == 0))
   else $error("phase stepped from %0d to %0d", $past(phase), phase);
+
+  // A disagreeing phase copy is flagged and repaired at the next edge
+  logic copies_differ;
+
+  assign copies_differ = (phase_copy[0+:`AA_PHASE_W] != phase_copy[`AA_PHASE_W+:`AA_PHASE_W]) ||
+                         (phase_copy[`AA_PHASE_W+:`AA_PHASE_W] !=
+                          phase_copy[2*`AA_PHASE_W+:`AA_PHASE_W]);
+
+  a_phase_copy_repair :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |=> !copies_differ)
+  else $error("phase copies still disagree one cycle after an upset");
+
+  a_phase_copy_flag :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |=> phase_mismatch)
+  else $error("phase copy disagreement not flagged");
+
+  // At most one copy differs from the vote
+  logic [2:0] copy_wrong;
+
+  assign copy_wrong = {
+    phase_copy[2*`AA_PHASE_W+:`AA_PHASE_W] != phase,
+    phase_copy[`AA_PHASE_W+:`AA_PHASE_W] != phase,
+    phase_copy[0+:`AA_PHASE_W] != phase
+  };
+
+  a_phase_copy_vote :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) $countones(copy_wrong) <= 1)
+  else $error("phase copies %b differ from the vote", copy_wrong);
 
   // A lock is never lost
   a_lock_kept :
@@ -109,7 +142,10 @@ endmodule
 bind aa_ctl aa_ctl_chk u_ctl_chk (
     .clk              (clk),
     .rst_tree         (rst_tree),
+    .s_strobe         (s_strobe),
     .phase            (phase),
+    .phase_copy       (phase_copy),
+    .phase_mismatch   (u_phase.upset[0]),
     .locked           (locked),
     .fill_done        (fill_done),
     .xs_cmd_bc0       (xs_cmd_bc0),

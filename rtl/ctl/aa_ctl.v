@@ -54,7 +54,7 @@ module aa_ctl #(
 );
 
   localparam integer REG_UPSETS = 12 + `AA_NUM_COUNTERS + 3;
-  localparam integer CTL_UPSETS = 5 + 11 + 2 + `AA_PIPE_UNITS;
+  localparam integer CTL_UPSETS = 6 + 13 + 2 + `AA_PIPE_UNITS;
   localparam integer UPSET_FANIN = 16;
 
   // Crossing control
@@ -78,8 +78,8 @@ module aa_ctl #(
   wire [`AA_NUM_COUNTERS*`AA_CNT_W-1:0] counters;
 
   // Copy disagreement
-  wire [                           4:0] upset_phase;
-  wire [                          10:0] upset_i2c_ctl;
+  wire [                           5:0] upset_phase;
+  wire [                          12:0] upset_i2c_ctl;
   wire [                           2:0] upset_i2c_reg;
   wire [                          11:0] upset_regs;
   wire [          `AA_NUM_COUNTERS-1:0] upset_counters;
@@ -94,6 +94,7 @@ module aa_ctl #(
       .bc0_preset       (bc0_preset),
       .orbit_last       (orbit_last),
       .phase            (phase),
+      .phase_copy       (phase_copy),
       .locked           (locked),
       .bc_synced        (bc_synced),
       .fill_done        (fill_done),
@@ -167,9 +168,6 @@ module aa_ctl #(
       .clear_counters  (clear_counters),
       .upset           (upset_regs)
   );
-
-  // Give every copy of the schedule the voted phase until the copies are brought out
-  assign phase_copy = {3{phase}};
 
   // Merge the disagreement flags per group
   aa_or_tree #(

@@ -4,12 +4,11 @@
 module aa_ctl_filter (
     input  wire       clk,
     input  wire [2:0] rst_tree,
-    input  wire       rst_voted,
     input  wire       pin,
     output wire       level,
     output wire       rise,
     output wire       fall,
-    output wire [1:0] upset
+    output wire [2:0] upset
 );
 
   localparam integer COUNT_W = 5;
@@ -28,10 +27,11 @@ module aa_ctl_filter (
   aa_sync #(
       .RESET_VALUE(1'b1)
   ) u_sync (
-      .clk(clk),
-      .rst(rst_voted),
-      .d  (pin),
-      .q  (pin_sync)
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .d       (pin),
+      .q       (pin_sync),
+      .mismatch(upset[2])
   );
 
   // Accept a new level once it has been stable long enough

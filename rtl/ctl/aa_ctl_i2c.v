@@ -22,7 +22,7 @@ module aa_ctl_i2c #(
     input  wire                      wts_done,
     input  wire                      wts_ack,
     input  wire [               7:0] wts_rdata,
-    output wire [              10:0] upset_ctl,
+    output wire [              12:0] upset_ctl,
     output wire [               2:0] upset_reg
 );
 
@@ -47,8 +47,6 @@ module aa_ctl_i2c #(
   localparam integer COMMIT_WAIT_CYCLES = `AA_I2C_COMMIT - `AA_I2C_FILTER - 1;
   localparam [TIMER_W-1:0] COMMIT_WAIT = COMMIT_WAIT_CYCLES[TIMER_W-1:0];
   localparam [TIMER_W-1:0] FETCH_WAIT = 3'd1;
-
-  wire                      rst_voted;
 
   // Filtered bus
   wire                      scl_level;
@@ -91,30 +89,25 @@ module aa_ctl_i2c #(
   wire                      ack_update;
   wire                      ack_value;
 
-  assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                     (rst_tree[0] & rst_tree[2]);
-
   // Filter both pins
   aa_ctl_filter u_scl (
       .clk      (clk),
       .rst_tree (rst_tree),
-      .rst_voted(rst_voted),
       .pin      (i2c_scl),
       .level    (scl_level),
       .rise     (scl_rise),
       .fall     (scl_fall),
-      .upset    (upset_ctl[1:0])
+      .upset    (upset_ctl[2:0])
   );
 
   aa_ctl_filter u_sda (
       .clk      (clk),
       .rst_tree (rst_tree),
-      .rst_voted(rst_voted),
       .pin      (i2c_sda),
       .level    (sda_level),
       .rise     (sda_rise),
       .fall     (sda_fall),
-      .upset    (upset_ctl[3:2])
+      .upset    (upset_ctl[5:3])
   );
 
   // Detect bus conditions while SCL stays high
@@ -261,7 +254,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (state_next),
       .q       (state_reg),
-      .mismatch(upset_ctl[4])
+      .mismatch(upset_ctl[6])
   );
 
   aa_tmr_reg #(
@@ -272,7 +265,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (bit_next),
       .q       (bit_reg),
-      .mismatch(upset_ctl[5])
+      .mismatch(upset_ctl[7])
   );
 
   aa_tmr_reg #(
@@ -283,7 +276,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (sda_oe_next),
       .q       (sda_oe_reg),
-      .mismatch(upset_ctl[6])
+      .mismatch(upset_ctl[8])
   );
 
   aa_tmr_reg #(
@@ -294,7 +287,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (ack_next),
       .q       (ack_reg),
-      .mismatch(upset_ctl[7])
+      .mismatch(upset_ctl[9])
   );
 
   aa_tmr_reg #(
@@ -305,7 +298,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (read_mode_next),
       .q       (read_mode_reg),
-      .mismatch(upset_ctl[8])
+      .mismatch(upset_ctl[10])
   );
 
   aa_tmr_reg #(
@@ -316,7 +309,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (timer_next),
       .q       (timer_reg),
-      .mismatch(upset_ctl[9])
+      .mismatch(upset_ctl[11])
   );
 
   aa_tmr_reg #(
@@ -327,7 +320,7 @@ module aa_ctl_i2c #(
       .we      (1'b1),
       .d       (wait_next),
       .q       (wait_reg),
-      .mismatch(upset_ctl[10])
+      .mismatch(upset_ctl[12])
   );
 
   aa_tmr_reg #(

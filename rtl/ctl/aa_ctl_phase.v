@@ -2,49 +2,66 @@
 `include "aa_defines.vh"
 
 module aa_ctl_phase (
-    input  wire                   clk,
-    input  wire [            2:0] rst_tree,
-    input  wire                   s_strobe,
-    input  wire [ `AA_FCMD_W-1:0] s_fcmd,
-    input  wire [   `AA_BC_W-1:0] bc0_preset,
-    input  wire [   `AA_BC_W-1:0] orbit_last,
-    output wire [`AA_PHASE_W-1:0] phase,
-    output wire                   locked,
-    output wire                   bc_synced,
-    output wire                   fill_done,
-    output wire [   `AA_BC_W-1:0] xs_bc,
-    output wire                   xs_bc_synced,
-    output wire                   xs_cmd_bc0,
-    output wire                   xs_cmd_resync,
-    output wire                   xs_cmd_link_reset,
-    output wire                   xs_cmd_swap,
-    output wire                   evt_strobe,
-    output wire                   evt_fcmd,
-    output wire                   evt_resync,
-    output wire [            4:0] upset
+    input  wire                     clk,
+    input  wire [              2:0] rst_tree,
+    input  wire                     s_strobe,
+    input  wire [   `AA_FCMD_W-1:0] s_fcmd,
+    input  wire [     `AA_BC_W-1:0] bc0_preset,
+    input  wire [     `AA_BC_W-1:0] orbit_last,
+    output wire [  `AA_PHASE_W-1:0] phase,
+    output wire [3*`AA_PHASE_W-1:0] phase_copy,
+    output wire                     locked,
+    output wire                     bc_synced,
+    output wire                     fill_done,
+    output wire [     `AA_BC_W-1:0] xs_bc,
+    output wire                     xs_bc_synced,
+    output wire                     xs_cmd_bc0,
+    output wire                     xs_cmd_resync,
+    output wire                     xs_cmd_link_reset,
+    output wire                     xs_cmd_swap,
+    output wire                     evt_strobe,
+    output wire                     evt_fcmd,
+    output wire                     evt_resync,
+    output wire [              5:0] upset
 );
 
+  localparam [`AA_PHASE_W-1:0] PHASE_ZERO = 4'd0;
   localparam [`AA_PHASE_W-1:0] PHASE_START = 4'd1;
   localparam [`AA_PHASE_W-1:0] PHASE_LAST = 4'd13;
+  localparam [`AA_PHASE_W-1:0] PHASE_WE = {`AA_PHASE_W{1'b1}};
   localparam integer FILL_W = 4;
   localparam [FILL_W-1:0] FILL_FULL = 4'd10;
   localparam integer CMD_W = `AA_FCMD_BANK_SWAP + 1;
 
-  wire                   rst_voted;
+  // Decision fields, taken at the strobe and used one cycle later
+  localparam integer DEC_CMD = 0;
+  localparam integer DEC_LOCK = CMD_W;
+  localparam integer DEC_RESTART = CMD_W + 1;
+  localparam integer DEC_START = CMD_W + 2;
+  localparam integer DEC_STROBE_ERR = CMD_W + 3;
+  localparam integer DEC_FCMD_ERR = CMD_W + 4;
+  localparam integer DEC_W = CMD_W + 5;
 
-  // Input flops
-  reg                    strobe_reg;
-  reg  [      CMD_W-1:0] fcmd_reg;
-  reg                    fcmd_ok_reg;
+  // Phase register copies
+  wire [`AA_PHASE_W-1:0] phase_copy0;
+  wire [`AA_PHASE_W-1:0] phase_copy1;
+  wire [`AA_PHASE_W-1:0] phase_copy2;
+  wire [`AA_PHASE_W-1:0] phase_voted;
+  wire [`AA_PHASE_W-1:0] phase_next;
+  reg                    phase_mismatch_reg;
 
-  // Event pulses
-  reg                    evt_strobe_reg;
-  reg                    evt_fcmd_reg;
-  reg                    evt_resync_reg;
+  // Decisions of the strobe cycle
+  wire                   locked_now;
+  wire                   fcmd_ok;
+  wire                   at_start;
+  wire                   lock_now;
+  wire                   relock_now;
+  wire                   take_word;
+  wire                   strobe_error;
+  wire [      DEC_W-1:0] decision_next;
+  wire [      DEC_W-1:0] decision_reg;
 
   // Protected state
-  wire [`AA_PHASE_W-1:0] phase_reg;
-  wire [`AA_PHASE_W-1:0] phase_next;
   wire                   locked_reg;
   wire [   `AA_BC_W-1:0] bc_reg;
   wire [   `AA_BC_W-1:0] bc_next;
@@ -52,82 +69,119 @@ module aa_ctl_phase (
   wire [     FILL_W-1:0] fill_reg;
   wire [     FILL_W-1:0] fill_next;
 
-  // Decisions of the phase-1 cycle
-  wire                   fcmd_ok;
-  wire                   at_start;
-  wire                   lock_now;
-  wire                   relock_now;
-  wire                   take_word;
+  // Crossing start, one cycle after the strobe
+  wire [      CMD_W-1:0] command;
+  wire                   restart;
   wire                   crossing_start;
-  wire                   strobe_error;
-  wire                   command_valid;
-  wire [`AA_PHASE_W-1:0] phase_out;
   wire [   `AA_BC_W-1:0] bc_this;
 
-  assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                     (rst_tree[0] & rst_tree[2]);
+  // Count a lock decided in the last cycle as locked already
+  assign locked_now = locked_reg || decision_reg[DEC_LOCK];
 
-  // Check parity and reserved bits before the input flop, off the phase path
+  // Classify the strobe on the pins, so the phase register holds the corrected value next cycle
   assign fcmd_ok = (^s_fcmd) && (s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == 3'd0);
+  assign at_start = locked_now && (phase_voted == PHASE_ZERO);
+  assign lock_now = s_strobe && !locked_now;
+  assign relock_now = s_strobe && locked_now && (phase_voted != PHASE_ZERO) && fcmd_ok &&
+                      s_fcmd[`AA_FCMD_RESYNC];
+  assign take_word = lock_now || relock_now || (s_strobe && at_start);
+  assign strobe_error = (s_strobe && locked_now && (phase_voted != PHASE_ZERO) && !relock_now) ||
+                        (at_start && !s_strobe);
 
-  // Sample the strobe and command every cycle
-  always @(posedge clk) begin
-    if (rst_voted) begin
-      strobe_reg  <= 1'b0;
-      fcmd_reg    <= {CMD_W{1'b0}};
-      fcmd_ok_reg <= 1'b0;
-    end else begin
-      strobe_reg  <= s_strobe;
-      fcmd_reg    <= s_fcmd[CMD_W-1:0];
-      fcmd_ok_reg <= fcmd_ok;
-    end
-  end
-
-  // Classify the strobe seen one cycle ago
-  assign at_start = locked_reg && (phase_reg == PHASE_START);
-  assign lock_now = strobe_reg && !locked_reg;
-  assign relock_now     = strobe_reg && locked_reg && (phase_reg != PHASE_START) &&
-                          fcmd_ok_reg && fcmd_reg[`AA_FCMD_RESYNC];
-  assign take_word = lock_now || relock_now || (strobe_reg && at_start);
-  assign crossing_start = lock_now || relock_now || at_start;
-  assign strobe_error   = (strobe_reg && locked_reg && (phase_reg != PHASE_START) &&
-                           !relock_now) || (at_start && !strobe_reg);
-  assign command_valid = take_word && fcmd_ok_reg;
-
-  // Correct the phase in the cycle of a lock
-  assign phase_out = (lock_now || relock_now) ? PHASE_START : phase_reg;
-
-  // Hold phase 0 until the first lock, so no unit starts a crossing before it
-  assign phase_next = (!locked_reg && !lock_now) ? {`AA_PHASE_W{1'b0}} :
-                      (phase_out == PHASE_LAST) ? {`AA_PHASE_W{1'b0}} : phase_out + 4'd1;
+  assign decision_next[DEC_CMD+:CMD_W] = (take_word && fcmd_ok) ? s_fcmd[CMD_W-1:0] :
+                                                                   {CMD_W{1'b0}};
+  assign decision_next[DEC_LOCK] = lock_now;
+  assign decision_next[DEC_RESTART] = lock_now || relock_now;
+  assign decision_next[DEC_START] = lock_now || relock_now || at_start;
+  assign decision_next[DEC_STROBE_ERR] = strobe_error;
+  assign decision_next[DEC_FCMD_ERR] = take_word && !fcmd_ok;
 
   aa_tmr_reg #(
-      .WIDTH(`AA_PHASE_W)
-  ) u_phase (
+      .WIDTH(DEC_W)
+  ) u_decision (
       .clk     (clk),
       .rst_tree(rst_tree),
       .we      (1'b1),
-      .d       (phase_next),
-      .q       (phase_reg),
-      .mismatch(upset[0])
+      .d       (decision_next),
+      .q       (decision_reg),
+      .mismatch(upset[5])
   );
+
+  // Step the phase, and hold it at 0 until the first lock
+  assign phase_next = (lock_now || relock_now) ? PHASE_START :
+                      !locked_now ? PHASE_ZERO :
+                      (phase_voted == PHASE_LAST) ? PHASE_ZERO : phase_voted + 4'd1;
+
+  // Keep the phase copies visible, because the output packer decodes each copy on its own
+  aa_tmr_copy #(
+      .WIDTH(`AA_PHASE_W)
+  ) u_phase_copy0 (
+      .clk   (clk),
+      .rst   (rst_tree[0]),
+      .we    (PHASE_WE),
+      .d     (phase_next),
+      .copy_a(phase_copy0),
+      .copy_b(phase_copy1),
+      .copy_c(phase_copy2),
+      .q     (phase_copy0)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(`AA_PHASE_W)
+  ) u_phase_copy1 (
+      .clk   (clk),
+      .rst   (rst_tree[1]),
+      .we    (PHASE_WE),
+      .d     (phase_next),
+      .copy_a(phase_copy1),
+      .copy_b(phase_copy2),
+      .copy_c(phase_copy0),
+      .q     (phase_copy1)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(`AA_PHASE_W)
+  ) u_phase_copy2 (
+      .clk   (clk),
+      .rst   (rst_tree[2]),
+      .we    (PHASE_WE),
+      .d     (phase_next),
+      .copy_a(phase_copy2),
+      .copy_b(phase_copy0),
+      .copy_c(phase_copy1),
+      .q     (phase_copy2)
+  );
+
+  assign phase_voted = (phase_copy0 & phase_copy1) | (phase_copy1 & phase_copy2) |
+                       (phase_copy0 & phase_copy2);
+
+  // Compare the phase copies
+  always @(posedge clk) begin
+    phase_mismatch_reg <= (phase_copy0 != phase_copy1) || (phase_copy1 != phase_copy2);
+  end
+
+  assign upset[0] = phase_mismatch_reg;
+
+  // Act on the decisions in the cycle after the strobe
+  assign command = decision_reg[DEC_CMD+:CMD_W];
+  assign restart = decision_reg[DEC_RESTART];
+  assign crossing_start = decision_reg[DEC_START];
 
   aa_tmr_reg #(
       .WIDTH(1)
   ) u_locked (
       .clk     (clk),
       .rst_tree(rst_tree),
-      .we      (lock_now),
+      .we      (decision_reg[DEC_LOCK]),
       .d       (1'b1),
       .q       (locked_reg),
       .mismatch(upset[1])
   );
 
-  // Decode the commands of a taken word
-  assign xs_cmd_bc0        = command_valid && fcmd_reg[`AA_FCMD_BC0];
-  assign xs_cmd_resync     = command_valid && fcmd_reg[`AA_FCMD_RESYNC];
-  assign xs_cmd_link_reset = command_valid && fcmd_reg[`AA_FCMD_LINK_RESET];
-  assign xs_cmd_swap       = command_valid && fcmd_reg[`AA_FCMD_BANK_SWAP];
+  assign xs_cmd_bc0        = command[`AA_FCMD_BC0];
+  assign xs_cmd_resync     = command[`AA_FCMD_RESYNC];
+  assign xs_cmd_link_reset = command[`AA_FCMD_LINK_RESET];
+  assign xs_cmd_swap       = command[`AA_FCMD_BANK_SWAP];
 
   // Advance the bunch counter
   assign bc_this           = xs_cmd_bc0 ? bc0_preset : bc_reg;
@@ -156,8 +210,7 @@ module aa_ctl_phase (
   );
 
   // Count crossings since the lock
-  assign fill_next = (lock_now || relock_now) ? 4'd1 :
-                     (fill_reg >= FILL_FULL) ? FILL_FULL : fill_reg + 4'd1;
+  assign fill_next = restart ? 4'd1 : (fill_reg >= FILL_FULL) ? FILL_FULL : fill_reg + 4'd1;
 
   aa_tmr_reg #(
       .WIDTH(FILL_W)
@@ -170,27 +223,15 @@ module aa_ctl_phase (
       .mismatch(upset[4])
   );
 
-  // Register the counter events
-  always @(posedge clk) begin
-    if (rst_voted) begin
-      evt_strobe_reg <= 1'b0;
-      evt_fcmd_reg   <= 1'b0;
-      evt_resync_reg <= 1'b0;
-    end else begin
-      evt_strobe_reg <= strobe_error;
-      evt_fcmd_reg   <= take_word && !fcmd_ok_reg;
-      evt_resync_reg <= xs_cmd_resync;
-    end
-  end
-
-  assign phase        = phase_out;
+  assign phase        = phase_voted;
+  assign phase_copy   = {phase_copy2, phase_copy1, phase_copy0};
   assign locked       = locked_reg;
   assign bc_synced    = bc_synced_reg;
   assign fill_done    = (fill_reg >= FILL_FULL);
   assign xs_bc        = bc_this;
   assign xs_bc_synced = bc_synced_reg || xs_cmd_bc0;
-  assign evt_strobe   = evt_strobe_reg;
-  assign evt_fcmd     = evt_fcmd_reg;
-  assign evt_resync   = evt_resync_reg;
+  assign evt_strobe   = decision_reg[DEC_STROBE_ERR];
+  assign evt_fcmd     = decision_reg[DEC_FCMD_ERR];
+  assign evt_resync   = xs_cmd_resync;
 
 endmodule

@@ -66,6 +66,7 @@ module aa_ctl_tb;
   logic [1:0] out_evt_crossing_in = '0;
   logic [13:0] out_evt_clusters_in = '0;
   logic out_upset_in = 1'b0;
+  logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
 
   // Output-packing stimulus
   logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy = '0;
@@ -90,6 +91,7 @@ module aa_ctl_tb;
 
   // Observed outputs
   wire [`AA_PHASE_W-1:0] phase;
+  wire [3*`AA_PHASE_W-1:0] phase_copy;
   wire locked;
   wire fill_done;
   wire [`AA_BC_W-1:0] xs_bc;
@@ -127,6 +129,7 @@ module aa_ctl_tb;
       .i2c_sda          (i2c_sda),
       .i2c_sda_oe       (i2c_sda_oe),
       .phase            (phase),
+      .phase_copy       (phase_copy),
       .locked           (locked),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
@@ -163,13 +166,15 @@ module aa_ctl_tb;
       .out_evt_valid    (out_evt_valid_in),
       .out_evt_crossing (out_evt_crossing_in),
       .out_evt_clusters (out_evt_clusters_in),
-      .out_upset        (out_upset_in)
+      .out_upset        (out_upset_in),
+      .pipe_upset       (pipe_upset_in)
   );
 
   aa_out u_out (
       .clk             (clk),
       .rst_tree        ({3{rst}}),
       .phase           (phase),
+      .phase_copy      (phase_copy),
       .locked          (locked),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),
@@ -1098,6 +1103,82 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_UPSET_WTS, SNAPSHOT_LOW + SNAPSHOT_STEP, "CNT_UPSET_WTS after snapshot");
   endtask
 
+  // Strobes that meet the relock decision at its edges
+  task automatic test_relock_edges();
+    $display("[%0d] test: relock from phase 13, strobes one cycle apart, bad resync", cyc);
+    wait_phase(12);
+    strobe_now(FCMD_RESYNC);
+    wait_cycles(3 * `AA_CYCLES);
+    wait_phase(0);
+    strobe_now(FCMD_RESYNC);
+    wait_cycles(3 * `AA_CYCLES);
+    wait_phase(7);
+    strobe_now(FCMD_BAD_RESYNC);
+    strobe_now(FCMD_RESYNC);
+    strobe_now(FCMD_BC0_RESYNC);
+    wait_cycles(3 * `AA_CYCLES);
+    wait_phase(13);
+    strobe_now(FCMD_LINK_RESET);
+    wait_cycles(3 * `AA_CYCLES);
+    expect_counter(`AA_CNT_STROBE, cnt_strobe, "CNT_STROBE");
+    expect_counter(`AA_CNT_FCMD, cnt_fcmd, "CNT_FCMD");
+    expect_counter(`AA_CNT_RESYNC, cnt_resync, "CNT_RESYNC");
+  endtask
+
+  // Flip one copy of each kind of control flop, the pins' first synchronizer stage
+  // included, and count the corrections
+  task automatic test_control_upsets();
+    bit [3:0] phase_value;
+    bit [8:0] decision_value;
+    bit stage_value;
+    bit sample_value;
+    int expected;
+    $display("[%0d] test: upsets in the phase, decision and synchronizer copies", cyc);
+    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    expected = 0;
+
+    for (int k = 0; k < 4; k++) begin
+      wait_phase(3 * k + 1);
+      phase_value = u_dut.u_phase.u_phase_copy1.value_reg;
+      u_dut.u_phase.u_phase_copy1.value_reg = ~phase_value;
+      wait_cycles(1);
+      if (phase_copy[7:4] !== phase_copy[3:0]) fail("phase copy not repaired");
+      expected++;
+    end
+
+    wait_phase(13);
+    decision_value = u_dut.u_phase.u_decision.u_copy2.value_reg;
+    u_dut.u_phase.u_decision.u_copy2.value_reg = ~decision_value;
+    wait_cycles(1);
+    if (u_dut.u_phase.u_decision.u_copy2.value_reg !== u_dut.u_phase.u_decision.u_copy0.value_reg)
+      fail("decision copy not repaired");
+    expected++;
+
+    stage_value = u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg;
+    u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg = ~stage_value;
+    wait_cycles(1);
+    if (u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg !== stage_value)
+      fail("synchronizer copy not repaired");
+    expected++;
+
+    // The first stage is not compared, so this flip is outvoted but not counted
+    sample_value = u_dut.u_i2c.u_sda.u_sync.sample_reg[2];
+    u_dut.u_i2c.u_sda.u_sync.sample_reg[2] = ~sample_value;
+    wait_cycles(2);
+    if (u_dut.u_i2c.u_sda.u_sync.sample_reg[2] !== sample_value)
+      fail("synchronizer first stage not reloaded");
+
+    for (int unit = 0; unit < `AA_PIPE_UNITS; unit++) begin
+      pipe_upset_in[unit] = 1'b1;
+      wait_cycles(unit + 1);
+      pipe_upset_in[unit] = 1'b0;
+      expected += unit + 1;
+    end
+    wait_cycles(20);
+    expect_counter(`AA_CNT_UPSET_CTL, expected, "CNT_UPSET_CTL after control upsets");
+    check_read(`AA_ADDR_LINK_DELAY, 12);
+  endtask
+
   task automatic test_packing();
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
@@ -1205,6 +1286,8 @@ module aa_ctl_tb;
     test_link_counters();
     test_status_and_events();
     test_register_upset();
+    test_relock_edges();
+    test_control_upsets();
     test_packing();
     test_staging();
     test_saturation_and_clear();
