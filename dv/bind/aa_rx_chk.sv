@@ -11,7 +11,8 @@ module aa_rx_chk (
     input logic [`AA_XST_W-1:0] rx_status,
     input logic [`AA_NUM_LINKS-1:0] rx_link_err,
     input logic [`AA_NUM_LINKS-1:0] rx_misaligned,
-    input logic [`AA_DELAYS_W-1:0] rx_offset
+    input logic [`AA_DELAYS_W-1:0] rx_offset,
+    input logic bc0_taken
 );
 
   localparam logic [`AA_PHASE_W-1:0] PH_CHECK = `AA_PHASE_W'(2);
@@ -85,6 +86,11 @@ module aa_rx_chk (
     assert property (@(posedge clk) disable iff (!primed)
         rx_link_bad[link] |-> rx_codes[LINK_CELLS_W*link+:LINK_CELLS_W] == '0);
 
+    // A link becomes misaligned only in a crossing that carries BC0
+    a_misalign_at_bc0 :
+    assert property (@(posedge clk) disable iff (!settled || rst)
+        $rose(rx_misaligned[link]) |-> $past(bc0_taken));
+
     // An aligned link has no offset
     a_offset_clear :
     assert property (@(posedge clk) disable iff (!primed)
@@ -104,5 +110,6 @@ bind aa_rx aa_rx_chk u_rx_chk (
     .rx_status    (rx_status),
     .rx_link_err  (rx_link_err),
     .rx_misaligned(rx_misaligned),
-    .rx_offset    (rx_offset)
+    .rx_offset    (rx_offset),
+    .bc0_taken    (bc0_reg)
 );

@@ -33,6 +33,9 @@ module aa_rx (
   localparam integer HDR_BC_W = `AA_LW_BC_MSB - `AA_LW_BC_LSB + 1;
   localparam integer CELLS_W = `AA_LW_CELLS_MSB + 1;
   localparam integer STATE_W = `AA_NUM_LINKS + `AA_DELAYS_W;
+  localparam integer TAKEN_W = `AA_BC_W + 3 + `AA_NUM_LINKS;
+  localparam integer ERRORS_W = 2 * `AA_NUM_LINKS;
+  localparam integer UPSETS = 4;
 
   localparam [`AA_PHASE_W-1:0] PH_SELECT = 1;
   localparam [`AA_PHASE_W-1:0] PH_CHECK = 2;
@@ -42,11 +45,16 @@ module aa_rx (
   wire check_en;
   wire out_en;
 
-  // Crossing fields taken with the words
-  reg [`AA_BC_W-1:0] bc_reg;
-  reg bc0_reg;
-  reg synced_reg;
-  reg clear_reg;
+  // Crossing fields taken with the words, held in three copies because they
+  // steer the misalignment state
+  wire [TAKEN_W-1:0] taken_d;
+  wire [TAKEN_W-1:0] taken_q;
+  wire [`AA_BC_W-1:0] bc_reg;
+  wire bc0_reg;
+  wire synced_reg;
+  wire clear_reg;
+  wire [`AA_NUM_LINKS-1:0] masked_reg;
+  wire [UPSETS-1:0] mismatch;
 
   // Input flops
   reg [`AA_LINKS_W-1:0] link_in_reg;
@@ -58,7 +66,6 @@ module aa_rx (
   wire [`AA_DELAYS_W-1:0] offset_q;
   wire [`AA_NUM_LINKS-1:0] misaligned_d;
   wire [`AA_DELAYS_W-1:0] offset_d;
-  wire state_mismatch;
 
   // Per-link results
   wire [`AA_NUM_LINKS-1:0] substituted;
@@ -66,10 +73,10 @@ module aa_rx (
   wire [`AA_NUM_LINKS-1:0] bc_err;
   wire [`AA_NUM_LINKS-1:0] bad;
   wire [`AA_CODES_W-1:0] codes_next;
-  reg [`AA_NUM_LINKS-1:0] masked_reg;
   reg [`AA_NUM_LINKS-1:0] substituted_reg;
-  reg [`AA_NUM_LINKS-1:0] parity_err_reg;
-  reg [`AA_NUM_LINKS-1:0] bc_err_reg;
+  wire [ERRORS_W-1:0] errors_q;
+  wire [`AA_NUM_LINKS-1:0] parity_err_reg;
+  wire [`AA_NUM_LINKS-1:0] bc_err_reg;
 
   // Record
   wire [`AA_XST_W-1:0] status_next;
@@ -77,7 +84,8 @@ module aa_rx (
   reg [`AA_NUM_LINKS-1:0] link_bad_out_reg;
   reg [`AA_BC_W-1:0] bc_out_reg;
   reg [`AA_XST_W-1:0] status_out_reg;
-  reg [`AA_NUM_LINKS-1:0] link_err_reg;
+  wire [`AA_NUM_LINKS-1:0] link_err_reg;
+  wire [`AA_NUM_LINKS-1:0] link_err_next;
 
   assign select_en = (phase == PH_SELECT);
   assign check_en = (phase == PH_CHECK);
@@ -89,13 +97,25 @@ module aa_rx (
   end
 
   // Take the crossing fields
+  assign taken_d = {
+    xs_bc, xs_cmd_bc0, xs_bc_synced, xs_cmd_resync | xs_cmd_link_reset, cfg_link_mask
+  };
+
+  aa_tmr_reg #(
+      .WIDTH(TAKEN_W)
+  ) u_taken (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (select_en),
+      .d       (taken_d),
+      .q       (taken_q),
+      .mismatch(mismatch[1])
+  );
+
+  assign {bc_reg, bc0_reg, synced_reg, clear_reg, masked_reg} = taken_q;
+
   always @(posedge clk) begin
     if (select_en) begin
-      bc_reg          <= xs_bc;
-      bc0_reg         <= xs_cmd_bc0;
-      synced_reg      <= xs_bc_synced;
-      clear_reg       <= xs_cmd_resync | xs_cmd_link_reset;
-      masked_reg      <= cfg_link_mask;
       substituted_reg <= substituted;
     end
   end
@@ -172,12 +192,20 @@ module aa_rx (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (check_en) begin
-      parity_err_reg <= parity_err;
-      bc_err_reg     <= bc_err;
-    end
-  end
+  // Hold the link errors in three copies, because they feed the link counters
+  aa_tmr_reg #(
+      .WIDTH(ERRORS_W)
+  ) u_errors (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (check_en),
+      .d       ({bc_err, parity_err}),
+      .q       (errors_q),
+      .mismatch(mismatch[2])
+  );
+
+  assign parity_err_reg = errors_q[`AA_NUM_LINKS-1:0];
+  assign bc_err_reg = errors_q[ERRORS_W-1:`AA_NUM_LINKS];
 
   // Hold the misalignment state in three copies
   assign state_d = {offset_d, misaligned_d};
@@ -190,7 +218,7 @@ module aa_rx (
       .we      (check_en),
       .d       (state_d),
       .q       (state_q),
-      .mismatch(state_mismatch)
+      .mismatch(mismatch[0])
   );
 
   assign misaligned_q = state_q[`AA_NUM_LINKS-1:0];
@@ -213,15 +241,21 @@ module aa_rx (
   end
 
   // Pulse the link errors for one cycle
-  always @(posedge clk) begin
-    if (rst) begin
-      link_err_reg <= {`AA_NUM_LINKS{1'b0}};
-    end else if (out_en) begin
-      link_err_reg <= parity_err_reg | bc_err_reg;
-    end else begin
-      link_err_reg <= {`AA_NUM_LINKS{1'b0}};
-    end
-  end
+  assign link_err_next = out_en ? (parity_err_reg | bc_err_reg) : {`AA_NUM_LINKS{1'b0}};
+
+  aa_tmr_reg #(
+      .WIDTH(`AA_NUM_LINKS)
+  ) u_link_err (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (link_err_next),
+      .q       (link_err_reg),
+      .mismatch(mismatch[3])
+  );
+
+  // Merge the registered disagreement flags
+  assign rx_upset = |mismatch;
 
   assign rx_codes = codes_out_reg;
   assign rx_link_bad = link_bad_out_reg;
@@ -230,6 +264,5 @@ module aa_rx (
   assign rx_link_err = link_err_reg;
   assign rx_misaligned = misaligned_q;
   assign rx_offset = offset_q;
-  assign rx_upset = state_mismatch;
 
 endmodule
