@@ -11,9 +11,8 @@ times and voted. Slow control is an I2C target, and a fast-command word arrives
 with every crossing.
 
 This document is the authority for everything seen at the ports and registers.
-Where it departs from the architecture plan, the reason is given in place. The
-arithmetic of the exponential stage is given in the exponential stage document
-(:doc:`exp`), which is part of this specification.
+The arithmetic of the exponential stage is given in the exponential stage
+document (:doc:`exp`), which is part of this specification.
 
 Clock, crossing and latency
 ---------------------------
@@ -90,9 +89,11 @@ Every strobe is examined, whatever its phase:
 * A phase 0 without a strobe is counted in ``CNT_STROBE``. The crossing still
   runs with the link words of that cycle and no fast command.
 
-A relock departs from the architecture plan, which sampled fast commands only at
-the old phase 0. A deserializer whose strobe has moved could then never deliver
-the resync that realigns the block.
+The lock and relock are decided in the strobe cycle from ``s_strobe`` and
+``s_fcmd`` directly, so the phase register already holds 1 in the cycle after
+the strobe and the phase that drives the units is a vote of three registers
+with no logic behind it. The commands of a taken word act in that same cycle
+after the strobe.
 
 Fill
 ^^^^
@@ -570,27 +571,27 @@ Bank A occupies 0x8000 to 0x9FFF and bank B 0xA000 to 0xBFFF. Offsets below are
 from the bank's base. Each constant is little endian over the bytes shown, and
 commits on its last byte.
 
-=======  =========  ========  =====  ====================  ==========================
-Section  Offset     Stride    Bytes  Constant              Format, reset value
-=======  =========  ========  =====  ====================  ==========================
-CAL      0x0000+2i  cell i    2      GAIN[i]               unsigned 12, 11 fraction bits, 2048
-CAL      0x0060+3i  cell i    3      THR[i]                unsigned 18, 0
-CLU      0x00F0               3      SEED_THR              unsigned 18, 0
-CLU      0x0100+6i  cell i    6      NBR[i]                48-bit row, bit j = cell j, hexagonal table
-FEAT     0x0220+5k  feat k    2      OFFSET[k]             signed 16, 0
-FEAT     +2                   2      SCALE[k]              unsigned 12, 0
-FEAT     +4                   1      SHIFT[k]              unsigned 5, 0
-L1W      0x0300+24j+i         1      W1[j][i]              signed 8, 0
-L1R      0x0600+5j            2      B1[j]                 signed 16, 0
-L1R      +2                   2      M1[j]                 unsigned 12, 0
-L1R      +4                   1      S1[j]                 unsigned 5, 0
-L2W      0x0700+32j+i         1      W2[j][i]              signed 8, 0
-L2R      0x0900+5j            5      B2[j], M2[j], S2[j]   as L1R
-HW       0x0980+16o+i         1      WH[o][i]              signed 8, 0
-HR       0x09A0+5o            5      BH[o], MH[o], SH[o]   as L1R
-OUT      0x09B0               2      QTHR                  signed 10, 0
-OUT      0x09B2               1      ESHIFT                unsigned 4, 0
-=======  =========  ========  =====  ====================  ==========================
+=======  ============  ========  =====  ====================  ==========================
+Section  Offset        Stride    Bytes  Constant              Format, reset value
+=======  ============  ========  =====  ====================  ==========================
+CAL      0x0000+2i     cell i    2      GAIN[i]               unsigned 12, 11 fraction bits, 2048
+CAL      0x0060+3i     cell i    3      THR[i]                unsigned 18, 0
+CLU      0x00F0                  3      SEED_THR              unsigned 18, 0
+CLU      0x0100+6i     cell i    6      NBR[i]                48-bit row, bit j = cell j, hexagonal table
+FEAT     0x0220+5k     feat k    2      OFFSET[k]             signed 16, 0
+FEAT     +2                      2      SCALE[k]              unsigned 12, 0
+FEAT     +4                      1      SHIFT[k]              unsigned 5, 0
+L1W      0x0300+24j+i            1      W1[j][i]              signed 8, 0
+L1R      0x0600+5j               2      B1[j]                 signed 16, 0
+L1R      +2                      2      M1[j]                 unsigned 12, 0
+L1R      +4                      1      S1[j]                 unsigned 5, 0
+L2W      0x0700+32j+i            1      W2[j][i]              signed 8, 0
+L2R      0x0900+5j               5      B2[j], M2[j], S2[j]   as L1R
+HW       0x0980+16o+i            1      WH[o][i]              signed 8, 0
+HR       0x09A0+5o               5      BH[o], MH[o], SH[o]   as L1R
+OUT      0x09B0                  2      QTHR                  signed 10, 0
+OUT      0x09B2                  1      ESHIFT                unsigned 4, 0
+=======  ============  ========  =====  ====================  ==========================
 
 Both banks reset to these values, and bank A is active after reset. With the
 reset values the correction is exp(0) and the block reports cluster energies
@@ -609,26 +610,77 @@ bank are always allowed and return the committed values.
 Redundancy and upsets
 ---------------------
 
-Every register of configuration and control state is held in three copies, and
-each copy is rewritten at every clock edge from its own majority voter, so a
-single upset is outvoted at once and repaired at the next edge: the copies agree
-again within one cycle. A write replaces all three copies. A comparison of the
-copies raises at most one correction event per cycle and group, which is
-counted in the group's upset counter a fixed number of cycles later.
+Every flop of the block is either data or control. Data is a flop whose value
+belongs to one crossing and is loaded from that crossing's data: cell codes and
+delayed link words, energies, sums, counts, ring labels and ownership, seeds,
+features, products, accumulators, activations, per-cluster results and flags,
+slot valid bits, packed and staged output words, and the crossing record (BC
+and status) and sideband carried with them. An upset in data can corrupt only
+the crossing that holds it, so data is held once. Control is every other flop:
+configuration, counters, FSMs, lock and fill state, the phase, the command and
+strobe decisions, holding registers and pointers, and event flops that feed
+counters.
+
+Every control flop is held in three copies, and each copy is rewritten at every
+clock edge from its own majority voter, so a single upset is outvoted at once
+and repaired at the next edge. The copies agree again within one cycle. A write
+replaces all three copies. Where a control signal can be decoded from the voted
+phase (the load enables of the pipeline stages), it is decoded and not stored.
+A flop of data that steers control state is held as control. In aa_rx the BC,
+commands and link mask taken with a crossing, and the per-link error flags, are
+triplicated because they update the misalignment state and the link counters
+beyond the crossing. The delay lines and the captured link words stay data,
+because a single upset in a word shows as a parity error of that link in one
+crossing, which leaves the misalignment state alone.
+
+The comparison of the copies raises at most one correction event per cycle and
+group, and it is counted in the group's upset counter a fixed number of cycles
+after the cycle in which the copies disagree.
 
 ========  ===============================================================================
 Group     Contents
 ========  ===============================================================================
 WTS       both banks, the bank-write holding register, swap and bank-history state
-REG       control-space registers, counters and the I2C pointer and holding register
-CTL       phase, BC and fill counters, lock, I2C target FSM, link misalignment state,
-          output valid, and every other FSM
+REG       control-space registers, counters and the I2C pointer, shift and read
+          registers and holding register
+CTL       phase copies, strobe and command decisions, BC and fill counters, lock, I2C
+          pin synchronizers, filters and FSM, the crossing fields, error flags and
+          misalignment state of aa_rx, output valid, and the control state of every
+          pipeline unit
 ========  ===============================================================================
+
+The three copies of the phase register are also brought out one by one
+(``phase_copy`` of aa_ctl), so that a unit can decode per-copy enables from
+them.
 
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
 register, so an upset in one reset synchronizer resets one copy, which the other
-two outvote. The data path is not triplicated. An upset in it can corrupt only
-the crossing that holds it.
+two outvote. The reset synchronizers are not compared with each other. Their
+upset is counted through the copies it resets, once in every cycle that the
+copies disagree.
+
+Exceptions
+^^^^^^^^^^
+
+Three kinds of control flop are held once or are not compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Flops
+     - Reason
+   * - copy comparisons and the OR tree stages that carry events to the upset
+       counters
+     - An upset there can only add or drop one counted event, and it never
+       changes a voted value.
+   * - first stage of the I2C pin synchronizers
+     - Held in three copies and voted, but not compared, because the copies may
+       resolve a pin edge one cycle apart. Each copy is reloaded from the pin at
+       every edge, so an upset there is outvoted and gone after one cycle, but it
+       is not counted.
+   * - reset synchronizers
+     - One per reset tree, as described above.
 
 Concurrent requests
 -------------------

@@ -175,7 +175,8 @@ module aa_cal (
   assign cal_bc = bc_out_reg;
   assign cal_status = status_out_reg;
 
-  // No triplicated state yet
+  // Every flop here is data, and the load enables are decoded from the voted
+  // phase, so the unit has no copies to compare and no reset.
   assign upset = 1'b0;
   wire unused_rst_tree;
   assign unused_rst_tree = &{1'b0, rst_tree};
