@@ -96,7 +96,7 @@ module aa_clus (
   reg [`AA_XST_W-1:0] status_out_reg;
 
   // Count the set bits of a cell mask
-  function [`AA_COUNT_W-1:0] popcount;
+  function automatic [`AA_COUNT_W-1:0] popcount;
     input [CELLS-1:0] mask;
     integer bit_index;
     begin

@@ -120,7 +120,7 @@ module aa_seed (
   reg [`AA_XST_W-1:0] status_out_reg;
 
   // Add candidate counts, saturating
-  function [COUNT_W-1:0] count_add;
+  function automatic [COUNT_W-1:0] count_add;
     input [COUNT_W-1:0] a_count;
     input [COUNT_W-1:0] b_count;
     reg [COUNT_W:0] sum;
