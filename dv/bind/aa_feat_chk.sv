@@ -17,7 +17,12 @@ module aa_feat_chk (
     input wire [                `AA_RECIP_W-1:0] recip,
     input wire [`AA_NUM_FEAT*`AA_RAW_FEAT_W-1:0] raw_feature,
     input wire [                            1:0] std_cluster,
-    input wire [               `AA_NUM_CLUS-1:0] cap_valid_reg
+    input wire [               `AA_NUM_CLUS-1:0] cap_valid_reg,
+    input wire [                  `AA_E_W+8:0] ratio_operand,
+    input wire [      `AA_E_W+9+`AA_RECIP_W-1:0] ratio_full,
+    input wire [         `AA_FEAT_SCALE_W-1:0] std_scale,
+    input wire signed [       `AA_RAW_FEAT_W:0] std_diff,
+    input wire signed [`AA_RAW_FEAT_W+`AA_FEAT_SCALE_W+1:0] std_product
 );
 
   localparam bit [`AA_PHASE_W-1:0] OUTPUT_PHASE = `AA_T_FEAT % `AA_CYCLES;
@@ -25,6 +30,11 @@ module aa_feat_chk (
   localparam int RECIP_PHASE = (`AA_T_CLUS + 11) % `AA_CYCLES;
   localparam int PIPE_DEPTH = 16;
   localparam int RAW_W = `AA_RAW_FEAT_W;
+
+  localparam int RATIO_W = `AA_E_W + 9 + `AA_RECIP_W;
+  localparam int RATIO_LATENCY = 3;
+  localparam int STD_W = `AA_RAW_FEAT_W + `AA_FEAT_SCALE_W + 2;
+  localparam int STD_LATENCY = 2;
 
   int unsigned cycles_run;
   bit loaded;
@@ -71,6 +81,18 @@ module aa_feat_chk (
     (std_cluster != 2'd3) && cap_valid_reg[std_cluster] |->
       !raw_feature[RAW_W*`AA_SHAPE_FIRST+RAW_W-1] && !raw_feature[RAW_W*(`AA_SHAPE_FIRST+1)+RAW_W-1]);
 
+  // The split ratio product of the u centroid matches a plain multiply
+  a_ratio_product :
+  assert property (@(posedge clk) disable iff (cycles_run < PIPE_DEPTH)
+    ratio_full == RATIO_W'($past(ratio_operand, RATIO_LATENCY)) *
+                  RATIO_W'($past(recip, RATIO_LATENCY)));
+
+  // The two scale halves of the first feature add up to its full product
+  a_std_product :
+  assert property (@(posedge clk) disable iff (cycles_run < PIPE_DEPTH)
+    std_product == STD_W'($past(std_diff, STD_LATENCY)) *
+                   $signed({1'b0, $past(std_scale, STD_LATENCY)}));
+
 endmodule
 
 bind aa_feat aa_feat_chk u_feat_chk (
@@ -89,5 +111,10 @@ bind aa_feat aa_feat_chk u_feat_chk (
     .recip        (recip),
     .raw_feature  (raw_feature),
     .std_cluster  (std_cluster),
-    .cap_valid_reg(cap_valid_reg)
+    .cap_valid_reg(cap_valid_reg),
+    .ratio_operand(sum_u),
+    .ratio_full   (u_ratio_u.full_reg),
+    .std_scale    (feat_scale[`AA_FEAT_SCALE_W-1:0]),
+    .std_diff     (g_lane[0].g_std.u_std.diff_reg),
+    .std_product  (g_lane[0].g_std.u_std.product_reg)
 );

@@ -13,12 +13,16 @@ module aa_feat_std (
 
   localparam integer DIFF_W = `AA_RAW_FEAT_W + 1;
   localparam integer PROD_W = DIFF_W + `AA_FEAT_SCALE_W + 1;
+  localparam integer PART_W = `AA_FEAT_SCALE_W / 2;
+  localparam integer PARTIAL_W = DIFF_W + PART_W + 1;
   localparam integer EXT_W = 32;
   localparam integer ROUND_W = PROD_W + 1;
   localparam signed [ROUND_W-1:0] RESULT_MAX = (1 << (`AA_ACT_W - 1)) - 1;
   localparam signed [ROUND_W-1:0] RESULT_MIN = -(1 << (`AA_ACT_W - 1));
 
   reg signed  [      DIFF_W-1:0] diff_reg;
+  reg signed  [   PARTIAL_W-1:0] low_reg;
+  reg signed  [   PARTIAL_W-1:0] high_reg;
   reg signed  [      PROD_W-1:0] product_reg;
   reg signed  [      PROD_W-1:0] quotient_reg;
   reg                            round_reg;
@@ -38,8 +42,14 @@ module aa_feat_std (
     diff_reg <= {raw[`AA_RAW_FEAT_W-1], raw} - {offset[`AA_FEAT_OFFSET_W-1], offset};
   end
 
-  // Apply the scale
-  assign product = diff_reg * $signed({1'b0, scale});
+  // Apply the scale in two halves, then add them
+  always @(posedge clk) begin
+    low_reg  <= diff_reg * $signed({1'b0, scale[0+:PART_W]});
+    high_reg <= diff_reg * $signed({1'b0, scale[PART_W+:PART_W]});
+  end
+
+  assign product = ($signed({{(PROD_W - PARTIAL_W) {high_reg[PARTIAL_W-1]}}, high_reg}) <<< PART_W) +
+                   $signed({{(PROD_W - PARTIAL_W) {low_reg[PARTIAL_W-1]}}, low_reg});
 
   always @(posedge clk) begin
     product_reg <= product;
