@@ -9,7 +9,10 @@ module aa_exp_chk (
     input logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0]    exp_energy,
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]    exp_quality,
     input logic [              `AA_NUM_CLUS-1:0] exp_valid,
-    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]    exp_flags
+    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]    exp_flags,
+    input logic [               `AA_EXP_Y_W-1:0] scale_y,
+    input logic [                 `AA_SUM_W-1:0] scale_energy,
+    input logic [     `AA_SUM_W+`AA_EXP_Y_W-1:0] scale_product
 );
 
   localparam logic [`AA_EOUT_W-1:0] EOUT_MAX = '1;
@@ -47,6 +50,17 @@ module aa_exp_chk (
   assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
     int'(y) >= Y_MIN && int'(y) <= Y_MAX)
   else $error("exp factor %0d outside %0d to %0d", y, Y_MIN, Y_MAX);
+
+  // The partial products of the energy multiply add up to the full product
+  localparam int PROD_W = `AA_SUM_W + `AA_EXP_Y_W;
+  localparam int PROD_LATENCY = 2;
+
+  a_energy_product :
+  assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
+    scale_product == PROD_W'($past(scale_energy, PROD_LATENCY)) *
+                     PROD_W'($past(scale_y, PROD_LATENCY)))
+  else $error("exp energy product %0d differs from %0d x %0d", scale_product,
+              $past(scale_energy, PROD_LATENCY), $past(scale_y, PROD_LATENCY));
 
   for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_clus
     localparam logic [`AA_PHASE_W-1:0] LOAD_PHASE = `AA_PHASE_W'((`AA_T_EXP + c * `AA_CLUS_STRIDE) % `AA_CYCLES);
@@ -89,11 +103,14 @@ module aa_exp_chk (
 endmodule
 
 bind aa_exp aa_exp_chk u_exp_chk (
-    .clk        (clk),
-    .phase      (phase),
-    .y          (y),
-    .exp_energy (exp_energy),
-    .exp_quality(exp_quality),
-    .exp_valid  (exp_valid),
-    .exp_flags  (exp_flags)
+    .clk          (clk),
+    .phase        (phase),
+    .y            (y),
+    .exp_energy   (exp_energy),
+    .exp_quality  (exp_quality),
+    .exp_valid    (exp_valid),
+    .exp_flags    (exp_flags),
+    .scale_y      (y),
+    .scale_energy (energy_at_y),
+    .scale_product(u_scale.product_reg)
 );
