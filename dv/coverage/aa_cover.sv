@@ -1,0 +1,219 @@
+// Test-plan cover points on unit ports
+`include "aa_defines.vh"
+
+// Cell calibration inputs and outputs
+module aa_cover_cal (
+    input logic                      clk,
+    input logic [ `AA_PHASE_W-1:0]   phase,
+    input logic [ `AA_CODES_W-1:0]   rx_codes,
+    input logic [`AA_NUM_LINKS-1:0]  rx_link_bad,
+    input logic [`AA_NUM_CELLS-1:0]  cal_sat
+);
+  localparam int CODE_W = 7;
+
+  wire input_phase = phase == `AA_PHASE_W'(`AA_WIN_CAL % `AA_CYCLES);
+  wire result_phase = phase == `AA_PHASE_W'((`AA_T_CAL + 1) % `AA_CYCLES);
+
+  // Check every code for the largest exponent and mantissa
+  function automatic bit all_max(input logic [`AA_CODES_W-1:0] codes);
+    for (int site = 0; site < `AA_NUM_CELLS; site++) begin
+      if (codes[CODE_W*site+:CODE_W] !== 7'h7F) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  cov_cal_all_cells_max_exponent :
+  cover property (@(posedge clk) input_phase && all_max(rx_codes));
+  cov_cal_bad_link : cover property (@(posedge clk) input_phase && |rx_link_bad);
+  cov_cal_cell_saturated : cover property (@(posedge clk) result_phase && |cal_sat);
+endmodule
+
+// Seed finder inputs and outputs
+module aa_cover_seed (
+    input logic                    clk,
+    input logic [`AA_PHASE_W-1:0]  phase,
+    input logic [   `AA_ES_W-1:0]  cal_energy,
+    input logic [  `AA_THR_W-1:0]  seed_thr,
+    input logic [  `AA_NBR_W-1:0]  seed_nbr,
+    input logic [`AA_NUM_CLUS-1:0] seed_valid,
+    input logic [  `AA_XST_W-1:0]  seed_status
+);
+  localparam int CELLS = `AA_NUM_CELLS;
+  localparam int E_W = `AA_E_W;
+
+  wire input_phase = phase == `AA_PHASE_W'(`AA_WIN_CLU_SEED % `AA_CYCLES);
+  wire result_phase = phase == `AA_PHASE_W'((`AA_T_SEED + 1) % `AA_CYCLES);
+
+  // Find a local maximum that wins a tie against an equal neighbour
+  function automatic bit tie_won(input logic [`AA_ES_W-1:0] energy,
+                                 input logic [`AA_NBR_W-1:0] table_bits,
+                                 input logic [`AA_THR_W-1:0] threshold);
+    bit candidate[CELLS];
+    for (int i = 0; i < CELLS; i++) begin
+      logic [E_W-1:0] ei = energy[E_W*i+:E_W];
+      candidate[i] = ei != 0 && ei >= threshold;
+      for (int j = 0; j < CELLS && candidate[i]; j++) begin
+        logic [E_W-1:0] ej = energy[E_W*j+:E_W];
+        if (j != i && table_bits[CELLS*i+j] && !(ei > ej || (ei == ej && i < j)))
+          candidate[i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < CELLS; i++) begin
+      if (!candidate[i]) continue;
+      for (int j = 0; j < CELLS; j++) begin
+        if (j != i && table_bits[CELLS*i+j] && energy[E_W*j+:E_W] == energy[E_W*i+:E_W])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  cov_seed_equal_adjacent :
+  cover property (@(posedge clk) input_phase && tie_won(cal_energy, seed_nbr, seed_thr));
+  cov_seed_overflow :
+  cover property (@(posedge clk) result_phase && seed_status[`AA_XST_SEED_OVF]);
+  cov_seed_none : cover property (@(posedge clk) result_phase && seed_valid == '0);
+endmodule
+
+// Cluster builder inputs and outputs
+module aa_cover_clus (
+    input logic                                    clk,
+    input logic [                 `AA_PHASE_W-1:0] phase,
+    input logic [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0]  seed_idx,
+    input logic [                `AA_NUM_CLUS-1:0] seed_valid,
+    input logic [                  `AA_NBR_W-1:0]  clus_nbr,
+    input logic [                `AA_NUM_CLUS-1:0] clus_link_err
+);
+  localparam int CELLS = `AA_NUM_CELLS;
+  localparam int IDX_W = `AA_CELL_IDX_W;
+
+  wire input_phase = phase == `AA_PHASE_W'(`AA_WIN_CLU_CLUS % `AA_CYCLES);
+  wire result_phase = phase == `AA_PHASE_W'((`AA_T_CLUS + 1) % `AA_CYCLES);
+
+  // Find a non-seed cell inside two or more footprints
+  function automatic bit shared_cell(input logic [`AA_NUM_CLUS*IDX_W-1:0] seeds,
+                                     input logic [`AA_NUM_CLUS-1:0] valid,
+                                     input logic [`AA_NBR_W-1:0] table_bits);
+    logic [CELLS-1:0] footprint[`AA_NUM_CLUS];
+    logic [CELLS-1:0] seed_cells = '0;
+    for (int slot = 0; slot < `AA_NUM_CLUS; slot++) begin
+      int seed = int'(seeds[IDX_W*slot+:IDX_W]);
+      logic [CELLS-1:0] ring1;
+      logic [CELLS-1:0] ring2 = '0;
+      footprint[slot] = '0;
+      if (!valid[slot] || seed >= CELLS) continue;
+      seed_cells[seed] = 1'b1;
+      ring1 = table_bits[CELLS*seed+:CELLS];
+      for (int site = 0; site < CELLS; site++) begin
+        if (ring1[site]) ring2 |= table_bits[CELLS*site+:CELLS];
+      end
+      footprint[slot] = ring1 | ring2;
+      footprint[slot][seed] = 1'b1;
+    end
+    for (int a = 0; a < `AA_NUM_CLUS; a++) begin
+      for (int b = a + 1; b < `AA_NUM_CLUS; b++) begin
+        if ((footprint[a] & footprint[b] & ~seed_cells) != '0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  cov_clus_shared_cell :
+  cover property (@(posedge clk) input_phase && shared_cell(seed_idx, seed_valid, clus_nbr));
+  cov_clus_link_error : cover property (@(posedge clk) result_phase && |clus_link_err);
+endmodule
+
+// Feature standardization results
+module aa_cover_feat (
+    input logic                    clk,
+    input logic [ `AA_PHASE_W-1:0] phase,
+    input logic [`AA_NUM_CLUS-1:0] feat_valid,
+    input logic [`AA_NUM_CLUS-1:0] feat_sat
+);
+  wire result_phase = phase == `AA_PHASE_W'((`AA_T_FEAT + 1) % `AA_CYCLES);
+
+  cov_feat_saturated : cover property (@(posedge clk) result_phase && |(feat_valid & feat_sat));
+endmodule
+
+// Exponential stage inputs and flags
+module aa_cover_exp (
+    input logic                                 clk,
+    input logic [               `AA_CORR_W-1:0] l23_corr,
+    input logic                                 l23_valid,
+    input logic [`AA_NUM_CLUS-1:0]              exp_valid,
+    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]   exp_flags
+);
+  // Find a valid cluster whose corrected energy saturated
+  function automatic bit out_saturated(input logic [`AA_NUM_CLUS-1:0] valid,
+                                       input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] flags);
+    for (int slot = 0; slot < `AA_NUM_CLUS; slot++) begin
+      if (valid[slot] && flags[`AA_FLAG_W*slot+`AA_FLAG_OUT_SAT]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  cov_exp_input_low_edge :
+  cover property (@(posedge clk) l23_valid && l23_corr == `AA_CORR_W'(16'h8000));
+  cov_exp_input_high_edge :
+  cover property (@(posedge clk) l23_valid && l23_corr == `AA_CORR_W'(16'h7FFF));
+  cov_exp_out_saturated : cover property (@(posedge clk) out_saturated(exp_valid, exp_flags));
+endmodule
+
+// Fast commands, strobes and bank access at the control unit
+module aa_cover_ctl (
+    input logic                   clk,
+    input logic                   s_strobe,
+    input logic [ `AA_FCMD_W-1:0] s_fcmd,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic                   locked,
+    input logic                   xs_cmd_resync,
+    input logic                   xs_cmd_swap,
+    input logic                   wts_req,
+    input logic                   wts_we,
+    input logic                   wts_armed,
+    input logic                   wts_unarmed_swap,
+    input logic                   wts_refused,
+    input logic                   wts_swapped
+);
+  wire fcmd_valid = ^s_fcmd && s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == '0;
+  wire relock = s_strobe && locked && phase != '0 && fcmd_valid && s_fcmd[`AA_FCMD_RESYNC];
+
+  cov_ctl_swap_with_resync :
+  cover property (@(posedge clk) xs_cmd_swap && xs_cmd_resync && wts_armed);
+  cov_ctl_swap_executed : cover property (@(posedge clk) wts_swapped);
+  cov_ctl_unarmed_swap : cover property (@(posedge clk) wts_unarmed_swap);
+  cov_ctl_bank_write_refused : cover property (@(posedge clk) wts_refused);
+  cov_ctl_bank_read : cover property (@(posedge clk) wts_req && !wts_we);
+  cov_ctl_relock : cover property (@(posedge clk) relock);
+  cov_ctl_stray_strobe :
+  cover property (@(posedge clk) s_strobe && locked && phase != '0 && !relock);
+  cov_ctl_missing_strobe : cover property (@(posedge clk) locked && phase == '0 && !s_strobe);
+  cov_ctl_bad_fast_command :
+  cover property (@(posedge clk) s_strobe && locked && phase == '0 && !fcmd_valid);
+endmodule
+
+// Output words at the port
+module aa_cover_out (
+    input logic                  clk,
+    input logic [`AA_OUT_W-1:0]  m_data,
+    input logic                  m_valid
+);
+  localparam int HDR_VALID = 19;
+  localparam int HDR_NCLUS = 16;
+  localparam int HDR_QCUT = 9;
+
+  wire sent = m_valid && m_data[HDR_VALID];
+
+  cov_out_fill_slot : cover property (@(posedge clk) m_valid && m_data == '0);
+  cov_out_three_clusters : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd3);
+  cov_out_no_cluster : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd0);
+  cov_out_quality_cut : cover property (@(posedge clk) sent && m_data[HDR_QCUT]);
+endmodule
+
+bind aa_cal aa_cover_cal u_cover_cal (.*);
+bind aa_seed aa_cover_seed u_cover_seed (.*);
+bind aa_clus aa_cover_clus u_cover_clus (.*);
+bind aa_feat aa_cover_feat u_cover_feat (.*);
+bind aa_exp aa_cover_exp u_cover_exp (.*);
+bind aa_ctl aa_cover_ctl u_cover_ctl (.*);
+bind aa_out aa_cover_out u_cover_out (.*);
