@@ -51,7 +51,23 @@ def normalize(path, root):
     return path
 
 
-# Read the exclusion list: PATH:FIRST[-LAST] reason, or PATH "text" reason
+# Lines from a function header to its endfunction
+def function_span(path, name):
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        return None
+    for index, text in enumerate(lines):
+        if re.search(r"\bfunction\b.*\b" + re.escape(name) + r"\b", text):
+            for end in range(index, len(lines)):
+                if re.search(r"\bendfunction\b", lines[end]):
+                    return (index + 1, end + 1)
+    return None
+
+
+# Read the exclusion list: PATH:FIRST[-LAST] reason, PATH "text" reason,
+# or PATH function NAME reason
 def read_exclusions(path, errors):
     entries = []
     with open(path, encoding="utf-8") as handle:
@@ -61,14 +77,24 @@ def read_exclusions(path, errors):
                 continue
             match = re.match(r'^(\S+?):(\d+)(?:-(\d+))?\s+(.*)$', line)
             text_match = re.match(r'^(\S+)\s+"([^"]+)"\s+(.*)$', line)
-            if match:
+            function_match = re.match(r'^(\S+)\s+function\s+(\w+)\s+(.*)$', line)
+            if function_match:
+                span = function_span(function_match.group(1), function_match.group(2))
+                if span is None:
+                    fail(errors, f"{path}:{number}: no function {function_match.group(2)} in "
+                         f"{function_match.group(1)}")
+                    continue
+                entry = {"file": function_match.group(1), "lines": span, "text": None,
+                         "reason": function_match.group(3),
+                         "label": f"function {function_match.group(2)}"}
+            elif match:
                 first = int(match.group(2))
                 last = int(match.group(3) or first)
                 entry = {"file": match.group(1), "lines": (first, last), "text": None,
-                         "reason": match.group(4)}
+                         "reason": match.group(4), "label": f"lines {first}-{last}"}
             elif text_match:
                 entry = {"file": text_match.group(1), "lines": None, "text": text_match.group(2),
-                         "reason": text_match.group(3)}
+                         "reason": text_match.group(3), "label": f'"{text_match.group(2)}"'}
             else:
                 fail(errors, f"{path}:{number}: unparsed exclusion '{line}'")
                 continue
@@ -195,6 +221,8 @@ def main():
         entry = excluded_by(entries, cache, key[0], lines_of[key] | {key[1]})
         if entry:
             entry["points"] += 1
+            if count > 0 and entry["label"].startswith("function"):
+                fail(errors, f"{key[0]}:{key[1]} in excluded {entry['label']} was reached at run time")
         else:
             kept[key] = count
     for entry in entries:
@@ -232,7 +260,8 @@ def main():
     report.append("")
     report.append("exclusions:")
     for entry in entries:
-        report.append(f"  {entry['points']:4} points  {entry['file']}  {entry['reason']}")
+        report.append(f"  {entry['points']:4} points  {entry['file']} {entry['label']}: "
+                      f"{entry['reason']}")
     if without_data:
         report.append(f"tests without data (listed as failing): {' '.join(without_data)}")
 
