@@ -187,3 +187,97 @@ The following points are known weak:
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
   ``make campaign`` have not been run.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
+two at a time, and prints one line per job. Each job has a time-out, and the
+target fails unless every job passes: a failed, unknown, timed-out or broken
+proof fails it. A proof harness instantiates the unit, drives its inputs
+freely, models its neighbours only as far as the specification promises, and
+states each property as an immediate assertion. Upsets are modelled by the
+proof script, which rewires the copies of aa_tmr_reg so that the harness sees
+each copy as its register output exclusive-ORed with a free flip input. The RTL
+has no port or hook for this.
+
+A bounded proof states its depth. Where a harness runs one crossing from reset,
+the depth covers the whole crossing, and the unit carries nothing from one
+crossing to the next that the harness leaves out, so the bound costs nothing.
+
+====================================================================  ============  ============  =================  ======  ========
+Property                                                              Unit          Engine        Depth              Result  Time
+====================================================================  ============  ============  =================  ======  ========
+no cell in two clusters, seed owns its cell, empty slots own nothing  aa_clus       smtbmc yices  bounded, depth 11  pass    33 s
+cluster sums plus unclustered energy equal the total                  aa_clus       smtbmc yices  bounded, depth 11  pass    26 s
+kept clusters first, in non-increasing energy, none lost or doubled   aa_out        smtbmc yices  bounded, depth 28  pass    6 s
+single upset outvoted, repaired in one cycle, counted once            aa_tmr_reg    abc pdr       unbounded          pass    4 s, 4 s
+every reader uses its crossing's bank, swap at its crossing           aa_wts_swap   abc pdr       unbounded          pass    20 s
+slot 140 cycles after the strobe, flush of nine slots                 aa_ctl_phase  abc pdr       unbounded          pass    80 s
+====================================================================  ============  ============  =================  ======  ========
+
+The times are wall-clock times of one ``make formal`` run on a shared machine
+under heavy load, which took 1 minute 57 seconds in all. The aa_tmr_reg times are for one
+write enable and for one enable per bit.
+
+The harnesses restrict the free input space as follows:
+
+* Upsets are injected in the aa_tmr_reg proof only. The other harnesses run
+  without upsets.
+* aa_tmr_reg is proved at three bits, with one write enable for the whole
+  register and with one per bit. At most one copy is upset per cycle, by a flip
+  of any of its bits or a pulse on its own reset tree, and no flip falls into
+  the cycle after a reset pulse, because that copy is still wrong then. A
+  correction event may trail its disagreement by up to eight cycles.
+* aa_clus gets the seeds as aa_seed sends them: valid slots first, distinct
+  cells below 48, held through the neighbor table window. The neighbor table,
+  the 18-bit energies and the crossing total are free. The harness runs one
+  crossing from reset, and aa_clus keeps nothing from one crossing to the next.
+  That each cluster sum is exactly the energy of its own cells, and the
+  unclustered energy exactly that of the cells in no cluster, is not proved:
+  the solver did not finish it in ten minutes with a free table and energies
+  cut to 1, 2 or 3 bits, nor in eleven minutes with the default table and
+  18-bit energies. These two checks run in simulation only.
+* aa_out runs one crossing from reset with its inputs held, the fill counter
+  free and the phase lock held.
+* The bank history of aa_wts is proved on aa_wts_swap with a free-running
+  phase, so no relock falls into the proof. Swap commands arrive only in the
+  swap phase, as aa_ctl sends them, and arm and disarm writes at any cycle but
+  never together.
+* The crossing slot is proved on aa_ctl_phase with the output slot decode of
+  aa_out, whose data inputs are zero. Strobes, fast-command words, the BC0
+  preset and the orbit length are free, and hardware reset acts only at the
+  start. The proof checks the header valid bit of each slot. That the other
+  words of a flushed slot are zero is checked in simulation only.
+
+Every property is also a concurrent assertion in a checker bound into the
+top-level build, so every top-level test runs it:
+
+================================================  ===============================
+Property                                          Checker
+================================================  ===============================
+vote, repair within one cycle, one event each     ``dv/bind/aa_tmr_reg_prop.sv``
+ownership, balance, sums against the ring labels  ``dv/bind/aa_clus_prop.sv``
+order, kept clusters first, none lost or doubled  ``dv/bind/aa_out_prop.sv``
+bank of every reader, swap at its crossing        ``dv/bind/aa_wts_swap_prop.sv``
+phase, slot 140 cycles after the strobe, flush    ``dv/bind/aa_top_prop.sv``
+================================================  ===============================
+
+The checkers disable themselves around a relock for as long as crossings that
+started before it are in flight, because the specification flushes those
+crossings. The aa_tmr_reg checker does not require an event for a disagreement
+in a cycle with a write, because the specification leaves that count open. The
+crossing slot checker works from the ports of aa_top and its own model of the
+reset synchronizers, so a synchronizer upset does not reach it. The aa_clus
+checker takes the crossing total as the sum of the cell energies, as aa_cal
+sends it, so a bench that drives another total fails it.
+
+The checkers were linted with Verilator against aa_top and against their own
+units. The aa_clus checker ran in a build of the aa_clus unit bench over its
+810 crossings without a failure. After the last crossing that bench drives
+energies that do not add up to its total, which fails ``p_unclustered``, so the
+checker is not part of that bench's file list. The top-level tests have not
+yet been run with the checkers, because the top-level build did not finish on
+the loaded machine.
+
+``make formal`` costs CI about two minutes with two jobs at a time.

@@ -1,0 +1,143 @@
+// Output packer properties
+`include "aa_defines.vh"
+
+module aa_out_prop (
+    input logic clk,
+    input logic [2:0] rst_tree,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
+    input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
+    input logic [`AA_NUM_CLUS-1:0] exp_valid,
+    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
+    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
+    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input logic [`AA_NUM_CLUS-1:0] sb_link_err,
+    input logic [`AA_XST_W-1:0] sb_status,
+    input logic [`AA_QUAL_W-1:0] out_qthr,
+    input logic [`AA_OUT_W-1:0] m_data,
+    input logic m_valid
+);
+
+  localparam int CLUS = `AA_NUM_CLUS;
+  localparam int WORD_W = `AA_WORD_W;
+  localparam int EOUT_W = `AA_EOUT_W;
+
+  // Sample the crossing in its cycle 128, inside the windows of every packer input
+  localparam int SAMPLE_CYCLE = 128;
+  localparam logic [`AA_PHASE_W-1:0] SAMPLE_PHASE = `AA_PHASE_W'(SAMPLE_CYCLE % `AA_CYCLES);
+  localparam int SLOT_DELAY = `AA_LATENCY - SAMPLE_CYCLE;
+
+  logic [`AA_PHASE_W-1:0] last_phase;
+  int regular;
+  int countdown;
+  logic check;
+  logic [CLUS-1:0][WORD_W-1:0] expect_word;
+  logic [CLUS-1:0] keep;
+  logic [1:0] kept;
+
+  initial begin
+    regular   = 0;
+    countdown = 0;
+  end
+
+  // Form the cluster words and the kept set from the field tables, and hold them until
+  // the crossing's slot
+  always @(posedge clk) begin
+    last_phase <= phase;
+    if ((|rst_tree) ||
+        (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 : last_phase + 1'b1))) begin
+      regular <= 0;
+    end else if (regular < 1000) begin
+      regular <= regular + 1;
+    end
+    countdown <= (countdown > 0) ? countdown - 1 : 0;
+    if (phase == SAMPLE_PHASE) begin
+      countdown <= SLOT_DELAY;
+      for (int c = 0; c < CLUS; c++) begin
+        logic [`AA_FLAG_W-1:0] flag;
+        flag = exp_flags[`AA_FLAG_W*c+:`AA_FLAG_W];
+        keep[c] <= exp_valid[c] &&
+            ($signed(exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W]) >= $signed(out_qthr));
+        expect_word[c] <= {
+          exp_energy[EOUT_W*c+:EOUT_W],
+          sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
+          sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W],
+          exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
+                           flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
+                           flag[`AA_FLAG_OUT_SAT]),
+          exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP],
+          sb_status[`AA_XST_SEED_OVF],
+          sb_link_err[c]
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    kept = 2'(keep[0]) + 2'(keep[1]) + 2'(keep[2]);
+  end
+
+  // Check a sent crossing whose slot follows a regular phase since its sample
+  assign check = (countdown == 1) && (regular > SLOT_DELAY) && m_valid && m_data[`AA_HDR_VALID];
+
+  logic [CLUS:1][WORD_W-1:0] sent;
+  logic [CLUS-1:0] count_ok;
+  logic [CLUS:1] place_ok;
+
+  always_comb begin
+    for (int p = 1; p <= CLUS; p++) begin
+      sent[p] = m_data[WORD_W*p+:WORD_W];
+      place_ok[p] = 1'b0;
+      for (int c = 0; c < CLUS; c++) begin
+        if (keep[c] && (sent[p] == expect_word[c])) place_ok[p] = 1'b1;
+      end
+      if (p > int'(kept)) place_ok[p] = (sent[p] == '0);
+    end
+    for (int c = 0; c < CLUS; c++) begin
+      int seen;
+      int same;
+      seen = 0;
+      same = 0;
+      for (int p = 1; p <= CLUS; p++) begin
+        if ((p <= int'(kept)) && (sent[p] == expect_word[c])) seen++;
+      end
+      for (int j = 0; j < CLUS; j++) begin
+        if (keep[j] && (expect_word[j] == expect_word[c])) same++;
+      end
+      count_ok[c] = !keep[c] || (seen == same);
+    end
+  end
+
+  // Kept clusters come first, the rest are zero words
+  p_kept_first :
+  assert property (@(posedge clk) check |-> (&place_ok) &&
+                                            (m_data[`AA_HDR_NCLUS_LSB+:2] == kept));
+
+  // No kept cluster is lost or duplicated
+  p_each_once :
+  assert property (@(posedge clk) check |-> &count_ok);
+
+  // Energies never rise along the kept words
+  p_order :
+  assert property (@(posedge clk) check |->
+      ((kept < 2) || (sent[1][WORD_W-1-:EOUT_W] >= sent[2][WORD_W-1-:EOUT_W])) &&
+      ((kept < 3) || (sent[2][WORD_W-1-:EOUT_W] >= sent[3][WORD_W-1-:EOUT_W])));
+
+endmodule
+
+bind aa_out aa_out_prop u_out_prop (
+    .clk        (clk),
+    .rst_tree   (rst_tree),
+    .phase      (phase),
+    .exp_energy (exp_energy),
+    .exp_quality(exp_quality),
+    .exp_valid  (exp_valid),
+    .exp_flags  (exp_flags),
+    .sb_u       (sb_u),
+    .sb_v       (sb_v),
+    .sb_link_err(sb_link_err),
+    .sb_status  (sb_status),
+    .out_qthr   (out_qthr),
+    .m_data     (m_data),
+    .m_valid    (m_valid)
+);
