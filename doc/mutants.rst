@@ -98,36 +98,49 @@ the table does not hold exactly thirty live rows.
 Results
 -------
 
-The table gives, for every row, its located line, the result of its last run
-and the wall-clock time of that run, which includes the build of the bench.
-Rows m17 and m25 last ran with the runner described above (``MUTANT_IDS="m17
-m25"``), on a shared machine under heavy load. Every other row last ran with
-the earlier runner, which had no baseline run and took a row's line only at
-its recorded number or the nearest identical line. A whole-table run with the
-runner above was started and stopped after thirty minutes, before its first two
-baseline builds had finished, because the machine was overloaded (load average
-about 40 on 8 cores), so it has no results.
+The table gives, for every row, its line located in the merged design, the
+result of its last run and the wall-clock time of that run, which includes the
+build of the bench. Rows m17 and m25 last ran with the runner described above
+(``MUTANT_IDS="m17 m25"``) before the designers' rework was merged. Every other
+live row last ran with the earlier runner, which had no baseline run and took a
+row's line only at its recorded number or the nearest identical line, so those
+results belong to the design before the rework.
+
+After the rework was merged, the lines of m03, m13 and m14 in
+``aa_ctl_phase.v`` were gone, and these rows left the table. m31, m32 and m33
+replace them, drawn from the control pool with the seed ``aachen-mlp-2`` and
+committed before they ran. The old text of m11 (``.we (1'b1),``) now occurs
+once in ``aa_ctl_phase.v``, at the write enable of the triplicated decision
+register, so m11 now disables that register's writes. On the merged design the
+``ctl`` bench passes its baseline run. A whole-table run was started twice and
+stopped, because the shared machine was overloaded (load average about 40 on 8
+cores) and no bench build finished within thirty minutes, so the table has not
+been run as a whole on the merged design.
+
+Rows m11, m31, m32 and m33 were started on the merged design with one run at a
+time and had not finished when this table was written, so they are listed as
+not run.
 
 ===  =======  ==================  ====================  ===============  ====================  =====  =======
-Row  Pool     Line                Fault                 Tests            Result                Time   Runner 
+Row  Pool     Line                Fault                 Tests            Result                Time   Runner
 ===  =======  ==================  ====================  ===============  ====================  =====  =======
-m01  control  aa_ctl_i2c.v:244    ``+`` to ``-``        ctl              killed by ctl         546s   earlier
-m02  control  aa_wts_swap.v:177   ``1'b1`` to ``1'b0``  wts              killed by wts         1543s  earlier
-m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              killed by ctl         538s   earlier
-m04  control  aa_ctl_i2c.v:221    ``1'b0`` to ``1'b1``  ctl              survived, waived      549s   earlier
-m05  control  aa_ctl_i2c.v:204    ``==`` to ``!=``      ctl              killed by ctl         348s   earlier
-m06  control  aa_ctl_i2c.v:158    ``!=`` to ``==``      ctl              killed by ctl         349s   earlier
-m07  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         351s   earlier
-m08  control  aa_wts_swap.v:189   ``1'b1`` to ``1'b0``  wts              killed by wts         97s    earlier
-m09  control  aa_ctl.v:210        ``1'b0`` to ``1'b1``  ctl              killed by ctl         224s   earlier
-m10  control  aa_ctl_i2c.v:162    ``+`` to ``-``        ctl              killed by ctl         218s   earlier
-m11  control  aa_ctl_phase.v:109  ``1'b1`` to ``1'b0``  ctl              killed by ctl         235s   earlier
-m12  control  aa_wts_swap.v:83    ``&&`` to ``||``      wts              killed by wts         77s    earlier
-m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              killed by ctl         248s   earlier
-m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              killed by ctl         245s   earlier
+m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         546s   earlier
+m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         1543s  earlier
+m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, line gone
+m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, waived      549s   earlier
+m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         348s   earlier
+m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         349s   earlier
+m07  control  aa_ctl.v:207        ``1'b0`` to ``1'b1``  ctl              killed by ctl         351s   earlier
+m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         97s    earlier
+m09  control  aa_ctl.v:208        ``1'b0`` to ``1'b1``  ctl              killed by ctl         224s   earlier
+m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         218s   earlier
+m11  control  aa_ctl_phase.v:104  ``1'b1`` to ``1'b0``  ctl              not run
+m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         77s    earlier
+m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
+m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
 m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         243s   earlier
 m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        30s    earlier
-m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        234s   this
+m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        234s   current
 m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     18s    earlier
 m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        35s    earlier
 m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        42s    earlier
@@ -135,12 +148,15 @@ m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed 
 m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        36s    earlier
 m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        36s    earlier
 m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        34s    earlier
-m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        233s   this
+m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        233s   current
 m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  38s    earlier
 m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        42s    earlier
 m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     20s    earlier
-m29  data     aa_exp_scale.v:80   ``&`` to ``|``        exp, exp_no_exp  killed by exp         22s    earlier
+m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         22s    earlier
 m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      72s    earlier
+m31  control  aa_out.v:128        ``&&`` to ``||``      ctl              not run
+m32  control  aa_ctl_regs.v:132   ``&&`` to ``||``      ctl              not run
+m33  control  aa_ctl_regs.v:92    ``==`` to ``!=``      ctl              not run
 ===  =======  ==================  ====================  ===============  ====================  =====  =======
 
 Survivors
@@ -151,8 +167,9 @@ of zero. A read byte is shifted at most seven times before it is reloaded, so
 the filled bits never reach bit 7, which drives SDA. The same register supplies
 the write data, but a write shifts in all eight bits again before it commits.
 ``make mutants-equiv`` (``dv/mutants/equiv.sh``) runs eqy on aa_ctl_i2c
-against its mutant, with the sby strategy, smtbmc and yices at depth 10. It
-proves the other partitions but reports the partition of ``shift_next`` not
+against its mutant, with the sby strategy, smtbmc and yices at depth 10. A run
+before the rework was stopped after 500 seconds, having proved 298 of about
+1,850 partitions, and reported the partition of ``shift_next`` not
 equivalent, because the mutant really changes the shift register and with it
 the ``reg_wdata`` and ``wts_wdata`` ports in read cycles. The two designs agree
 only on outputs qualified by their write strobes and only in states reachable
@@ -164,9 +181,10 @@ argument above.
 m30 puts all ones instead of zero on the energy that enters the reciprocal
 divider in the phases in which no cluster enters it. The divider is a plain
 pipeline without enables or feedback, so such a value leaves it only in cycles
-whose quotient is never captured. An eqy run of aa_feat against the mutant was
-started and did not finish reading both designs before it was stopped, so the
-row stays waived with this argument, and no proof exists. These two waivers are
+whose quotient is never captured. Two eqy runs of aa_feat against the mutant gave
+no result: the first was stopped while it read both designs, and the log of
+the second was lost when the mutant work folder was cleared. The row stays
+waived with this argument, and no proof exists. These two waivers are
 the most the requirements allow, so a further survivor must get a new test or a
 proof.
 
