@@ -32,7 +32,7 @@ module aa_feat_chk (
   localparam int RAW_W = `AA_RAW_FEAT_W;
 
   localparam int RATIO_W = `AA_E_W + 9 + `AA_RECIP_W;
-  localparam int RATIO_LATENCY = 3;
+  localparam int RATIO_LATENCY = 2;
   localparam int STD_W = `AA_RAW_FEAT_W + `AA_FEAT_SCALE_W + 2;
   localparam int STD_LATENCY = 2;
 

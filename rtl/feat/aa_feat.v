@@ -82,11 +82,11 @@ module aa_feat (
   localparam integer F_N_SATURATED = 23;
 
   // Cycles at whose end cluster 0 of a crossing is registered, cluster c c cycles later. The
-  // reciprocal and the moments take ten stages, the ratios four, the shape subtraction two and
+  // reciprocal and the moments take ten stages, the ratios three, the shape subtraction two and
   // the standardization four. The capture uses the last cycle in which aa_clus holds the crossing.
   localparam integer C_FRONT = `AA_T_CLUS + 1;
   localparam integer C_OPERAND = C_FRONT + 9;
-  localparam integer C_STD = C_OPERAND + 7;
+  localparam integer C_STD = C_OPERAND + 6;
   localparam integer C_SLOT = C_STD + 4;
   localparam integer C_CAPTURE = `AA_T_CLUS + `AA_CYCLES;
   localparam integer C_OUTPUT = `AA_T_FEAT;
@@ -570,8 +570,8 @@ module aa_feat (
   assign sb_bc       = sb_bc_reg;
   assign sb_status   = sb_status_reg;
 
-  // No triplicated state yet
-  assign upset       = 1'b0;
+  // Hold no control state, every enable decodes the voted phase
+  assign upset = 1'b0;
   wire unused_rst_tree;
   assign unused_rst_tree = &{1'b0, rst_tree};
 

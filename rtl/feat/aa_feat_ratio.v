@@ -23,9 +23,6 @@ module aa_feat_ratio #(
   localparam integer SHIFT_BIAS_I = `AA_RECIP_FRAC - FRAC;
   localparam [SHIFT_W-1:0] SHIFT_BIAS = SHIFT_BIAS_I[SHIFT_W-1:0];
 
-  reg  [         A_W-1:0] operand_reg;
-  reg  [ `AA_RECIP_W-1:0] recip_reg;
-  reg  [       POS_W-1:0] lead_reg;
   reg  [   LO_PROD_W-1:0] low_reg;
   reg  [   HI_PROD_W-1:0] high_reg;
   reg  [     SHIFT_W-1:0] shift_reg;
@@ -36,19 +33,11 @@ module aa_feat_ratio #(
   wire [FULL_W-OUT_W-1:0] unused_high;
   wire [       OUT_W-1:0] quotient;
 
-  // Take a local copy of the operands. The reciprocal fans out to every ratio,
-  // so its buffer tree gets a cycle of its own ahead of the multipliers.
-  always @(posedge clk) begin
-    operand_reg <= operand;
-    recip_reg   <= recip;
-    lead_reg    <= lead;
-  end
-
   // Split the product over two multipliers
   always @(posedge clk) begin
-    low_reg   <= {{`AA_RECIP_W{1'b0}}, operand_reg[0+:LO_W]} * {{LO_W{1'b0}}, recip_reg};
-    high_reg  <= {{`AA_RECIP_W{1'b0}}, operand_reg[LO_W+:HI_W]} * {{HI_W{1'b0}}, recip_reg};
-    shift_reg <= {1'b0, lead_reg} + SHIFT_BIAS;
+    low_reg   <= {{`AA_RECIP_W{1'b0}}, operand[0+:LO_W]} * {{LO_W{1'b0}}, recip};
+    high_reg  <= {{`AA_RECIP_W{1'b0}}, operand[LO_W+:HI_W]} * {{HI_W{1'b0}}, recip};
+    shift_reg <= {1'b0, lead} + SHIFT_BIAS;
   end
 
   // Add the partial products
