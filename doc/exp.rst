@@ -205,6 +205,12 @@ read in cycle 115 + 4c, inside the OUT section window. The outputs of cluster
 *c* are held in their own registers from the end of cycle 116 + 4c until the
 end of cycle 130 + 4c, when the next crossing replaces them.
 
+The stage holds no control state. The choice of the entering cluster's energy
+and the load of each cluster's output registers are decoded from the voted
+phase, and every other register belongs to one cluster of one crossing. An
+upset in the stage can therefore corrupt only the cluster that holds it, and
+the stage's ``upset`` output is tied low.
+
 AA_NO_EXP build
 ---------------
 

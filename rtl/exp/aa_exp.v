@@ -173,7 +173,7 @@ module aa_exp (
     end
   endgenerate
 
-  // No triplicated state yet
+  // Hold no control state, every enable decodes the voted phase
   assign upset = 1'b0;
   wire unused_rst_tree;
   assign unused_rst_tree = &{1'b0, rst_tree};

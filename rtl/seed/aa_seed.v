@@ -401,7 +401,7 @@ module aa_seed (
   assign seed_bc = bc_out_reg;
   assign seed_status = status_out_reg;
 
-  // No triplicated state yet
+  // Hold no control state, every enable decodes the voted phase
   assign upset = 1'b0;
   wire unused_rst_tree;
   assign unused_rst_tree = &{1'b0, rst_tree};

@@ -56,6 +56,7 @@ module tb_exp;
   logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]      exp_quality;
   logic [               `AA_NUM_CLUS-1:0]  exp_valid;
   logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]      exp_flags;
+  logic                                    upset;
 
   // Stimulus and expected results per cluster entry
   int z_in[ENTRIES];
@@ -91,6 +92,7 @@ module tb_exp;
 
   aa_exp u_dut (
       .clk        (clk),
+      .rst_tree   (3'b000),
       .phase      (phase),
       .l23_corr   (l23_corr),
       .l23_quality(l23_quality),
@@ -101,7 +103,8 @@ module tb_exp;
       .exp_energy (exp_energy),
       .exp_quality(exp_quality),
       .exp_valid  (exp_valid),
-      .exp_flags  (exp_flags)
+      .exp_flags  (exp_flags),
+      .upset      (upset)
   );
 
   // Fixed-seed xorshift, independent of the simulator
@@ -280,6 +283,14 @@ module tb_exp;
       end
     end
   endtask
+
+  // The stage holds no triplicated state, so it never reports a disagreement
+  always @(posedge clk) begin
+    if (upset !== 1'b0) begin
+      errors++;
+      if (errors <= 10) $display("ERROR cycle %0d: upset is %b", edges, upset);
+    end
+  end
 
   // Cycle watchdog
   always @(posedge clk) begin
