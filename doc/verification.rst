@@ -1,11 +1,13 @@
-Aachen-MLP top-level verification
-=================================
+Aachen-MLP verification
+=======================
 
 The top-level testbench drives the whole block through its ports and compares
 every output slot with the C reference model, crossing by crossing. The
 testbench is SystemVerilog under Verilator, and the model is called over DPI.
 Expected words come only from the model. Where the block and the model
-disagree, the interface specification decides which one is fixed.
+disagree, the interface specification decides which one is fixed. The units
+with the hardest arithmetic or state also have benches of their own, and
+``make coverage`` measures what the whole suite reaches in the RTL.
 
 Testbench
 ---------
@@ -104,6 +106,10 @@ top_accuracy        100,000 clusters from the model's shower generator with     
                     random_s1 weights, then ``dv/scripts/accuracy.py``
 top_campaign        one register-copy or synchronizer upset and one output      no corrupted word, upset counters
                     glitch per crossing, 3,000 crossings in CI
+top_cover_upset_    one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
+write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
+                    commits that weight's I2C write, 24 writes, each read
+                    back, then a swap to bank B and 200 shower crossings
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -129,6 +135,168 @@ same way, because the testbench does not tell their copies apart.
 
 The CI test runs 3,000 crossings. ``make campaign`` runs all 200,000, which
 takes too long for CI.
+
+Unit benches
+------------
+
+Ten units are checked by eight benches of their own, run by ``make unit``.
+Each bench drives the unit's ports on the crossing schedule of the interface
+specification and checks every result cycle. The seeding, clustering and feature benches now take
+their expected values from the C model's own functions (``aa_seed``,
+``aa_cluster`` and ``aa_features``) through the DPI entry points of
+``dv/model/aa_unit_fe.c``, so they no longer depend on a reference written next
+to the RTL. These three benches also hold the unit's reset trees for the first
+cycles and fail when its ``upset`` output rises, because nothing is injected
+there.
+
+========  =============  =================================================  ===================================
+Unit      Test           Stimulus strengths                                 Expected values from
+========  =============  =================================================  ===================================
+aa_cal    mut_cal        rounding ties, maximum exponents, thresholds on,   the C model (``aa_calibrate``)
+                         just above and just below the energy, bad links
+aa_seed   seed           equal adjacent seeds, all 48 cells saturated,      the C model (``aa_seed``)
+                         dense, empty, random and one-way tables,
+                         threshold edges, five equal seeds
+aa_clus   clus           equal adjacent seeds, three overlapping            the C model (``aa_cluster``)
+                         footprints, all cells at maximum on a dense table,
+                         bad links inside footprints, one-way tables
+aa_feat   feat,          single cells, power-of-two sums, the whole grid    the C model (``aa_features``), with
+          feat_no_shape  at full scale, clips at both ends, shifts 0 and    ``AA_NO_SHAPE`` in the second build
+                         31, garbage in empty slots
+aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
+aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
+aa_exp    exp,           exhaustive sweep of the 16-bit input               its own C reference and C library
+          exp_no_exp                                                        exp, ``dv/unit/exp/exp_ref.c``
+aa_wts    wts            writes, reads, swaps, refusals and copy upsets     reference code inside the bench
+aa_ctl,   ctl            I2C, fast commands, counters, glitches and         reference code inside the bench
+aa_out                   resets
+========  =============  =================================================  ===================================
+
+aa_rx has no bench of its own and is covered by the top-level tests only. The
+reference code inside the aa_wts and aa_ctl benches was written with the RTL and
+has not been rewritten. The aa_wts reference was read against the
+specification's rules for the holding-register lanes, refusals (active bank,
+armed swap, blocked window), reads of committed values, arming against a swap
+in the same cycle, and the bank each section bus serves, and agrees with them
+and with the C model on the end of the blocked window. Its other parts and the
+aa_ctl reference have not been read against the specification.
+
+Coverage
+--------
+
+``make coverage`` builds every bench and the top-level testbench again in
+``build/coverage`` with Verilator line coverage (which includes branch points)
+and user cover points, runs the test list of ``make test`` with the same
+known-failing handling, and then judges the data with
+``dv/coverage/coverage_report.py``. Only the RTL under ``rtl/`` is counted.
+The testbench, the bound checkers and the model are left uninstrumented by
+``dv/coverage/coverage.vlt``. Points are summed over every test, build and
+instance, so a line counts as covered when any bench or top-level test reached
+it. A line is covered when every point that names it was hit. The target fails
+when lines or branches are below 90 percent, when a cover point below was not
+hit, when a test left no data file, or when an exclusion matches nothing.
+
+The model self-test is left out of the run, because it compiles no RTL. A test
+that fails with ``$fatal`` writes no coverage data, so a test listed in
+``dv/known_failing.txt`` adds nothing to the figures. You find every missed
+point in ``build/coverage/summary.txt`` and the annotated sources in
+``build/coverage/annotate``.
+
+Exclusions
+^^^^^^^^^^
+
+``dv/coverage/exclusions.txt`` lists each excluded RTL line or source text with
+its reason.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points are ``cover property`` statements. Those on unit ports sit in
+``dv/coverage/aa_cover.sv``, which is bound into every coverage build, so unit
+benches and top-level tests both count. The last one is in the top-level
+testbench.
+
+========================================  =========  =====================================================
+Cover point                               Bound to   Condition
+========================================  =========  =====================================================
+``cov_cal_all_cells_max_exponent``        aa_cal     all 48 cell codes are 0x7F
+``cov_cal_bad_link``                      aa_cal     a bad link in the crossing
+``cov_cal_cell_saturated``                aa_cal     a calibrated cell saturated
+``cov_seed_equal_adjacent``               aa_seed    a seed candidate has a neighbour of equal energy
+``cov_seed_overflow``                     aa_seed    more than three seed candidates
+``cov_seed_none``                         aa_seed    no seed in the crossing
+``cov_clus_shared_cell``                  aa_clus    a non-seed cell lies in two footprints
+``cov_clus_link_error``                   aa_clus    a cluster carries the link-error flag
+``cov_feat_saturated``                    aa_feat    a valid cluster has FEAT saturation
+``cov_exp_input_low_edge``                aa_exp     a valid log correction of -32768
+``cov_exp_input_high_edge``               aa_exp     a valid log correction of 32767
+``cov_exp_out_saturated``                 aa_exp     a valid cluster has OUT saturation
+``cov_ctl_swap_with_resync``              aa_ctl     an armed bank swap and a resync in one command
+``cov_ctl_swap_executed``                 aa_ctl     a swap executed
+``cov_ctl_unarmed_swap``                  aa_ctl     a swap command while not armed
+``cov_ctl_bank_write_refused``            aa_ctl     a refused bank write
+``cov_ctl_bank_read``                     aa_ctl     a bank read over I2C
+``cov_ctl_relock``                        aa_ctl     a strobe with resync at another phase
+``cov_ctl_stray_strobe``                  aa_ctl     a strobe at another phase without resync
+``cov_ctl_missing_strobe``                aa_ctl     a phase 0 without a strobe
+``cov_ctl_bad_fast_command``              aa_ctl     a fast-command word with bad parity or a reserved bit
+``cov_out_fill_slot``                     aa_out     four zero words with ``m_valid``
+``cov_out_three_clusters``                aa_out     a valid header with three clusters
+``cov_out_no_cluster``                    aa_out     a valid header with no cluster
+``cov_out_quality_cut``                   aa_out     a valid header with a quality cut
+``cov_tb_upset_on_write``                 testbench  a weight copy flipped in its write's commit cycle
+========================================  =========  =====================================================
+
+Coverage results
+^^^^^^^^^^^^^^^^
+
+The first run of ``make coverage`` (with ``JOBS=2`` and ``TEST_PARALLEL=2``)
+finished the unit benches, but its top-level build had not completed when these
+figures were taken, so no top-level test has contributed yet. The ctl bench
+failed in that run on ``CNT_UPSET_CTL`` because of its unconnected upset inputs,
+which the bench has fixed since, and left no data. The table below is therefore
+the unit benches alone (clus, exp, exp_no_exp, feat, mac, mut_cal, seed and
+wts), judged by ``make coverage-report`` with the exclusions above.
+
+========  ===============  ===============
+Unit      Lines            Branches
+========  ===============  ===============
+aa_cal    31 of 31         14 of 14
+aa_seed   66 of 66         22 of 22
+aa_clus   93 of 93         24 of 24
+aa_feat   208 of 208       36 of 36
+aa_l1     82 of 82         22 of 22
+aa_l23    96 of 96         30 of 30
+aa_exp    51 of 51         10 of 10
+aa_wts    40 of 40         58 of 58
+common    34 of 34         3 of 4
+all       701 of 701       219 of 220
+========  ===============  ===============
+
+The missed branch is the ``else`` of the enable in ``rtl/common/aa_delay.v``
+line 24. aa_rx, aa_ctl, aa_out and aa_top have no figure yet, because only the
+top-level tests and the ctl bench reach them, so the 100 percent above is not a
+figure for the block. The cover points on aa_cal, aa_seed, aa_clus, aa_feat and
+aa_exp were hit by the unit benches as follows. Those on aa_ctl and aa_out and
+``cov_tb_upset_on_write`` wait for the top-level tests, so ``make coverage``
+does not yet pass.
+
+====================================  ==========
+Cover point                           Hits
+====================================  ==========
+cov_cal_all_cells_max_exponent        40
+cov_cal_bad_link                      2,194
+cov_cal_cell_saturated                2,682
+cov_seed_equal_adjacent               318
+cov_seed_overflow                     554
+cov_seed_none                         69
+cov_clus_shared_cell                  608
+cov_clus_link_error                   235
+cov_feat_saturated                    1,581
+cov_exp_input_low_edge                56
+cov_exp_input_high_edge               56
+cov_exp_out_saturated                 255,174
+====================================  ==========
 
 Design review cases
 -------------------
@@ -186,4 +354,9 @@ The following points are known weak:
   cannot tell register-file copies from control-state copies by path,
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
-  ``make campaign`` have not been run.
+  ``make campaign`` have not been run,
+* ``top_cover_upset_write`` is written and passes Verilator's elaboration, but
+  it has not been run and is not yet in the ``make test`` list, because the
+  testbench's list of known test names does not hold it yet,
+* the aa_wts and aa_ctl benches still compare against reference code written
+  with the RTL.

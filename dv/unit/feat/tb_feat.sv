@@ -590,7 +590,7 @@ module tb_feat;
         hits_exact_recip == 0 || hits_single_cell == 0 || hits_full_energy == 0 ||
         (!NO_SHAPE && hits_negative_cov == 0) || hits_empty == 0)
       $fatal(1, "FAIL: a directed case was not reached");
-    if (upsets != 0) $fatal(1, "FAIL: upset raised in %0d cycles without an injected upset", upsets);
+    if (upsets != 0) $fatal(1, "FAIL: upset raised in %0d cycles, none injected", upsets);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS tb_feat");
     $finish;

@@ -1,0 +1,147 @@
+// Upset in a weight copy during its own I2C write
+
+localparam int COVER_WEIGHT_BITS = `AA_L1_N * `AA_L1_IN * `AA_WGT_W;
+
+int cover_weight_copy[$];
+longint cover_commit_delay;
+longint cover_same_cycle;
+longint cover_other_cycle;
+bit cover_upset_on_write;
+
+cov_tb_upset_on_write : cover property (@(posedge clk) cover_upset_on_write);
+
+// Collect the three copies of the bank-B layer-one weight array
+task automatic find_weight_copies();
+  int copies = aa_tb_upset_scan();
+  cover_weight_copy.delete();
+  for (int index = 0; index < copies; index++) begin
+    string path = aa_tb_upset_path(index);
+    if (aa_tb_upset_width(index) == COVER_WEIGHT_BITS && path_has(path, ".u_wts.") &&
+        path_has(path, "u_l1_weight.u_bank_b")) begin
+      cover_weight_copy.push_back(index);
+      $display("[%0d] weight copy %s", cyc, path);
+    end
+  end
+  if (cover_weight_copy.size() != 3) begin
+    tb_error($sformatf("found %0d copies of the bank-B weight array, expected 3",
+                       cover_weight_copy.size()));
+  end
+endtask
+
+// Wait until the written byte is queued and return its model commit cycle
+task automatic wait_queued(int addr, output longint commit);
+  commit = -1;
+  while (commit < 0) begin
+    @(posedge clk);
+    #900;
+    foreach (i2c_pending[k]) if (i2c_pending[k].addr == addr) commit = i2c_pending[k].commit;
+  end
+endtask
+
+// Find the cycle at whose end a bank-B weight takes its new value
+task automatic measure_commit(int weight);
+  int offset = int'(`AA_OFS_L1W) + weight;
+  logic [7:0] value = 8'(dut.u_wts.u_backdoor.read_const(1, offset)) ^ 8'h5A;
+  longint commit;
+  fork
+    write_constant(int'(`AA_BANK_B_BASE) + offset, 1, longint'(value));
+    begin
+      wait_queued(int'(`AA_BANK_B_BASE) + offset, commit);
+      while (8'(dut.u_wts.u_backdoor.read_const(1, offset)) !== value) begin
+        @(posedge clk);
+        #900;
+      end
+      cover_commit_delay = cyc - commit;
+      $display("[%0d] bank byte committed %0d cycles after the model commit", cyc,
+               cover_commit_delay);
+    end
+  join
+endtask
+
+// Write one weight and flip one copy bit in the cycle before, of, or after its commit edge
+task automatic upset_during_write(int weight, int position, int copy, int shift);
+  int offset = int'(`AA_OFS_L1W) + weight;
+  logic [7:0] value = 8'($urandom_range(254)) - 8'd127;
+  longint commit;
+  if (value == 8'(dut.u_wts.u_backdoor.read_const(1, offset))) value = value ^ 8'h01;
+  fork
+    write_constant(int'(`AA_BANK_B_BASE) + offset, 1, longint'(value));
+    begin
+      wait_queued(int'(`AA_BANK_B_BASE) + offset, commit);
+
+      // Sample points are in mid-cycle, so a flip at commit delay minus one lands in the cycle
+      // whose closing edge writes the word
+      while (cyc < commit + cover_commit_delay - 1 + longint'(shift)) begin
+        @(posedge clk);
+        #900;
+      end
+      if (aa_tb_upset_flip(cover_weight_copy[copy], `AA_WGT_W * weight + position) == 0) begin
+        tb_error("weight copy upset was not applied");
+      end
+      if (shift == 0) begin
+        cover_upset_on_write = 1'b1;
+        cover_same_cycle++;
+      end else begin
+        cover_other_cycle++;
+      end
+      @(posedge clk);
+      #900;
+      cover_upset_on_write = 1'b0;
+
+      // Check the voted word once the write and the flip have both passed an edge
+      while (cyc < commit + cover_commit_delay) begin
+        @(posedge clk);
+        #900;
+      end
+      if (8'(dut.u_wts.u_backdoor.read_const(1, offset)) !== value) begin
+        tb_error($sformatf("weight %0d reads %02h after its write of %02h with an upset", weight,
+                           8'(dut.u_wts.u_backdoor.read_const(1, offset)), value));
+      end
+    end
+  join
+endtask
+
+task automatic test_cover_upset_write();
+  longint value;
+  int counter;
+  bit [7:0] data[$];
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  preload_weights("random_s1");
+  wait_locked();
+  run_crossings(12);
+  i2c_write_byte(int'(`AA_ADDR_CLEAR), 1);
+  find_weight_copies();
+  if (cover_weight_copy.size() != 3) return;
+
+  $display("[%0d] measuring the bank write commit", cyc);
+  measure_commit(0);
+
+  // Sweep the upset from one cycle before to one cycle after the commit edge
+  for (int k = 0; k < 24; k++) begin
+    int weight = $urandom_range(`AA_L1_N * `AA_L1_IN - 1);
+    int position = $urandom_range(`AA_WGT_W - 1);
+    upset_during_write(weight, position, (k / 3) % 3, (k % 3) - 1);
+    i2c_read(int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1W) + weight, 1, data);
+  end
+  $display("[%0d] %0d upsets in the commit cycle, %0d next to it", cyc, cover_same_cycle,
+           cover_other_cycle);
+
+  // Count the corrections: every upset outside the commit cycle is one, the others may be
+  i2c_check_reads = 0;
+  read_counter(`AA_CNT_UPSET_WTS, counter);
+  value = longint'(counter);
+  i2c_check_reads = 1;
+  $display("[%0d] CNT_UPSET_WTS %0d", cyc, value);
+  if (value < cover_other_cycle || value > cover_other_cycle + cover_same_cycle) begin
+    tb_error($sformatf("CNT_UPSET_WTS %0d outside %0d to %0d", value, cover_other_cycle,
+                       cover_other_cycle + cover_same_cycle));
+  end
+
+  // Compute with the written bank and compare every crossing with the model
+  $display("[%0d] swapping to bank B", cyc);
+  armed_swap();
+  run_crossings(200);
+endtask
+
+`AA_TB_TEST(cover_upset_write, 3000000)
