@@ -106,6 +106,10 @@ top_accuracy        100,000 clusters from the model's shower generator with     
                     random_s1 weights, then ``dv/scripts/accuracy.py``
 top_campaign        one register-copy or synchronizer upset and one output      no corrupted word, upset counters
                     glitch per crossing, 3,000 crossings in CI
+top_upset_flops     one flip of every scanned control flop in a busy crossing,    which flops corrupt an output word
+                    a sample of the bank bits
+top_relock_bank     relocks that move the phase next to armed swaps, with a     bank of every crossing across a
+                    different weight set in each bank                           relock
 top_cover_upset_    one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
 write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
                     commits that weight's I2C write, 24 writes, each read
@@ -115,16 +119,28 @@ write               in the cycle before, of, or after the cycle whose edge      
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^
 
-An upset flips one bit of one ``value_reg`` in a random aa_tmr_copy instance,
-or, in one case of sixteen, one stage of a random reset synchronizer. The
-force is released at once, so the copy holds the wrong bit until its next
-edge. A glitch disturbs one random bit of one of three paths in aa_out for one
-clock period:
+An upset flips one bit of one control register of the design. The list of
+control registers comes from the upset scan (``dv/scripts/upset_scan.py``), which
+runs Yosys over ``rtl/aa_top.f``, takes every flip-flop, and leaves out the data
+registers named in ``dv/top/aa_tb_data_regs.txt``. The scan writes the list and
+a Verilator configuration that makes those registers writable into
+``build/top/scan``, and ``dv/top/aa_tb_upset.cpp`` flips the chosen bit in the
+simulator's storage, so the register holds the wrong bit until its next edge.
+Reset synchronizer stages are in the list as well. ``top_upset_flops`` flips
+every scanned flop that is not a protected copy once in a busy crossing, one bit
+of each protected register and a sample of the bank bits, and names every flop
+whose upset corrupts an output word.
 
-* the packed words, held wrong across one clock edge,
-* a staging copy or an output register copy, wrong between two edges,
-* a staging copy or an output register copy, loaded wrong at its own load
-  edge.
+A glitch disturbs one random bit of one campaign point of the output path in
+aa_out for one clock period:
+
+* the packed words after the fill gate, and the packing logic before it, held
+  wrong across one clock edge,
+* a staging copy or an output register copy, spoiled at any edge or at its own
+  load edge,
+* the staging or output enable of one copy, inverted across one edge.
+
+A further point on one ``m_valid`` decode is used by a directed test only.
 
 Every output word is compared with the model and must not change between
 ``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
@@ -250,9 +266,12 @@ Cover point                               Bound to   Condition
 Coverage results
 ^^^^^^^^^^^^^^^^
 
-The first run of ``make coverage`` (with ``JOBS=2`` and ``TEST_PARALLEL=2``)
-finished the unit benches, but its top-level build had not completed when these
-figures were taken, so no top-level test has contributed yet. The ctl bench
+The first run of ``make coverage`` (with ``JOBS=2`` and ``TEST_PARALLEL=2`` on
+a shared and heavily loaded machine) finished the unit benches in 27 minutes,
+but its top-level build had not completed after a further 80 minutes and was
+stopped, so no top-level test has contributed yet. The run used the RTL as it
+stood before the shared MAC array, the receiver and the control changes were
+merged, so every figure below must be measured again on the current design. The ctl bench
 failed in that run on ``CNT_UPSET_CTL`` because of its unconnected upset inputs,
 which the bench has fixed since, and left no data. The table below is therefore
 the unit benches alone (clus, exp, exp_no_exp, feat, mac, mut_cal, seed and
@@ -356,7 +375,6 @@ The following points are known weak:
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
   ``make campaign`` have not been run,
 * ``top_cover_upset_write`` is written and passes Verilator's elaboration, but
-  it has not been run and is not yet in the ``make test`` list, because the
-  testbench's list of known test names does not hold it yet,
+  it has not been run and is therefore not yet in the ``make test`` list,
 * the aa_wts and aa_ctl benches still compare against reference code written
   with the RTL.

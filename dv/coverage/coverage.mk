@@ -21,7 +21,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-run BUILD=$(COVERAGE_DIR) TOP_DIR=$(COVERAGE_DIR)/top \
 	  'VSIM_FLAGS=$(VSIM_FLAGS) $(COVERAGE_FLAGS)' \
 	  'VSIM_RUN=$(VSIM_RUN) +verilator+coverage+file+$(CURDIR)/$(COVERAGE_DIR)/data/$$@.dat' \
-	  'TOP_RUN=$$(TOP_BIN) $$(VSIM_RUN)'; \
+	  'TOP_RUN=$$(TOP_BIN) $$(VSIM_RUN) +upset_targets=$$(TOP_SCAN)/upset_targets.txt'; \
 	tests=$$?; \
 	$(MAKE) --no-print-directory coverage-report; \
 	report=$$?; \
