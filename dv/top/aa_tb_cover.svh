@@ -12,12 +12,12 @@ cov_tb_upset_on_write : cover property (@(posedge clk) cover_upset_on_write);
 
 // Collect the three copies of the bank-B layer-one weight array
 task automatic find_weight_copies();
-  int copies = aa_tb_upset_scan();
   cover_weight_copy.delete();
-  for (int index = 0; index < copies; index++) begin
+  if (!upset_load()) return;
+  for (int index = 0; index < upset_targets; index++) begin
     string path = aa_tb_upset_path(index);
-    if (aa_tb_upset_width(index) == COVER_WEIGHT_BITS && path_has(path, ".u_wts.") &&
-        path_has(path, "u_l1_weight.u_bank_b")) begin
+    if (aa_tb_upset_width(index) == COVER_WEIGHT_BITS && aa_tb_upset_depth(index) == 1 &&
+        path_has(path, "u_wts.u_store.u_l1_weight.u_bank_b.") && path_has(path, ".value_reg")) begin
       cover_weight_copy.push_back(index);
       $display("[%0d] weight copy %s", cyc, path);
     end
@@ -75,7 +75,7 @@ task automatic upset_during_write(int weight, int position, int copy, int shift)
         @(posedge clk);
         #900;
       end
-      if (aa_tb_upset_flip(cover_weight_copy[copy], `AA_WGT_W * weight + position) == 0) begin
+      if (aa_tb_upset_flip(cover_weight_copy[copy], 0, `AA_WGT_W * weight + position) == 0) begin
         tb_error("weight copy upset was not applied");
       end
       if (shift == 0) begin
