@@ -133,8 +133,13 @@ def read_patterns(path):
             if not line or line.startswith("#"):
                 continue
             fields = line.split(None, 2)
-            if len(fields) != 3 or fields[0] not in ("data", "event"):
-                fail(f"{path}:{number}: expected a class (data or event), a pattern and a reason")
+            if len(fields) != 3 or fields[0] not in ("data", "event", "holds"):
+                fail(f"{path}:{number}: expected a class (data, event or holds), a pattern and a reason")
+            if fields[0] == "holds":
+                if fields[1] not in UNITS:
+                    fail(f"{path}:{number}: unknown unit {fields[1]}")
+                patterns.append((fields[0], fields[1], None))
+                continue
             regex = re.compile("^" + re.escape(fields[1]).replace(r"\*", ".*") + "$")
             patterns.append((fields[0], fields[1], regex))
     return patterns
@@ -181,7 +186,7 @@ def main():
         unit = unit_of(name)
         kind = "control"
         for pattern_kind, pattern, regex in patterns:
-            if regex.match(name):
+            if regex is not None and regex.match(name):
                 kind = pattern_kind
                 used.add(pattern)
                 break
@@ -190,8 +195,9 @@ def main():
             print(f"{kind:7s} {unit:7s} {flops:6d} {name}")
         if kind != "data":
             targets.append((name, width, entry["depth"], unit, kind, entry["module"]))
-    for _, pattern, _ in patterns:
-        if pattern not in used:
+    holders = [unit for kind, unit, _ in patterns if kind == "holds"]
+    for kind, pattern, _ in patterns:
+        if kind != "holds" and pattern not in used:
             print(f"upset scan: note, pattern {pattern} matches no register")
 
     # Report flops per unit; event flops are control on the disagreement path
@@ -204,7 +210,7 @@ def main():
         row = counts[unit]
         control = row["control"] + row["event"]
         print(f"upset scan: {unit:8s} {row['data']:8d} {control:8d} {row['event']:9d}")
-        if row["control"] == 0:
+        if row["control"] == 0 and unit in holders:
             missing.append(unit)
     status = "ok" if not missing else "no control flop in " + " ".join(missing)
 
