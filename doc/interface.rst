@@ -404,18 +404,39 @@ The remaining words are zero. A cut cluster sets ``QUALITY_CUT``.
 Temporal triple sampling
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The packed words are formed combinationally from registers that hold crossing
-*n*'s results from cycle 133 through cycle 138. Three staging copies capture
-them at the ends of cycles 136, 137 and 138. The three output registers load
-together at the end of cycle 139, each from its own staging copy, and the port
-is their bitwise majority. A single-cycle glitch anywhere between the result
-registers and the output registers spoils at most one copy, which is outvoted
-for the whole crossing, including cycle 140 when ``m_valid`` is high.
+The output words of crossing *n* are formed combinationally by the packing
+logic from result registers that hold the crossing from cycle 133 through
+cycle 143. Three staging copies sample the packing logic directly at the ends
+of cycles 136, 137 and 138, and no register lies between the packing logic and
+the staging copies. The three output registers load together at the end of
+cycle 139, each from its own staging copy, and ``m_data`` is their bitwise
+majority. While the fill is incomplete the packing logic gives four zero
+words, and each staging copy samples the fill state at its own edge.
 
-This departs from the architecture plan, which had one hold register sampled
-three times and output registers loading at cycles 138 to 140. A glitch at the
-hold register's load was then copied into all three samples, and in cycle 140
-the vote still held the previous crossing's word in one copy.
+Copy *k* (0, 1 or 2) decodes its staging enable, its output enable and its
+copy of ``m_valid`` from copy *k* of the phase register. Between loads each
+output register is rewritten from its own majority of the three output
+registers, and each ``m_valid`` copy is rewritten every cycle from its own
+decode.
+
+======================  =====================  ===========================================
+Register                Loads at the end of    From
+======================  =====================  ===========================================
+result registers        129 to 132             aa_exp results, sideband, order and slots
+staging copy *k*        136 + *k*              packing logic
+output register *k*     139                    staging copy *k*
+output register *k*     all other cycles       majority of the three output registers
+``m_valid`` copy *k*    every cycle            phase copy *k* equal to 13
+======================  =====================  ===========================================
+
+A single-cycle glitch on the packing logic, on one staging copy or its enable,
+or on one output register or its enable spoils at most one copy. The vote
+keeps ``m_data`` right in every cycle, including cycle 140 when ``m_valid`` is
+high, and a spoiled output register agrees with the others again one cycle
+after the glitch reaches it. A glitch or upset on one ``m_valid`` copy is
+outvoted in the same way and is counted in ``CNT_UPSET_CTL``. Disagreements of
+the staging copies and output registers are not counted, because they hold
+data.
 
 Fast commands
 -------------

@@ -4,99 +4,148 @@
 
 module aa_glitch_inject ();
 
-  localparam int POINTS = 5;
-  localparam int HALF_PERIOD = 893;
-  localparam int SETTLE = 50;
+  // Points drawn by the campaign, and the points only directed tests use
+  localparam int POINTS = 8;
+  localparam int KIND_PACKED = 0;
+  localparam int KIND_STAGE = 1;
+  localparam int KIND_WORD = 2;
+  localparam int KIND_STAGE_LOAD = 3;
+  localparam int KIND_WORD_LOAD = 4;
+  localparam int KIND_STAGE_ENABLE = 5;
+  localparam int KIND_WORD_ENABLE = 6;
+  localparam int KIND_PACK_LOGIC = 7;
+  localparam int KIND_VALID = 8;
+  localparam int PERIOD = 1786;
+  localparam int SETTLE = 1;
 
-  logic [`AA_OUT_W-1:0] original;
   logic [`AA_OUT_W-1:0] glitched;
   logic [`AA_OUT_W-1:0] mask;
+  logic enable_value;
   int copy;
+  bit trace;
 
-  // Flip the bit held by one staging copy
-  task automatic flip_stage(int index, bit restore);
+  // Spoil the value one staging copy took at the edge just passed
+  task automatic flip_stage(int index);
     case (index)
       0: begin
-        original = aa_out.g_copy[0].stage_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[0].stage_reg ^ mask;
         force aa_out.g_copy[0].stage_reg = glitched;
         release aa_out.g_copy[0].stage_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[0].stage_reg = original;
-          release aa_out.g_copy[0].stage_reg;
-        end
       end
       1: begin
-        original = aa_out.g_copy[1].stage_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[1].stage_reg ^ mask;
         force aa_out.g_copy[1].stage_reg = glitched;
         release aa_out.g_copy[1].stage_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[1].stage_reg = original;
-          release aa_out.g_copy[1].stage_reg;
-        end
       end
       default: begin
-        original = aa_out.g_copy[2].stage_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[2].stage_reg ^ mask;
         force aa_out.g_copy[2].stage_reg = glitched;
         release aa_out.g_copy[2].stage_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[2].stage_reg = original;
-          release aa_out.g_copy[2].stage_reg;
-        end
       end
     endcase
   endtask
 
-  // Flip the bit held by one output register copy
-  task automatic flip_word(int index, bit restore);
+  // Spoil the value one output copy took at the edge just passed
+  task automatic flip_word(int index);
     case (index)
       0: begin
-        original = aa_out.g_copy[0].word_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[0].word_reg ^ mask;
         force aa_out.g_copy[0].word_reg = glitched;
         release aa_out.g_copy[0].word_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[0].word_reg = original;
-          release aa_out.g_copy[0].word_reg;
-        end
       end
       1: begin
-        original = aa_out.g_copy[1].word_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[1].word_reg ^ mask;
         force aa_out.g_copy[1].word_reg = glitched;
         release aa_out.g_copy[1].word_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[1].word_reg = original;
-          release aa_out.g_copy[1].word_reg;
-        end
       end
       default: begin
-        original = aa_out.g_copy[2].word_reg;
-        glitched = original ^ mask;
+        glitched = aa_out.g_copy[2].word_reg ^ mask;
         force aa_out.g_copy[2].word_reg = glitched;
         release aa_out.g_copy[2].word_reg;
-        if (restore) begin
-          #(2 * HALF_PERIOD - 2 * SETTLE);
-          force aa_out.g_copy[2].word_reg = original;
-          release aa_out.g_copy[2].word_reg;
-        end
       end
     endcase
   endtask
 
-  // Serve the requests of the testbench. Point 0 holds the packed words wrong
-  // for one clock period across an edge, points 1 and 2 disturb a register
-  // output between two edges, and points 3 and 4 plant the bit that a glitch
-  // on the register input would have loaded at its load edge.
+  // Invert one staging enable across the next edge
+  task automatic invert_stage_enable(int index);
+    case (index)
+      0: begin
+        enable_value = !aa_out.g_copy[0].stage_load;
+        force aa_out.g_copy[0].stage_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[0].stage_load;
+      end
+      1: begin
+        enable_value = !aa_out.g_copy[1].stage_load;
+        force aa_out.g_copy[1].stage_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[1].stage_load;
+      end
+      default: begin
+        enable_value = !aa_out.g_copy[2].stage_load;
+        force aa_out.g_copy[2].stage_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[2].stage_load;
+      end
+    endcase
+  endtask
+
+  // Invert one output register enable across the next edge
+  task automatic invert_word_enable(int index);
+    case (index)
+      0: begin
+        enable_value = !aa_out.g_copy[0].word_load;
+        force aa_out.g_copy[0].word_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[0].word_load;
+      end
+      1: begin
+        enable_value = !aa_out.g_copy[1].word_load;
+        force aa_out.g_copy[1].word_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[1].word_load;
+      end
+      default: begin
+        enable_value = !aa_out.g_copy[2].word_load;
+        force aa_out.g_copy[2].word_load = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[2].word_load;
+      end
+    endcase
+  endtask
+
+  // Invert one copy of the m_valid decode across the next edge
+  task automatic invert_valid(int index);
+    case (index)
+      0: begin
+        enable_value = !aa_out.g_copy[0].valid_next;
+        force aa_out.g_copy[0].valid_next = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[0].valid_next;
+      end
+      1: begin
+        enable_value = !aa_out.g_copy[1].valid_next;
+        force aa_out.g_copy[1].valid_next = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[1].valid_next;
+      end
+      default: begin
+        enable_value = !aa_out.g_copy[2].valid_next;
+        force aa_out.g_copy[2].valid_next = enable_value;
+        #PERIOD;
+        release aa_out.g_copy[2].valid_next;
+      end
+    endcase
+  endtask
+
+  // Serve the requests of the testbench. Every glitch changes what exactly one
+  // edge samples. Nets are held wrong for one period across the next edge.
+  // Register copies are flipped just after an edge, as if the edge had loaded
+  // a glitched input, and keep the wrong bit until their own logic rewrites
+  // it. Points 3 and 4 wait for the copy's own load edge.
   initial begin
     aa_tb_inject_pkg::glitch_points = POINTS;
+    trace = $test$plusargs("glitch_trace");
     forever begin
       @(aa_tb_inject_pkg::glitch_fire);
       aa_tb_inject_pkg::glitch_done++;
@@ -104,33 +153,48 @@ module aa_glitch_inject ();
       mask = '0;
       mask[aa_tb_inject_pkg::glitch_bit] = 1'b1;
       copy = aa_tb_inject_pkg::glitch_copy;
+      if (trace) begin
+        $display("[%0t] glitch kind %0d copy %0d bit %0d wait %0d phase %0d", $time,
+                 aa_tb_inject_pkg::glitch_kind, copy, aa_tb_inject_pkg::glitch_bit,
+                 aa_tb_inject_pkg::glitch_wait, aa_out.phase);
+      end
       case (aa_tb_inject_pkg::glitch_kind)
-        0: begin
+        KIND_PACKED: begin
           glitched = aa_out.packed_words ^ mask;
           force aa_out.packed_words = glitched;
-          #(2 * HALF_PERIOD);
+          #PERIOD;
           release aa_out.packed_words;
         end
-        1: begin
+        KIND_STAGE: begin
           @(posedge aa_out.clk);
           #SETTLE;
-          flip_stage(copy, 1);
+          flip_stage(copy);
         end
-        2: begin
+        KIND_WORD: begin
           @(posedge aa_out.clk);
           #SETTLE;
-          flip_word(copy, 1);
+          flip_word(copy);
         end
-        3: begin
+        KIND_STAGE_LOAD: begin
           repeat (aa_tb_inject_pkg::glitch_wait) @(posedge aa_out.clk);
           #SETTLE;
-          flip_stage(copy, 0);
+          flip_stage(copy);
         end
-        default: begin
+        KIND_WORD_LOAD: begin
           repeat (aa_tb_inject_pkg::glitch_wait) @(posedge aa_out.clk);
           #SETTLE;
-          flip_word(copy, 0);
+          flip_word(copy);
         end
+        KIND_STAGE_ENABLE: invert_stage_enable(copy);
+        KIND_WORD_ENABLE: invert_word_enable(copy);
+        KIND_PACK_LOGIC: begin
+          glitched = aa_out.pack_next ^ mask;
+          force aa_out.pack_next = glitched;
+          #PERIOD;
+          release aa_out.pack_next;
+        end
+        KIND_VALID: invert_valid(copy);
+        default: $error("unknown glitch kind %0d", aa_tb_inject_pkg::glitch_kind);
       endcase
       aa_tb_inject_pkg::glitch_busy = 0;
     end

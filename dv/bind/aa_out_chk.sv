@@ -11,6 +11,11 @@ module aa_out_chk (
     input logic [  `AA_OUT_W-1:0] word0,
     input logic [  `AA_OUT_W-1:0] word1,
     input logic [  `AA_OUT_W-1:0] word2,
+    input logic [  `AA_OUT_W-1:0] stage0,
+    input logic [  `AA_OUT_W-1:0] stage1,
+    input logic [  `AA_OUT_W-1:0] stage2,
+    input logic [            2:0] stage_load,
+    input logic [            2:0] word_load,
     input logic                   out_evt_valid
 );
 
@@ -27,8 +32,8 @@ module aa_out_chk (
   initial reset_seen = 1'b0;
   always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
 
-  // Glitch campaigns spoil single copies on purpose
-  initial glitching = $test$plusargs("aa_glitch");
+  // Glitch runs spoil single copies and their enables on purpose
+  initial glitching = $test$plusargs("aa_glitch") || $test$plusargs("test=glitch");
 
   always_ff @(posedge clk) settled <= !in_reset;
 
@@ -58,11 +63,122 @@ module aa_out_chk (
   ) == OUTREG_PHASE))
   else $error("m_data changed after phase %0d", $past(phase));
 
+  // The port changes only in the m_valid cycle, glitches or not
+  a_data_with_valid :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
+      m_data
+  ) |-> m_valid)
+  else $error("m_data changed without m_valid");
+
   // The three output copies agree unless a glitch is injected
   a_copies_agree :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
       (word0 == word1) && (word1 == word2))
   else $error("output copies disagree");
+
+  // Each staging copy changes only at its own enable
+  a_stage0_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      stage0
+  ) |-> $past(
+      stage_load[0]
+  ))
+  else $error("staging copy 0 changed without its enable");
+
+  a_stage1_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      stage1
+  ) |-> $past(
+      stage_load[1]
+  ))
+  else $error("staging copy 1 changed without its enable");
+
+  a_stage2_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      stage2
+  ) |-> $past(
+      stage_load[2]
+  ))
+  else $error("staging copy 2 changed without its enable");
+
+  // Each output copy changes only at its own enable, or when it is repaired
+  // from the vote after disagreeing with it
+  a_word0_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      word0
+  ) |-> $past(
+      word_load[0]
+  ) || ($past(
+      word0
+  ) != $past(
+      m_data
+  )))
+  else $error("output copy 0 changed without its enable");
+
+  a_word1_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      word1
+  ) |-> $past(
+      word_load[1]
+  ) || ($past(
+      word1
+  ) != $past(
+      m_data
+  )))
+  else $error("output copy 1 changed without its enable");
+
+  a_word2_own_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+      $changed(
+      word2
+  ) |-> $past(
+      word_load[2]
+  ) || ($past(
+      word2
+  ) != $past(
+      m_data
+  )))
+  else $error("output copy 2 changed without its enable");
+
+  // A copy that disagrees with the vote is repaired at the next edge
+  a_word0_repair :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      (word0 != m_data) && !word_load[0] |=> (word0 == $past(
+      m_data
+  )))
+  else $error("output copy 0 was not repaired from the vote");
+
+  a_word1_repair :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      (word1 != m_data) && !word_load[1] |=> (word1 == $past(
+      m_data
+  )))
+  else $error("output copy 1 was not repaired from the vote");
+
+  a_word2_repair :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      (word2 != m_data) && !word_load[2] |=> (word2 == $past(
+      m_data
+  )))
+  else $error("output copy 2 was not repaired from the vote");
+
+  // The staging copies load at their own cycles and the output copies together
+  a_stage_cycles :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
+      (stage_load[0] == (phase == `AA_PHASE_W'(`AA_T_STAGE0 % `AA_CYCLES))) &&
+      (stage_load[1] == (phase == `AA_PHASE_W'((`AA_T_STAGE0 + 1) % `AA_CYCLES))) &&
+      (stage_load[2] == (phase == `AA_PHASE_W'((`AA_T_STAGE0 + 2) % `AA_CYCLES))))
+  else $error("staging enable away from its cycle");
+
+  a_word_cycles :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
+      word_load == {3{phase == OUTREG_PHASE}})
+  else $error("output enable away from its cycle");
 
   // Counter events go with a sent crossing
   a_event_with_valid :
@@ -81,5 +197,10 @@ bind aa_out aa_out_chk u_out_chk (
     .word0        (word0),
     .word1        (word1),
     .word2        (word2),
+    .stage0       (g_copy[0].stage_reg),
+    .stage1       (g_copy[1].stage_reg),
+    .stage2       (g_copy[2].stage_reg),
+    .stage_load   ({g_copy[2].stage_load, g_copy[1].stage_load, g_copy[0].stage_load}),
+    .word_load    ({g_copy[2].word_load, g_copy[1].word_load, g_copy[0].word_load}),
     .out_evt_valid(out_evt_valid)
 );

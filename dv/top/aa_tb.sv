@@ -72,6 +72,7 @@ module aa_tb;
   `include "aa_tb_banks.svh"
   `include "aa_tb_inject.svh"
   `include "aa_tb_tests.svh"
+  `include "aa_tb_glitch.svh"
 
   // Report an error, printing the first few in full
   function automatic void tb_error(string msg);

@@ -28,7 +28,9 @@ module aa_out (
 );
 
   localparam integer NUM_CLUS = `AA_NUM_CLUS;
+  localparam integer NUM_COPIES = 3;
   localparam integer EVT_CLUSTER_W = 14;
+  localparam integer STATUS_W = `AA_XST_SEED_OVF + 1;
 
   // Cycles of crossing n at whose end each step loads
   localparam integer T_CAPTURE = `AA_T_OUT - 3;
@@ -37,62 +39,65 @@ module aa_out (
   localparam integer CYCLE_CAPTURE = T_CAPTURE % `AA_CYCLES;
   localparam integer CYCLE_ORDER = T_ORDER % `AA_CYCLES;
   localparam integer CYCLE_SELECT = T_SELECT % `AA_CYCLES;
-  localparam integer CYCLE_PACK = `AA_T_OUT % `AA_CYCLES;
+  localparam integer CYCLE_SIDEBAND = `AA_T_OUT % `AA_CYCLES;
   localparam integer CYCLE_OUTREG = `AA_T_OUTREG % `AA_CYCLES;
   localparam [`AA_PHASE_W-1:0] PH_CAPTURE = CYCLE_CAPTURE[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_ORDER = CYCLE_ORDER[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_SELECT = CYCLE_SELECT[`AA_PHASE_W-1:0];
-  localparam [`AA_PHASE_W-1:0] PH_PACK = CYCLE_PACK[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_SIDEBAND = CYCLE_SIDEBAND[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_OUTREG = CYCLE_OUTREG[`AA_PHASE_W-1:0];
 
-  wire                           rst_voted;
+  wire                               rst_voted;
 
   // Captured cluster results
-  reg  [NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
-  reg  [NUM_CLUS*`AA_FLAG_W-1:0] flags_reg;
-  reg  [           NUM_CLUS-1:0] valid_reg;
-  reg  [           NUM_CLUS-1:0] keep_reg;
-  reg                            bank_reg;
-  wire [           NUM_CLUS-1:0] keep;
+  reg  [    NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
+  reg  [    NUM_CLUS*`AA_FLAG_W-1:0] flags_reg;
+  reg  [               NUM_CLUS-1:0] valid_reg;
+  reg  [               NUM_CLUS-1:0] keep_reg;
+  reg                                bank_reg;
+  wire [               NUM_CLUS-1:0] keep;
+
+  // Captured sideband
+  reg  [NUM_CLUS*`AA_CENTROID_W-1:0] u_reg;
+  reg  [NUM_CLUS*`AA_CENTROID_W-1:0] v_reg;
+  reg  [               NUM_CLUS-1:0] link_err_reg;
+  reg  [               `AA_BC_W-1:0] bc_reg;
+  reg  [               STATUS_W-1:0] status_reg;
 
   // Order and slot selection
-  reg                            before01_reg;
-  reg                            before02_reg;
-  reg                            before12_reg;
-  reg  [  NUM_CLUS*NUM_CLUS-1:0] select_reg;
-  wire [  NUM_CLUS*NUM_CLUS-1:0] select;
-  wire [                    1:0] position0;
-  wire [                    1:0] position1;
-  wire [                    1:0] position2;
+  reg                                before01_reg;
+  reg                                before02_reg;
+  reg                                before12_reg;
+  reg  [      NUM_CLUS*NUM_CLUS-1:0] select_reg;
+  wire [      NUM_CLUS*NUM_CLUS-1:0] select;
+  wire [                        1:0] position0;
+  wire [                        1:0] position1;
+  wire [                        1:0] position2;
 
   // Per-cluster summaries
-  wire [           NUM_CLUS-1:0] layer_sat;
-  wire [           NUM_CLUS-1:0] exp_clamp;
-  wire [           NUM_CLUS-1:0] cut;
-  wire [NUM_CLUS*`AA_WORD_W-1:0] cluster_word;
-  wire [                    1:0] kept_count;
+  wire [               NUM_CLUS-1:0] layer_sat;
+  wire [               NUM_CLUS-1:0] exp_clamp;
+  wire [               NUM_CLUS-1:0] cut;
+  wire [    NUM_CLUS*`AA_WORD_W-1:0] cluster_word;
+  wire [                        1:0] kept_count;
 
-  // Packing inputs
-  reg  [          `AA_OUT_W-1:0] pack_reg;
-  wire [          `AA_OUT_W-1:0] pack_next;
-  reg                            pack_fill_reg;
-  reg  [                    1:0] evt_crossing_reg;
-  reg  [      EVT_CLUSTER_W-1:0] evt_clusters_reg;
-  wire [      EVT_CLUSTER_W-1:0] evt_clusters_next;
-  wire [          `AA_OUT_W-1:0] packed_words;
+  // Packing logic
+  wire [             `AA_WORD_W-1:0] header_word;
+  wire [    NUM_CLUS*`AA_WORD_W-1:0] slot_words;
+  wire [              `AA_OUT_W-1:0] pack_next;
+  wire [              `AA_OUT_W-1:0] packed_words;
 
   // Output copies and vote
-  wire [          `AA_OUT_W-1:0] word0;
-  wire [          `AA_OUT_W-1:0] word1;
-  wire [          `AA_OUT_W-1:0] word2;
-  reg                            evt_valid_reg;
-  wire                           m_valid_reg;
+  wire [              `AA_OUT_W-1:0] word0;
+  wire [              `AA_OUT_W-1:0] word1;
+  wire [              `AA_OUT_W-1:0] word2;
+  wire [             NUM_COPIES-1:0] valid_copy;
+  reg                                valid_mismatch_reg;
 
-  // Status bits 7:6 carry nothing for the output words
-  wire                           unused_status;
-  wire                           unused_phase_copy;
-  assign unused_phase_copy = &{1'b0, phase_copy};
-  assign unused_status = &{1'b0, sb_status[`AA_XST_W-1:`AA_XST_SEED_OVF+1]};
+  // Status bits 7:6 carry nothing for the output words. The phase is held at 0
+  // until the lock, so the output decodes need no lock term.
+  wire                               unused_inputs;
+  assign unused_inputs = &{1'b0, locked, sb_status[`AA_XST_W-1:STATUS_W]};
 
   assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
                      (rst_tree[0] & rst_tree[2]);
@@ -117,6 +122,17 @@ module aa_out (
       valid_reg  <= exp_valid;
       keep_reg   <= keep;
       bank_reg   <= out_bank;
+    end
+  end
+
+  // Capture the sideband before the delay line shifts
+  always @(posedge clk) begin
+    if (phase == PH_SIDEBAND) begin
+      u_reg        <= sb_u;
+      v_reg        <= sb_v;
+      link_err_reg <= sb_link_err;
+      bc_reg       <= sb_bc;
+      status_reg   <= sb_status[STATUS_W-1:0];
     end
   end
 
@@ -164,12 +180,12 @@ module aa_out (
       assign cut[clus] = valid_reg[clus] && !keep_reg[clus];
       assign cluster_word[`AA_WORD_W*clus+:`AA_WORD_W] = {
         energy_reg[`AA_EOUT_W*clus+:`AA_EOUT_W],
-        sb_u[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
-        sb_v[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
+        u_reg[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
+        v_reg[`AA_CENTROID_W*clus+:`AA_CENTROID_W],
         layer_sat[clus],
         exp_clamp[clus],
-        sb_status[`AA_XST_SEED_OVF],
-        sb_link_err[clus]
+        status_reg[`AA_XST_SEED_OVF],
+        link_err_reg[clus]
       };
     end
   endgenerate
@@ -177,7 +193,7 @@ module aa_out (
   // Place the kept clusters into words 1 to 3
   generate
     for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_slot
-      assign pack_next[`AA_WORD_W*(clus+1)+:`AA_WORD_W] =
+      assign slot_words[`AA_WORD_W*clus+:`AA_WORD_W] =
           ({`AA_WORD_W{select_reg[NUM_CLUS*clus+0]}} & cluster_word[0+:`AA_WORD_W]) |
           ({`AA_WORD_W{select_reg[NUM_CLUS*clus+1]}} & cluster_word[`AA_WORD_W+:`AA_WORD_W]) |
           ({`AA_WORD_W{select_reg[NUM_CLUS*clus+2]}} & cluster_word[2*`AA_WORD_W+:`AA_WORD_W]);
@@ -186,24 +202,113 @@ module aa_out (
 
   // Build the header
   assign kept_count = {1'b0, keep_reg[0]} + {1'b0, keep_reg[1]} + {1'b0, keep_reg[2]};
-  assign pack_next[`AA_WORD_W-1:0] = {
-    sb_bc,
+  assign header_word = {
+    bc_reg,
     1'b1,
     bank_reg,
     kept_count,
-    sb_status[`AA_XST_LINK_ERR],
-    sb_status[`AA_XST_MISALIGNED],
-    sb_status[`AA_XST_CELL_SAT],
-    sb_status[`AA_XST_SEED_OVF],
+    status_reg[`AA_XST_LINK_ERR],
+    status_reg[`AA_XST_MISALIGNED],
+    status_reg[`AA_XST_CELL_SAT],
+    status_reg[`AA_XST_SEED_OVF],
     |layer_sat,
     |exp_clamp,
     |cut,
-    sb_status[`AA_XST_TEST_PATTERN],
-    sb_status[`AA_XST_BC0],
+    status_reg[`AA_XST_TEST_PATTERN],
+    status_reg[`AA_XST_BC0],
     7'd0
   };
 
-  // Count flagged clusters for the counters
+  // Send zero words until the fill completes
+  assign pack_next = {slot_words, header_word};
+  assign packed_words = fill_done ? pack_next : {`AA_OUT_W{1'b0}};
+
+  // Sample the packing logic three times, then load the output copies. Each
+  // copy decodes its own enables from its own phase copy, so one glitch on an
+  // enable disturbs one copy. The copies take the voted reset, because a pulse
+  // on one reset tree would otherwise clear one copy for a whole crossing and
+  // leave a glitch on another copy undefended.
+  genvar copy;
+  generate
+    for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
+      localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
+      localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
+      wire [`AA_PHASE_W-1:0] own_phase;
+      wire                   stage_load;
+      wire                   word_load;
+      wire                   valid_next;
+      wire [  `AA_OUT_W-1:0] other_a;
+      wire [  `AA_OUT_W-1:0] other_b;
+      wire [  `AA_OUT_W-1:0] word_voted;
+      reg  [  `AA_OUT_W-1:0] stage_reg;
+      reg  [  `AA_OUT_W-1:0] word_reg;
+
+      assign own_phase  = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
+      assign stage_load = (own_phase == PH_STAGE);
+      assign word_load  = (own_phase == PH_OUTREG);
+      assign valid_next = (own_phase == PH_OUTREG);
+
+      always @(posedge clk) begin
+        if (rst_voted) begin
+          stage_reg <= {`AA_OUT_W{1'b0}};
+        end else if (stage_load) begin
+          stage_reg <= packed_words;
+        end
+      end
+
+      // Rewrite the copy from its own voter between loads, so a copy spoiled
+      // by a glitch is repaired at the next edge instead of waiting a crossing
+      // for a second glitch on another copy. Each voter is written around its
+      // own copy, which keeps synthesis from merging the three voters.
+      assign other_a = (copy == 0) ? word1 : (copy == 1) ? word2 : word0;
+      assign other_b = (copy == 0) ? word2 : (copy == 1) ? word0 : word1;
+      assign word_voted = (word_reg & (other_a | other_b)) | (other_a & other_b);
+
+      always @(posedge clk) begin
+        if (rst_voted) begin
+          word_reg <= {`AA_OUT_W{1'b0}};
+        end else if (word_load) begin
+          word_reg <= stage_reg;
+        end else begin
+          word_reg <= word_voted;
+        end
+      end
+
+      // Flag each new output from the own phase copy
+      aa_tmr_copy #(
+          .WIDTH(1)
+      ) u_valid (
+          .clk   (clk),
+          .rst   (rst_tree[copy]),
+          .we    (1'b1),
+          .d     (valid_next),
+          .copy_a(valid_copy[copy]),
+          .copy_b(valid_copy[(copy+1)%NUM_COPIES]),
+          .copy_c(valid_copy[(copy+2)%NUM_COPIES]),
+          .q     (valid_copy[copy])
+      );
+    end
+  endgenerate
+
+  assign word0 = g_copy[0].word_reg;
+  assign word1 = g_copy[1].word_reg;
+  assign word2 = g_copy[2].word_reg;
+  assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
+  assign m_valid = (valid_copy[0] & valid_copy[1]) | (valid_copy[1] & valid_copy[2]) |
+                   (valid_copy[0] & valid_copy[2]);
+
+  // Compare the valid copies, one event per cycle of disagreement
+  always @(posedge clk) begin
+    valid_mismatch_reg <= (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
+  end
+
+  assign out_upset = valid_mismatch_reg;
+
+  // Report the sent crossing to the counters from the voted header
+  assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
+  assign out_evt_crossing = {m_data[`AA_HDR_SEED_OVF], m_data[`AA_HDR_CELL_SAT]};
+
+  // Count flagged clusters from the results, which hold the sent crossing until cycle 143
   generate
     for (clus = 0; clus < EVT_CLUSTER_W / 2; clus = clus + 1) begin : g_event
       localparam integer FLAG = (clus == 0) ? `AA_FLAG_FEAT_SAT :
@@ -218,87 +323,8 @@ module aa_out (
         assign hit = valid_reg & {flags_reg[2*`AA_FLAG_W+FLAG], flags_reg[`AA_FLAG_W+FLAG],
                                   flags_reg[FLAG]};
       end
-      assign evt_clusters_next[2*clus+:2] = {1'b0, hit[0]} + {1'b0, hit[1]} + {1'b0, hit[2]};
+      assign out_evt_clusters[2*clus+:2] = {1'b0, hit[0]} + {1'b0, hit[1]} + {1'b0, hit[2]};
     end
   endgenerate
-
-  // Hold the packing inputs for the staging copies
-  always @(posedge clk) begin
-    if (phase == PH_PACK) begin
-      pack_reg         <= pack_next;
-      evt_crossing_reg <= {sb_status[`AA_XST_SEED_OVF], sb_status[`AA_XST_CELL_SAT]};
-      evt_clusters_reg <= evt_clusters_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_voted) begin
-      pack_fill_reg <= 1'b0;
-    end else if (phase == PH_PACK) begin
-      pack_fill_reg <= fill_done;
-    end
-  end
-
-  assign packed_words = pack_fill_reg ? pack_reg : {`AA_OUT_W{1'b0}};
-
-  // Sample three times, then load the output copies together. The copies take
-  // the voted reset, because a pulse on one reset tree would otherwise clear one
-  // copy for a whole crossing and leave a glitch on another copy undefended.
-  genvar copy;
-  generate
-    for (copy = 0; copy < 3; copy = copy + 1) begin : g_copy
-      localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
-      localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
-      reg [`AA_OUT_W-1:0] stage_reg;
-      reg [`AA_OUT_W-1:0] word_reg;
-
-      always @(posedge clk) begin
-        if (rst_voted) begin
-          stage_reg <= {`AA_OUT_W{1'b0}};
-        end else if (phase == PH_STAGE) begin
-          stage_reg <= packed_words;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst_voted) begin
-          word_reg <= {`AA_OUT_W{1'b0}};
-        end else if (phase == PH_OUTREG) begin
-          word_reg <= stage_reg;
-        end
-      end
-    end
-  endgenerate
-
-  assign word0  = g_copy[0].word_reg;
-  assign word1  = g_copy[1].word_reg;
-  assign word2  = g_copy[2].word_reg;
-  assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
-
-  // Flag each new output
-  aa_tmr_reg #(
-      .WIDTH(1)
-  ) u_m_valid (
-      .clk     (clk),
-      .rst_tree(rst_tree),
-      .we      (1'b1),
-      .d       (locked && (phase == PH_OUTREG)),
-      .q       (m_valid_reg),
-      .mismatch(out_upset)
-  );
-
-  // Report the sent crossing to the counters
-  always @(posedge clk) begin
-    if (rst_voted) begin
-      evt_valid_reg <= 1'b0;
-    end else begin
-      evt_valid_reg <= pack_fill_reg && (phase == PH_OUTREG);
-    end
-  end
-
-  assign m_valid          = m_valid_reg;
-  assign out_evt_valid    = evt_valid_reg;
-  assign out_evt_crossing = evt_crossing_reg;
-  assign out_evt_clusters = evt_clusters_reg;
 
 endmodule

@@ -1,0 +1,141 @@
+// Directed output-path glitch tests
+
+// Glitch points of the injector bound into aa_out
+localparam int GLITCH_PACKED = 0;
+localparam int GLITCH_STAGE_ENABLE = 5;
+localparam int GLITCH_WORD_ENABLE = 6;
+localparam int GLITCH_PACK_LOGIC = 7;
+localparam int GLITCH_VALID = 8;
+
+longint valid_glitches;
+longint out_upsets;
+
+// Names of the tests below
+function automatic bit known_glitch_test(string name);
+  case (name)
+    "glitch_pack", "glitch_enable", "glitch_valid": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Wait for the middle of the next cycle of crossing n with the given number
+task automatic wait_crossing_cycle(int cycle);
+  do begin
+    @(posedge clk);
+    #900;
+  end while (int'((cyc - grid_origin) % XC) != cycle % XC);
+endtask
+
+// Glitch one point so that the edge ending the current cycle samples it wrong
+task automatic glitch_now(int kind, int copy, int bit_index);
+  int applied_before = aa_tb_inject_pkg::glitch_done;
+  aa_tb_inject_pkg::glitch_kind = kind;
+  aa_tb_inject_pkg::glitch_copy = copy;
+  aa_tb_inject_pkg::glitch_bit = bit_index;
+  aa_tb_inject_pkg::glitch_wait = 1;
+  ->aa_tb_inject_pkg::glitch_fire;
+  #0;
+  #0;
+  if (aa_tb_inject_pkg::glitch_done != applied_before + 1) tb_error("glitch was not applied");
+  wait (aa_tb_inject_pkg::glitch_busy == 0);
+  glitches++;
+endtask
+
+// Flip the packing logic, before and after the fill gate, at every edge from
+// the last packing input to the output registers
+task automatic test_glitch_pack();
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  run_crossings(12);
+  for (int round = 0; round < 4; round++) begin
+    for (int cycle = `AA_T_OUT; cycle <= `AA_T_OUTREG; cycle++) begin
+      wait_crossing_cycle(cycle);
+      glitch_now(GLITCH_PACK_LOGIC, 0, $urandom_range(`AA_OUT_W - 1));
+      wait_crossing_cycle(cycle);
+      glitch_now(GLITCH_PACKED, 0, $urandom_range(`AA_OUT_W - 1));
+    end
+    $display("[%0d] round %0d: %0d packing glitches, %0d mismatches", cyc, round, glitches,
+             mismatches);
+  end
+  run_crossings(12);
+endtask
+
+// Invert each copy's staging and output enables at every edge from 132 to 139
+task automatic test_glitch_enable();
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  run_crossings(12);
+  for (int round = 0; round < 2; round++) begin
+    for (int cycle = `AA_T_OUT; cycle <= `AA_T_OUTREG; cycle++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        wait_crossing_cycle(cycle);
+        glitch_now(GLITCH_STAGE_ENABLE, copy, 0);
+        wait_crossing_cycle(cycle);
+        glitch_now(GLITCH_WORD_ENABLE, copy, 0);
+      end
+    end
+    $display("[%0d] round %0d: %0d enable glitches, %0d mismatches", cyc, round, glitches,
+             mismatches);
+  end
+  run_crossings(12);
+endtask
+
+// Invert each copy of the m_valid decode around the output, then upset every
+// control copy of aa_out at every phase, and count the corrections
+task automatic test_glitch_valid();
+  int copies;
+  int value;
+  longint expected;
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  run_crossings(12);
+  i2c_write_byte(`AA_ADDR_CLEAR, 1);
+  run_crossings(2);
+
+  $display("[%0d] m_valid decode glitches", cyc);
+  for (int cycle = `AA_T_OUTREG - 2; cycle <= `AA_T_OUTREG + 2; cycle++) begin
+    for (int copy = 0; copy < 3; copy++) begin
+      wait_crossing_cycle(cycle);
+      glitch_now(GLITCH_VALID, copy, 0);
+      valid_glitches++;
+    end
+  end
+
+  copies = aa_tb_upset_scan();
+  $display("[%0d] upsets into the control copies of aa_out", cyc);
+  for (int target = 0; target < copies; target++) begin
+    string path = aa_tb_upset_path(target);
+    if (!path_has(path, ".u_out.")) continue;
+    for (int cycle = 0; cycle < XC; cycle++) begin
+      for (int bit_index = 0; bit_index < aa_tb_upset_width(target); bit_index++) begin
+        wait_crossing_cycle(cycle);
+        if (aa_tb_upset_flip(target, bit_index) == 0) begin
+          tb_error($sformatf("upset into %s was not applied", path));
+        end
+        out_upsets++;
+      end
+    end
+    $display("[%0d] %s upset at every phase", cyc, path);
+  end
+  if (out_upsets == 0) tb_error("no control copies found in aa_out");
+
+  run_crossings(12);
+  for (int index = `AA_CNT_CELL_SAT; index <= `AA_CNT_QCUT; index++) begin
+    read_counter(index, value);
+    $display("[%0d] counter %0d = %0d", cyc, index, value);
+  end
+  i2c_check_reads = 0;
+  read_counter(`AA_CNT_UPSET_CTL, value);
+  i2c_check_reads = 1;
+  expected = valid_glitches + out_upsets;
+  $display("[%0d] %0d decode glitches, %0d upsets, CNT_UPSET_CTL %0d", cyc, valid_glitches,
+           out_upsets, value);
+  if (value != expected) tb_error($sformatf("CNT_UPSET_CTL %0d, expected %0d", value, expected));
+endtask
+
+`AA_TB_TEST(glitch_pack, 2000000)
+`AA_TB_TEST(glitch_enable, 2000000)
+`AA_TB_TEST(glitch_valid, 2000000)
