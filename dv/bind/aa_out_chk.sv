@@ -145,23 +145,25 @@ module aa_out_chk (
   )))
   else $error("output copy 2 changed without its enable");
 
-  // A copy that disagrees with the vote is repaired at the next edge
+  // A copy that disagrees with the vote is repaired at the next edge. Glitch
+  // runs can flip the copy again just after that edge, so they rely on the
+  // port checks instead.
   a_word0_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
       (word0 != m_data) && !word_load[0] |=> (word0 == $past(
       m_data
   )))
   else $error("output copy 0 was not repaired from the vote");
 
   a_word1_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
       (word1 != m_data) && !word_load[1] |=> (word1 == $past(
       m_data
   )))
   else $error("output copy 1 was not repaired from the vote");
 
   a_word2_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
       (word2 != m_data) && !word_load[2] |=> (word2 == $past(
       m_data
   )))

@@ -122,6 +122,7 @@ task automatic test_glitch_valid();
   end
   if (out_upsets == 0) tb_error("no control copies found in aa_out");
 
+  payload_mode = PAY_EMPTY;
   run_crossings(12);
   for (int index = `AA_CNT_CELL_SAT; index <= `AA_CNT_QCUT; index++) begin
     read_counter(index, value);
