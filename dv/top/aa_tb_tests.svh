@@ -799,7 +799,7 @@ function automatic bit known_test(string name);
     "cover_upset_write",
     "upset_flops",
     "relock_bank": return 1'b1;
-    default: return 1'b0;
+    default: return known_glitch_test(name);
   endcase
 endfunction
 
