@@ -5,7 +5,6 @@ rtl/common/aa_sync.v
 rtl/common/aa_reset_sync.v
 rtl/common/aa_delay.v
 rtl/common/aa_or_tree.v
-rtl/common/aa_round_sat.v
 rtl/common/aa_requant.v
 -f rtl/ctl/aa_ctl.f
 -f rtl/wts/aa_wts.f
