@@ -29,9 +29,9 @@ TOP_TESTS  :=
 
 all: lint elab test
 
-# Everything CI runs, lint and elaboration of the three builds side by side
+# Everything CI runs, lint, elaboration and proofs side by side, then the tests
 ci:
-	$(MAKE) -j 6 lint elab
+	$(MAKE) -j 6 lint elab formal
 	TEST_PARALLEL=6 JOBS=4 $(MAKE) test
 
 # Verilator -Wall and slang on every shipped build
