@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+# Synthesis summary and copy count
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_R$")
+LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
+COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_copy([012])$")
+UNITS = ["u_ctl", "u_wts", "u_rx", "u_cal", "u_seed", "u_clus", "u_feat", "u_l1", "u_l23", "u_exp", "u_out"]
+
+
+def fail(text):
+    print(f"synth: FAIL {text}")
+    sys.exit(1)
+
+
+def parse_stat(path):
+    """Read the totals of the design hierarchy section, refusing any line it does not know."""
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    try:
+        start = lines.index("=== design hierarchy ===")
+    except ValueError:
+        fail(f"{path} has no design hierarchy section")
+    header = re.compile(r"^\s+(\+-+Count including submodules\.|\|\s+\+-Area including submodules\.|\|(\s+\|)?)\s*$")
+    counted = re.compile(r"^\s+(\d+|-)\s+([\d.]+|-)\s+(\S+(?: \S+)*)$")
+    area = re.compile(r"^\s+Chip area for top module '\\aa_top': ([\d.]+)$")
+    sequential = re.compile(r"^\s+of which used for sequential elements: ([\d.]+) \(([\d.]+)%\)$")
+    blocks = 0
+    stats = {"types": {}}
+    for line in lines[start + 1:]:
+        if not line.strip():
+            continue
+        if header.match(line):
+            if "Count including" in line:
+                blocks += 1
+            continue
+        match = area.match(line)
+        if match:
+            stats["area"] = float(match.group(1))
+            continue
+        match = sequential.match(line)
+        if match:
+            stats["seq_area"] = float(match.group(1))
+            continue
+        match = counted.match(line)
+        if not match:
+            fail(f"unparsed line in {path}: {line!r}")
+        if blocks < 2:
+            continue
+        count, _, name = match.groups()
+        if name == "cells":
+            stats["cells"] = int(count)
+        elif name.endswith("_ASAP7_75t_R") and count != "-":
+            stats["types"][name] = int(count)
+    for key in ("cells", "area"):
+        if key not in stats:
+            fail(f"{path} gives no {key}")
+    return stats
+
+
+def parse_timing(path):
+    """Read the fixed-format timing summary written by the timing script."""
+    result = {"paths": []}
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    for line in lines:
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in ("worst_slack", "tns", "hold_slack"):
+            result[fields[0]] = float(fields[1])
+        elif len(fields) == 4 and fields[0] == "path":
+            result["paths"].append((float(fields[1]), fields[2], fields[3]))
+        else:
+            fail(f"unparsed line in {path}: {line!r}")
+    for key in ("worst_slack", "tns", "hold_slack"):
+        if key not in result:
+            fail(f"{path} gives no {key}")
+    if not result["paths"]:
+        fail(f"{path} lists no paths")
+    return result
+
+
+def check_sta_log(path):
+    """Fail on errors and unlinked cells in the timing log."""
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    warnings = 0
+    for line in lines:
+        if line.startswith("Error") or "not found" in line or "unknown" in line.lower():
+            fail(f"timing log {path}: {line}")
+        if line.startswith("Warning"):
+            warnings += 1
+    if not any(line.startswith("sta: done") for line in lines):
+        fail(f"timing log {path} does not end with the done line")
+    return warnings
+
+
+def expected_copies(path):
+    """Width of every register copy from the elaborated design."""
+    copies = {}
+    module = None
+    try:
+        handle = open(path)
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    with handle:
+        for line in handle:
+            if line.startswith("module "):
+                name = line.split()[1].lstrip("\\")
+                module = name if COPY.match(name) else None
+            elif module and line.startswith("  wire ") and line.rstrip().endswith(" \\q"):
+                fields = line.split()
+                width = int(fields[fields.index("width") + 1]) if "width" in fields else 1
+                copies[module] = width
+            elif line.startswith("end"):
+                module = None
+    if not copies:
+        fail(f"{path} holds no register copies")
+    return copies
+
+
+def netlist_copies(path):
+    """Flop count of every module and how often each module is instantiated."""
+    flops = defaultdict(int)
+    latches = 0
+    uses = defaultdict(int)
+    defined = set()
+    module = None
+    cell = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\($")
+    try:
+        handle = open(path)
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    with handle:
+        for line in handle:
+            if line.startswith("module "):
+                module = line.split()[1].split("(")[0].lstrip("\\")
+                defined.add(module)
+                continue
+            match = cell.match(line)
+            if not match or module is None:
+                continue
+            kind = match.group(1).lstrip("\\")
+            if FLOP.match(kind):
+                flops[module] += 1
+            elif LATCH.match(kind):
+                latches += 1
+            elif not kind.endswith("_ASAP7_75t_R"):
+                uses[kind] += 1
+    return flops, uses, defined, latches
+
+
+def unit_of(name):
+    for unit in UNITS:
+        if name.startswith(unit + ".") or name.startswith(unit + "/") or name.startswith(unit + "$"):
+            return unit[2:]
+    return "top"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--sta-log", required=True)
+    parser.add_argument("--rtlil", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--copies", required=True)
+    parser.add_argument("--paths", type=int, default=15)
+    args = parser.parse_args()
+
+    # Cells, flops and area
+    stats = parse_stat(args.stat)
+    flop_count = sum(count for kind, count in stats["types"].items() if FLOP.match(kind))
+    latch_count = sum(count for kind, count in stats["types"].items() if LATCH.match(kind))
+    print(f"synth: cells {stats['cells']}")
+    print(f"synth: flops {flop_count}")
+    print(f"synth: latches {latch_count}")
+    print(f"synth: area {stats['area']:.1f} um2")
+
+    # Timing
+    warnings = check_sta_log(args.sta_log)
+    timing = parse_timing(args.timing)
+    print(f"synth: timing log has {warnings} warnings")
+    print(f"synth: worst setup slack {timing['worst_slack']:.1f} ps")
+    print(f"synth: WNS {min(0.0, timing['worst_slack']):.1f} ps")
+    print(f"synth: TNS {timing['tns']:.1f} ps")
+    print(f"synth: worst hold slack (slow corner, ideal clock) {timing['hold_slack']:.1f} ps")
+    print(f"synth: worst {min(args.paths, len(timing['paths']))} setup paths")
+    print(f"  {'slack ps':>9}  {'unit':<5} start -> end")
+    for slack, start, end in timing["paths"][:args.paths]:
+        print(f"  {slack:9.1f}  {unit_of(end):<5} {start} -> {end}")
+    worst = {}
+    for slack, start, end in timing["paths"]:
+        unit = unit_of(end)
+        if unit not in worst:
+            worst[unit] = (slack, start, end)
+    print("synth: worst listed setup slack by end unit")
+    for unit, (slack, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
+        print(f"  {unit:<5} {slack:9.1f}  {start} -> {end}")
+
+    # Copy count of every protected register
+    expected = expected_copies(args.rtlil)
+    flops, uses, defined, latches = netlist_copies(args.netlist)
+    if latches or latch_count:
+        fail(f"the netlist holds {max(latches, latch_count)} latches")
+    groups = defaultdict(dict)
+    for module, width in expected.items():
+        path, copy = COPY.match(module).groups()
+        groups[path][int(copy)] = (module, width)
+    errors = 0
+    per_unit = defaultdict(lambda: [0, 0, 0])
+    listing = []
+    for path in sorted(groups):
+        copies = groups[path]
+        width = copies[0][1] if 0 in copies else 0
+        found = 0
+        for copy in range(3):
+            if copy not in copies:
+                print(f"synth: copy {copy} of {path} is missing from the elaborated design")
+                errors += 1
+                continue
+            module, copy_width = copies[copy]
+            if copy_width != width:
+                print(f"synth: copy {copy} of {path} is {copy_width} bits wide, copy 0 is {width}")
+                errors += 1
+            if module not in defined or uses[module] != 1:
+                print(f"synth: copy {copy} of {path} is not a kept cell of its own in the netlist")
+                errors += 1
+                continue
+            found += flops[module]
+            if flops[module] != width:
+                print(f"synth: copy {copy} of {path} has {flops[module]} flops for {width} bits")
+                errors += 1
+        listing.append(f"{path} {width} {found}")
+        unit = per_unit[unit_of(path)]
+        unit[0] += 1
+        unit[1] += width
+        unit[2] += found
+    with open(args.copies, "w") as handle:
+        handle.write("register bits flops\n")
+        handle.write("\n".join(listing) + "\n")
+    print(f"synth: copy count of {len(groups)} protected registers, one line each in {args.copies}")
+    print(f"  {'unit':<5} {'registers':>9} {'bits':>7} {'flops':>7} {'3 x bits':>8}")
+    for name in sorted(per_unit):
+        registers, bits, found = per_unit[name]
+        print(f"  {name:<5} {registers:9d} {bits:7d} {found:7d} {3 * bits:8d}")
+    total_bits = sum(unit[1] for unit in per_unit.values())
+    total_found = sum(unit[2] for unit in per_unit.values())
+    print(f"  {'all':<5} {len(groups):9d} {total_bits:7d} {total_found:7d} {3 * total_bits:8d}")
+    if errors:
+        fail(f"{errors} copy count errors")
+    print("synth: every protected register keeps three copies of its width in flops")
+
+
+if __name__ == "__main__":
+    main()
