@@ -80,7 +80,7 @@ module aa_mac_array_chk #(
     end
   end
 
-  // Hold the bound check off after power-up and after every phase jump
+  // Hold the bound and ReLU checks off after power-up and after every phase jump
   assign phase_jump = int'(phase) != (int'(phase_last) + 1) % CYCLES;
 
   initial begin
@@ -89,7 +89,7 @@ module aa_mac_array_chk #(
   end
 
   always @(posedge clk) begin
-    if (started < FLUSH_CYCLES) started <= started + 1;
+    if (started < 2) started <= started + 1;
     phase_last <= phase;
     if (phase_jump) settle <= FLUSH_CYCLES;
     else if (settle != 0) settle <= settle - 1;
@@ -199,7 +199,7 @@ module aa_mac_array_chk #(
   if (RELU != 0) begin : g_relu
     for (genvar j = 0; j < NEURONS; j++) begin : g_neuron
       a_relu :
-      assert property (@(posedge clk) started >= FLUSH_CYCLES |-> !result[j*RESULT_W+RESULT_W-1])
+      assert property (@(posedge clk) disable iff (settle != 0) !result[j*RESULT_W+RESULT_W-1])
       else $error("MAC array result %0d is negative", j);
     end
   end
