@@ -634,8 +634,12 @@ because a single upset in a word shows as a parity error of that link in one
 crossing, which leaves the misalignment state alone.
 
 The comparison of the copies raises at most one correction event per cycle and
-group, and it is counted in the group's upset counter a fixed number of cycles
-after the cycle in which the copies disagree.
+group. Each event is counted a fixed number of cycles after the cycle in which
+the copies disagree, at most five. The copy comparison takes up to two register
+levels and each group's OR tree three, so a disagreement in cycle *t* is
+counted at the end of cycle *t* + 5 at the latest, and the new count can be
+read from the next cycle. A unit that registers its flags again before they
+reach aa_ctl adds those levels.
 
 ========  ===============================================================================
 Group     Contents

@@ -55,7 +55,7 @@ module aa_ctl_chk (
   ) && phase == 1) || (!locked && phase == 0))
   else $error("phase stepped from %0d to %0d", $past(phase), phase);
 
-  // A disagreeing phase copy is flagged and repaired at the next edge
+  // A disagreeing phase copy is repaired at the next edge and flagged two edges later
   logic copies_differ;
 
   assign copies_differ = (phase_copy[0+:`AA_PHASE_W] != phase_copy[`AA_PHASE_W+:`AA_PHASE_W]) ||
@@ -67,7 +67,7 @@ module aa_ctl_chk (
   else $error("phase copies still disagree one cycle after an upset");
 
   a_phase_copy_flag :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |=> phase_mismatch)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |-> ##2 phase_mismatch)
   else $error("phase copy disagreement not flagged");
 
   // At most one copy differs from the vote

@@ -55,7 +55,7 @@ module aa_ctl #(
 
   localparam integer REG_UPSETS = 12 + `AA_NUM_COUNTERS + 3;
   localparam integer CTL_UPSETS = 6 + 13 + 2 + `AA_PIPE_UNITS;
-  localparam integer UPSET_FANIN = 16;
+  localparam integer UPSET_FANIN = 4;
 
   // Crossing control
   wire                                  bc_synced;
@@ -170,6 +170,7 @@ module aa_ctl #(
   );
 
   // Merge the disagreement flags per group
+  // Use a fan-in of four, which gives both groups three register levels, the same as the banks
   aa_or_tree #(
       .WIDTH(REG_UPSETS),
       .FANIN(UPSET_FANIN)

@@ -29,6 +29,7 @@ module aa_ctl_phase (
   localparam [`AA_PHASE_W-1:0] PHASE_START = 4'd1;
   localparam [`AA_PHASE_W-1:0] PHASE_LAST = 4'd13;
   localparam [`AA_PHASE_W-1:0] PHASE_WE = {`AA_PHASE_W{1'b1}};
+  localparam integer PHASE_COMPARE_FANIN = 2;
   localparam integer FILL_W = 4;
   localparam [FILL_W-1:0] FILL_FULL = 4'd10;
   localparam integer CMD_W = `AA_FCMD_BANK_SWAP + 1;
@@ -48,7 +49,7 @@ module aa_ctl_phase (
   wire [`AA_PHASE_W-1:0] phase_copy2;
   wire [`AA_PHASE_W-1:0] phase_voted;
   wire [`AA_PHASE_W-1:0] phase_next;
-  reg                    phase_mismatch_reg;
+  wire [`AA_PHASE_W-1:0] phase_disagree;
 
   // Decisions of the strobe cycle
   wire                   locked_now;
@@ -155,12 +156,18 @@ module aa_ctl_phase (
   assign phase_voted = (phase_copy0 & phase_copy1) | (phase_copy1 & phase_copy2) |
                        (phase_copy0 & phase_copy2);
 
-  // Compare the phase copies
-  always @(posedge clk) begin
-    phase_mismatch_reg <= (phase_copy0 != phase_copy1) || (phase_copy1 != phase_copy2);
-  end
+  // Compare the phase copies bit by bit in two registered levels, like every
+  // other triplicated register
+  assign phase_disagree = (phase_copy0 ^ phase_copy1) | (phase_copy1 ^ phase_copy2);
 
-  assign upset[0] = phase_mismatch_reg;
+  aa_or_tree #(
+      .WIDTH(`AA_PHASE_W),
+      .FANIN(PHASE_COMPARE_FANIN)
+  ) u_phase_compare (
+      .clk(clk),
+      .d  (phase_disagree),
+      .q  (upset[0])
+  );
 
   // Act on the decisions in the cycle after the strobe
   assign command = decision_reg[DEC_CMD+:CMD_W];

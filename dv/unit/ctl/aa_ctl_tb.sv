@@ -12,6 +12,7 @@ module aa_ctl_tb;
   localparam bit [7:0] FCMD_NOP = 8'h80;
   localparam int SNAPSHOT_LOW = 'hF0;
   localparam int SNAPSHOT_STEP = 300;
+  localparam int UPSET_COUNT_CYCLES = 6;
 
   // Fast-command words with odd parity, and two bad ones
   localparam bit [7:0] FCMD_BC0 = 8'h01;
@@ -1138,12 +1139,24 @@ module aa_ctl_tb;
     expected = 0;
 
     for (int k = 0; k < 4; k++) begin
+      int flip_cycle;
+      int count_before;
       wait_phase(3 * k + 1);
+      flip_cycle = cyc;
+      count_before = u_dut.counters[`AA_CNT_W*`AA_CNT_UPSET_CTL+:`AA_CNT_W];
       phase_value = u_dut.u_phase.u_phase_copy1.value_reg;
       u_dut.u_phase.u_phase_copy1.value_reg = ~phase_value;
       wait_cycles(1);
       if (phase_copy[7:4] !== phase_copy[3:0]) fail("phase copy not repaired");
       expected++;
+
+      // Time the count against the specified delay
+      while (u_dut.counters[`AA_CNT_W*`AA_CNT_UPSET_CTL+:`AA_CNT_W] == count_before &&
+             cyc < flip_cycle + 4 * UPSET_COUNT_CYCLES)
+        wait_cycles(1);
+      if (cyc - flip_cycle != UPSET_COUNT_CYCLES)
+        fail($sformatf("phase upset counted after %0d cycles, expected %0d", cyc - flip_cycle,
+                       UPSET_COUNT_CYCLES));
     end
 
     wait_phase(13);
