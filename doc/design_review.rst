@@ -3,9 +3,13 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked concrete cases through it. A second review of the plan
-added cases 15 to 18. Every case below failed on the plan as first written. The
-table gives the fix that is now in the specification and the test or run that
-covers it. Test names are make targets of the form ``run-<name>``.
+added cases 15 to 18. Each of these failed on the plan as first written. Cases
+19 to 30 were found later in the RTL and in the upset campaign, and each names
+the RTL it failed on. Cases 15 and 16 also give the reason why the output path
+samples the packing logic three times instead of holding it, and case 17 the
+reason why every strobe is examined. The table gives the fix that is now in the
+specification and the test or run that covers it. Test names are make targets
+of the form ``run-<name>``.
 
 .. list-table::
    :header-rows: 1
@@ -57,8 +61,9 @@ covers it. Test names are make targets of the form ``run-<name>``.
      - Synthesis merges identical copies and voters, so timing and area would
        describe a design without redundancy.
      - serious
-     - Each copy is a kept leaf cell with its own reset tree.
-     - not run: the synthesis flop-count check is not built yet
+     - Each copy is a kept leaf cell with its own reset tree, and ``make
+       synth`` counts the flops of every copy in the netlist.
+     - make synth (copy count)
    * - 7
      - A glitch on the input of a single output register was latched and held
        for the whole crossing.
@@ -129,7 +134,7 @@ covers it. Test names are make targets of the form ``run-<name>``.
      - The hold register is removed. Each staging copy samples the packing
        logic at its own edge from result registers that are stable for the
        three edges.
-     - top_campaign
+     - top_glitch_pack, top_campaign
    * - 17
      - Fast commands were sampled only at the old phase 0, so after the strobe
        moved a resync could never arrive and only a hardware reset recovered
@@ -145,3 +150,110 @@ covers it. Test names are make targets of the form ``run-<name>``.
      - The bunch counter wraps by itself after ``ORBIT_LAST``, so BC0 only
        reloads it and runs the alignment check.
      - top_lost_bc0, ctl
+   * - 19
+     - A glitch on the packing logic at the end of cycle 132 was stored in a
+       shared packing register that all three staging copies sampled, so the
+       word sent with m_valid was wrong (the hold register of case 16 under
+       another name). Failed on the RTL before the fix in top_glitch_pack.
+     - serious
+     - The packing register is removed. Each staging copy samples the packing
+       logic at its own edge (136, 137, 138) from result registers that hold
+       the crossing from cycle 133 to 143, and samples the fill state itself.
+     - top_glitch_pack
+   * - 20
+     - A glitch on the one output-register enable at the end of cycle 138
+       loaded all three output registers early, so the port changed in cycle
+       139 without m_valid. The staging copies also decoded one phase bus.
+       Failed on the RTL before the fix in top_glitch_enable.
+     - serious
+     - Staging copy, output register and m_valid copy *k* decode their
+       enables from phase register copy *k*.
+     - top_glitch_enable
+   * - 21
+     - One flip of the packer's fill flop zeroed a whole crossing, one glitch
+       on the shared m_valid decode added or dropped m_valid, and the counter
+       event flops were single. Failed on the RTL before the fix in
+       top_glitch_valid and a directed flip.
+     - serious
+     - The fill and event flops are replaced by decodes of the voted fill
+       state, the voted header and the result registers. m_valid is three
+       copies, each from its own phase copy, voted and counted.
+     - top_glitch_valid
+   * - 22
+     - A glitch captured in one output register stayed wrong for the whole
+       hold, so one glitch on another copy in the next crossing changed the
+       port without m_valid.
+     - serious
+     - Between loads each output register is rewritten from its own voter, so
+       a spoiled copy is repaired at the next edge.
+     - top_glitch_enable, top_campaign
+   * - 23
+     - One flip of the beat register of layer one selected the wrong weight
+       row for a beat and corrupted a cluster energy. The beat, cluster,
+       accumulate, requantization and token flops of both network units were
+       single. Failed on the RTL before the fix in top_upset_flops.
+     - serious
+     - Both network units share one MAC-array module whose enables and
+       selects are decodes of the voted phase, so they hold no control flop.
+     - mac, top_upset_flops, top_random
+   * - 24
+     - An upset in the single strobe flop while the command pins held a valid
+       resync relocked the phase onto a wrong grid and flushed ten crossings.
+       An upset in the command flop after its parity check executed any
+       command, for example an armed swap in the wrong crossing.
+     - serious
+     - Lock, relock, crossing start and commands are decided from the pins in
+       the strobe cycle and held in one triplicated decision register.
+     - ctl, top_strobe, top_campaign
+   * - 25
+     - The phase bus was the relock correction after the strobe and command
+       flops and a compare of the voted phase, and it fed the load enables of
+       every unit in the same cycle.
+     - serious
+     - The phase is the vote of three registers with no logic behind it. The
+       correction is made one cycle earlier on the pins.
+     - ctl, top_strobe, top_resets, make synth
+   * - 26
+     - The crossing fields (BC, BC0, link mask) and the per-link error flags
+       of the link receiver were single flops, so an upset at a BC0 crossing
+       could mark good links misaligned and zero their cells until the next
+       matching BC0. Flips of the mask and error flops corrupted output in
+       top_upset_flops on the RTL before the fix.
+     - serious
+     - The taken crossing fields, the error flags and the link-error pulse
+       are triplicated.
+     - top_upset_flops, top_campaign
+   * - 27
+     - The I2C pin synchronizers were single flops, so an upset there was
+       never outvoted or counted.
+     - minor
+     - Three first-stage copies are voted, and the second stage is
+       triplicated and counted. The first stage is not compared, because its
+       copies may resolve a pin edge one cycle apart.
+     - ctl
+   * - 28
+     - The copy comparison of a 6,144-bit bank ORed every bit in one cycle, a
+       path across the whole bank.
+     - minor
+     - The comparison is two registered OR levels, so a disagreement is
+       flagged exactly two cycles later for every width.
+     - wts, make formal
+   * - 29
+     - A relock crossing has no phase 0, so the blocked window after a swap,
+       counted in phase-0 cycles, stayed blocked one crossing longer than the
+       specification allows.
+     - minor
+     - The window counts crossing starts and ends at the start of the tenth
+       crossing.
+     - wts
+   * - 30
+     - The upset campaign flipped only copies of the protection cell, so it
+       could hit only state that was already protected. Single control flops
+       (layer beats, tokens, receiver mask and error flops, the packer's
+       event flop) were never flipped. On the RTL before the fixes, 52 of 567
+       directed flips corrupted output or tripped a check.
+     - serious
+     - A scan of every flop of the design, less the data registers named by
+       class with a reason, gives the upset targets, and the campaign and a
+       directed test flip all of them.
+     - top_upset_flops, top_campaign

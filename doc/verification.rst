@@ -110,7 +110,7 @@ top_upset_flops     one flip of every scanned control flop in a busy crossing,  
                     a sample of the bank bits
 top_relock_bank     relocks that move the phase next to armed swaps, with a     bank of every crossing across a
                     different weight set in each bank                           relock
-top_cover_upset_    one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
+top_cover_upset\_   one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
 write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
                     commits that weight's I2C write, 24 writes, each read
                     back, then a swap to bank B and 200 shower crossings
@@ -174,8 +174,9 @@ aa_seed   seed           equal adjacent seeds, all 48 cells saturated,      the 
                          dense, empty, random and one-way tables,
                          threshold edges, five equal seeds
 aa_clus   clus           equal adjacent seeds, three overlapping            the C model (``aa_cluster``)
-                         footprints, all cells at maximum on a dense table,
-                         bad links inside footprints, one-way tables
+                         footprints, all cells at maximum on a dense
+                         table, bad links inside footprints, one-way
+                         tables
 aa_feat   feat,          single cells, power-of-two sums, the whole grid    the C model (``aa_features``), with
           feat_no_shape  at full scale, clips at both ends, shifts 0 and    ``AA_NO_SHAPE`` in the second build
                          31, garbage in empty slots
@@ -373,6 +374,30 @@ The following points are known weak:
   cannot tell register-file copies from control-state copies by path,
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
+  ``make campaign`` have not been run,
+* ``top_cover_upset_write`` is written and passes Verilator's elaboration, but
+  it has not been run and is therefore not yet in the ``make test`` list,
+* the aa_wts and aa_ctl benches still compare against reference code written
+  with the RTL.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
+two at a time, and prints one line per job. Each job has a time-out, and the
+target fails unless every job passes: a failed, unknown, timed-out or broken
+proof fails it. A proof harness instantiates the unit, drives its inputs
+freely, models its neighbours only as far as the specification promises, and
+states each property as an immediate assertion. Upsets are modelled by the
+proof script, which rewires the copies of aa_tmr_reg so that the harness sees
+each copy as its register output exclusive-ORed with a free flip input. The RTL
+has no port or hook for this.
+
+A bounded proof states its depth. Where a harness runs one crossing from reset,
+the depth covers the whole crossing, and the unit carries nothing from one
+crossing to the next that the harness leaves out, so the bound costs nothing.
+
+====================================================================  ============  ============  =================  ======  ========
 Property                                                              Unit          Engine        Depth              Result  Time
 ====================================================================  ============  ============  =================  ======  ========
 no cell in two clusters, seed owns its cell, empty slots own nothing  aa_clus       smtbmc yices  bounded, depth 11  pass    33 s
@@ -448,28 +473,3 @@ yet been run with the checkers, because the top-level build did not finish on
 the loaded machine.
 
 ``make formal`` costs CI about two minutes with two jobs at a time.
-=======
-  ``make campaign`` have not been run,
-* ``top_cover_upset_write`` is written and passes Verilator's elaboration, but
-  it has not been run and is therefore not yet in the ``make test`` list,
-* the aa_wts and aa_ctl benches still compare against reference code written
-  with the RTL.
-
-Formal proofs
--------------
-
-``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
-two at a time, and prints one line per job. Each job has a time-out, and the
-target fails unless every job passes: a failed, unknown, timed-out or broken
-proof fails it. A proof harness instantiates the unit, drives its inputs
-freely, models its neighbours only as far as the specification promises, and
-states each property as an immediate assertion. Upsets are modelled by the
-proof script, which rewires the copies of aa_tmr_reg so that the harness sees
-each copy as its register output exclusive-ORed with a free flip input. The RTL
-has no port or hook for this.
-
-A bounded proof states its depth. Where a harness runs one crossing from reset,
-the depth covers the whole crossing, and the unit carries nothing from one
-crossing to the next that the harness leaves out, so the bound costs nothing.
-
-====================================================================  ============  ============  =================  ======  =

@@ -104,15 +104,16 @@ task automatic test_glitch_valid();
     end
   end
 
-  copies = aa_tb_upset_scan();
+  if (!upset_load()) return;
+  copies = upset_targets;
   $display("[%0d] upsets into the control copies of aa_out", cyc);
   for (int target = 0; target < copies; target++) begin
     string path = aa_tb_upset_path(target);
-    if (!path_has(path, ".u_out.")) continue;
+    if (!path_has(path, "u_out.")) continue;
     for (int cycle = 0; cycle < XC; cycle++) begin
       for (int bit_index = 0; bit_index < aa_tb_upset_width(target); bit_index++) begin
         wait_crossing_cycle(cycle);
-        if (aa_tb_upset_flip(target, bit_index) == 0) begin
+        if (aa_tb_upset_flip(target, 0, bit_index) == 0) begin
           tb_error($sformatf("upset into %s was not applied", path));
         end
         out_upsets++;
