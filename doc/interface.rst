@@ -752,8 +752,10 @@ staging        136, 137, 138        139             three staging copies
 output regs    139                  153             voted to the port
 =============  ===================  ==============  =============================================
 
-Layer one multiplies beat *b* of cluster *c* in cycle 63 + 4c + b, layer two in
-cycle 75 + 4c + b and the head in cycle 87 + 4c. The per-cluster sideband
+Layer one reads the operands of beat *b* of cluster *c* in cycle 63 + 4c + b
+and multiplies them in the next cycle. Layer two reads its operands in cycle
+75 + 4c + b and the head in cycle 87 + 4c, each one cycle ahead of its
+multiply. The per-cluster sideband
 (raw energy, centroid, link-error flag, slot valid, overflow, BC and status)
 leaves aa_feat with the features and reaches aa_exp (valid cycles 91 to 104) and
 aa_out (valid cycles 119 to 132) through a delay line in aa_top that shifts at
