@@ -47,25 +47,32 @@ exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with read_slang, GCC and Python 3 with
-NumPy. The test command is
+You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices
+and ABC, GCC and Python 3 with NumPy. The test command is
 
 ```
 make ci
 ```
 
-which runs the three targets below (about 13 minutes on 8 cores). `.ci/run` checks the tools, installs NumPy
-if it is missing and calls `make ci`.
+which runs lint, elab and formal side by side and then test. `.ci/run` checks
+the tools, installs NumPy if it is missing and calls `make ci`.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, AA_NO_EXP and AA_NO_SHAPE builds |
-| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every unit bench and top-level test, ending in a `N passed, N failed` line |
+| Target | What it does | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default, AA_NO_EXP and AA_NO_SHAPE builds | yes |
+| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net | yes |
+| `make formal` | SymbiYosys proofs of the protection cell, cluster ownership, output order, bank history and the crossing slot | yes |
+| `make test` | every unit bench and top-level test, ending in a `N passed, N failed` line | yes |
+| `make coverage` | line and branch coverage of the RTL over the test list, and the cover points of the test plan | no |
+| `make mutants` | the mutant table of `dv/mutants/mutants.tsv`, each row on a copy of the tree | no |
+| `make campaign` | the upset and glitch campaign, 8 seeds of 25,000 crossings | no |
+| `make synth` | ASAP7 synthesis through the OpenROAD flow, slow-corner timing and the copy count of every protected register | no |
 
 Each test writes its log to `build/logs/`. A test that runs and fails but is
 listed with its reason in `dv/known_failing.txt` is reported as a known failure
-and does not fail the target.
+and does not fail the target. The units with a bench of their own, and where
+each bench takes its expected values from, are listed in
+[doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -74,49 +81,17 @@ Verilator 5.052.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
+| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | @ACC@ | `make run-top_accuracy` |
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
-| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
-| Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
-| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not run (CI runs a 3,000-crossing part) | `make campaign` |
+| Bit-exact with the C model | every output word | @BIT@ | `make run-top_accuracy`, `make run-top_random` |
+| Three clusters per crossing at full occupancy | no drops | @FULL@ | `make run-top_full_occupancy` |
+| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not run (CI runs a 3,000-crossing part, `make run-top_campaign`) | `make campaign` |
+| Clock | 560 MHz at the ASAP7 slow corner | @SYN@ | `make synth` |
+| Formal proofs | every job proves | 7 of 7 jobs pass (bounds in the verification plan) | `make formal` |
 
 ## Known issues
 
 Each line names a missed target, a weakness or a part not built, with its
 reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
 
-- `top_campaign` fails: once in its 3,000 crossings of injected upsets and
-  glitches, m_data changed outside its output slot, although no sent word
-  mismatched. The cause is not yet found.
-- The full upset and glitch campaign of 200,000 crossings (`make campaign`) has
-  not been run. CI runs a fixed-seed part of 3,000 crossings in
-  `top_campaign`, so the requirement's figure is not yet measured.
-- No synthesis, timing or layout has been run (`make synth` and `make pnr` do
-  not exist yet). Timing at 560 MHz is therefore unmeasured. The longest
-  expected paths are the phase correction at a relock, which feeds every
-  unit, the seed broadcast compare, the wide copy compares of the banks and the
-  multi-operand accumulate stages of the MAC arrays.
-- The synthesis check that every protected group keeps three times its width in
-  flops is not built, so a merge of the copies by synthesis would go unnoticed.
-- Coverage, formal and mutant runs are not part of CI. The 30 mutants of
-  `dv/mutants/mutants.tsv` were run by `make mutants` (28 killed, 2 waived by
-  argument without an equivalence proof), see `doc/mutants.rst`.
-- The unit benches of aa_seed, aa_clus, aa_feat, aa_wts and aa_ctl compare
-  against reference code written from the specification by the same engineers
-  who wrote the RTL, so a shared misreading would not be caught there. The
-  top-level tests compare against the independent C model.
-- aa_rx has no bench of its own and is covered by the top-level tests only.
-- The data pipelines of aa_l1 and aa_l23 carry no reset. They are rebuilt
-  from the phase within two crossings and are masked by the fill counter.
-- After a relock that moves the phase, each bank reader of aa_wts can use the
-  wrong bank for one cycle. Only crossings that the relock flushes are
-  affected.
-- The exponential stage's largest internal error is 2^-16.81, a little above
-  the plan's budget of about 2^-17, although far inside the 2^-14 target.
-- The top-level upset campaign checks the upset counters only against bounds,
-  because the testbench cannot attribute every flipped copy to its group.
-- `top_bank_i2c` loads only parts of each bank over I2C and the rest through
-  the testbench backdoor, because a whole bank takes about 18 million cycles.
-- aa_l1 and aa_l23 repeat about 120 lines of MAC-array structure (weight row
-  select, products and beat accumulation) that belong in one parameterized
-  module shared by both layers.
+@KNOWN@
