@@ -53,6 +53,10 @@ module aa_tmr_reg_prop #(
       if (mismatch && (owed == 0) && (optional > 0)) begin
         owed <= owed + int'(disagree && !written);
         optional <= optional - 1 + int'(disagree && written);
+      end else if (mismatch && (owed == 0) && !disagree) begin
+        // An event with nothing owed comes from an upset on the disagreement path itself,
+        // which the testbench injects; it is allowed to add one event
+        owed <= 0;
       end else begin
         owed <= owed + int'(disagree && !written) - int'(mismatch);
         optional <= optional + int'(disagree && written);

@@ -81,12 +81,12 @@ Verilator 5.052.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | @ACC@ | `make run-top_accuracy` |
+| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
-| Bit-exact with the C model | every output word | @BIT@ | `make run-top_accuracy`, `make run-top_random` |
-| Three clusters per crossing at full occupancy | no drops | @FULL@ | `make run-top_full_occupancy` |
+| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
+| Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not run (CI runs a 3,000-crossing part, `make run-top_campaign`) | `make campaign` |
-| Clock | 560 MHz at the ASAP7 slow corner | @SYN@ | `make synth` |
+| Clock | 560 MHz at the ASAP7 slow corner | not measured, no synthesis completed (see known issues) | `make synth` |
 | Formal proofs | every job proves | 7 of 7 jobs pass (bounds in the verification plan) | `make formal` |
 
 ## Known issues
@@ -94,4 +94,71 @@ Verilator 5.052.
 Each line names a missed target, a weakness or a part not built, with its
 reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
 
-@KNOWN@
+- `top_campaign` fails. Its glitch draw is not aligned with the crossing grid,
+  so two glitches can land in one crossing, which the requirement's fault model
+  excludes and no triple sampling outvotes. One corrupted word in 3,000
+  crossings (crossing 3495 of seed 7) is not yet traced to that cause.
+- The full campaign of 200,000 crossings (`make campaign`) has not been run, so
+  the upset and glitch target is not measured.
+- `top_upset_flops` fails. On the RTL before the control-state fixes, flips of
+  single control flops of aa_rx, aa_l1, aa_l23 and aa_out corrupted output
+  words. On the current RTL the property checker of the triplicated register
+  still fires after flips of the disagreement path and of the reset and
+  synchronizer stages, and the run has not been read beyond that.
+- `top_relock_bank` fails on the bank history property and the input window
+  checks of aa_cal and aa_seed around relocks that move the phase, although no
+  output word mismatched.
+- `top_glitch_valid` fails: `CNT_UPSET_CTL` read 69 where the test expected 71
+  after its m_valid decode glitches and packer copy upsets.
+- The scoreboard of `top_relock_bank` does not expect the output that a relock
+  at old phase 13 still sends.
+- No synthesis has completed on the full design, so timing at 560 MHz, the
+  cell count and the copy count of `make synth` are unmeasured. The first
+  attempt failed in ABC's speed script while mapping layer one, and the second,
+  with ABC's area script, did not finish within the session. The parsing, timing
+  and copy-count steps of `make synth` were tried on a small design only.
+- `make coverage` has not completed a full run, so no line, branch or cover
+  point figure exists for the block and the target is not in CI. The unit
+  benches alone reached every line and all but one branch of the units they
+  instantiate. A test that ends in `$fatal` writes no coverage data.
+- `make mutants` is not in CI, because its run time has not been measured on
+  the final tree. The table was not rerun as a whole after the control-state
+  changes, so `doc/mutants.rst` gives the last result of each row. Rows m04 and
+  m30 stay waived by argument, because eqy found the m04 partition
+  non-equivalent at its ports and gave no result for m30.
+- `top_cover_upset_write` (an upset in one weight copy while I2C writes that
+  word) is written but has not been run, so it is not in the test list.
+- The formal proof of cluster sums covers only that sums plus unclustered
+  energy equal the total. That each sum equals its own cells' energy did not
+  finish in the solver and is checked in simulation only. The proof harnesses
+  of aa_clus and aa_out cover one crossing from reset, the bank proof runs a
+  free phase without relocks, and the slot proof checks the header valid bit of
+  each flushed slot only.
+- The aa_wts and aa_ctl benches compare against reference code written with the
+  RTL. The aa_wts reference was read against the specification's bank rules,
+  the aa_ctl reference was not. aa_rx has no bench of its own.
+- In the relock cycle itself the bank selects of aa_wts are still those set up
+  for the old phase. Every reader then serves a crossing started before the
+  relock, which the fill counter flushes. The wts bench relocks from every old
+  phase, with and without a swap, and checks every reader over its whole window
+  for the first crossing after the relock.
+- The first stage of the I2C synchronizer is three voted flops that are not
+  compared, because its copies may resolve a pin edge one cycle apart, so an
+  upset there is outvoted but not counted.
+- An upset in a captured link word or a delay line shows as a parity error of
+  that link and is counted in `CNT_LINK`.
+- The upset counters are checked only against bounds in the campaign, because
+  the testbench cannot attribute every flipped copy to its group.
+- The output-copy voters of aa_out are kept apart by being written around
+  their own copy, not by a kept cell, and the copy count of `make synth` does
+  not cover them.
+- `top_bank_i2c` loads only parts of each bank over I2C and the rest through
+  the testbench backdoor, because a whole bank takes about 18 million cycles.
+- The campaign's I2C traffic is sparse (about one transaction per 500
+  crossings), because the bus itself is slow.
+- The exponential stage's largest internal error is 2^-16.81, a little above
+  the budget of about 2^-17, although far inside the 2^-14 target.
+- The data pipelines of aa_l1 and aa_l23 carry no reset. They are rebuilt
+  from the phase within two crossings and are masked by the fill counter, and
+  their ReLU and accumulator-bound assertions are held off for two crossings
+  after power-up and after every phase jump.
