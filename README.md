@@ -54,8 +54,9 @@ and ABC, GCC and Python 3 with NumPy. The test command is
 make ci
 ```
 
-which runs lint, elab and formal side by side and then test. `.ci/run` checks
-the tools, installs NumPy if it is missing and calls `make ci`.
+which runs lint, elab and formal side by side and then test (about 19 minutes
+on 8 cores as measured with `.ci/run`). `.ci/run` checks the tools, installs
+NumPy if it is missing and calls `make ci`.
 
 | Target | What it does | In CI |
 |---|---|---|
@@ -94,17 +95,19 @@ Verilator 5.052.
 Each line names a missed target, a weakness or a part not built, with its
 reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
 
-- `top_campaign` fails. Its glitch draw is not aligned with the crossing grid,
-  so two glitches can land in one crossing, which the requirement's fault model
-  excludes and no triple sampling outvotes. One corrupted word in 3,000
-  crossings (crossing 3495 of seed 7) is not yet traced to that cause.
+- `top_campaign` fails: two of its 3,000 crossings (1350 and 1766 of test
+  seed 1) were corrupted under one upset and one glitch per crossing, and the
+  cause is not yet traced. The campaign's glitch draw is not aligned with the crossing
+  grid, so two glitches can land in one crossing, which the requirement's fault
+  model excludes and no triple sampling outvotes.
 - The full campaign of 200,000 crossings (`make campaign`) has not been run, so
   the upset and glitch target is not measured.
 - `top_upset_flops` fails. On the RTL before the control-state fixes, flips of
   single control flops of aa_rx, aa_l1, aa_l23 and aa_out corrupted output
-  words. On the current RTL the property checker of the triplicated register
-  still fires after flips of the disagreement path and of the reset and
-  synchronizer stages, and the run has not been read beyond that.
+  words. On the current RTL its first flip, of a reset synchronizer stage,
+  trips the packer checker's enable and copy-agreement assertions and the test
+  stops there, so the later flops are not reached. Whether the checker or the
+  design is wrong there is not yet traced.
 - `top_relock_bank` fails on the bank history property and the input window
   checks of aa_cal and aa_seed around relocks that move the phase, although no
   output word mismatched.
