@@ -87,7 +87,8 @@ Verilator 5.052.
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not run (CI runs a 3,000-crossing part, `make run-top_campaign`) | `make campaign` |
-| Clock | 560 MHz at the ASAP7 slow corner | not measured, no synthesis completed (see known issues) | `make synth` |
+| Clock | 560 MHz at the ASAP7 slow corner | not met before placement: worst slack -21,570 ps, set by an unbuffered voter output with 10,101 loads (see known issues); hold slack +71.9 ps | `make synth` (timing step run by hand, see known issues) |
+| Size | none stated | 2,166,708 cells, 152,502 flops, 235,768 um2 | `make synth` |
 | Formal proofs | every job proves | 7 of 7 jobs pass (bounds in the verification plan) | `make formal` |
 
 ## Known issues
@@ -115,11 +116,21 @@ reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
   after its m_valid decode glitches and packer copy upsets.
 - The scoreboard of `top_relock_bank` does not expect the output that a relock
   at old phase 13 still sends.
-- No synthesis has completed on the full design, so timing at 560 MHz, the
-  cell count and the copy count of `make synth` are unmeasured. The first
-  attempt failed in ABC's speed script while mapping layer one, and the second,
-  with ABC's area script, did not finish within the session. The parsing, timing
-  and copy-count steps of `make synth` were tried on a small design only.
+- `make synth` ran its synthesis step to the end once, on the tree before the
+  last merges of the control and network units (51 minutes, 4.9 GB), and then
+  failed its own check that the three reset synchronizers are separate:
+  synthesis merged them into one, so the netlist has a single reset
+  synchronizer buffered to all three trees. The synchronizer flops must be
+  kept like the copies of the protected registers. The timing step was then run
+  by hand with that check relaxed to get the figures in the table. They are
+  taken before placement with no buffering, so the worst path (-21,570 ps) is a
+  bank write request voter driving 10,101 loads and the total negative slack
+  (-1.5e9 ps) says little about logic depth. No timing repair was run, so the
+  clock target is unmeasured in any useful sense. The summary step of
+  `make synth` also failed on an unparsed line of the flow's cell report, so
+  the copy count of the protected registers was not obtained. The first
+  attempt, with ABC's speed script, failed while mapping layer one after 41
+  minutes.
 - `make coverage` has not completed a full run, so no line, branch or cover
   point figure exists for the block and the target is not in CI. The unit
   benches alone reached every line and all but one branch of the units they
