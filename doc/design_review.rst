@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked concrete cases through it. A second review of the plan
 added cases 15 to 18. Each of these failed on the plan as first written. Cases
-19 to 30 were found later in the RTL and in the upset campaign, and each names
+19 to 31 were found later in the RTL and in the upset campaign, and each names
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
@@ -63,7 +63,8 @@ of the form ``run-<name>``.
      - serious
      - Each copy is a kept leaf cell with its own reset tree, and ``make
        synth`` counts the flops of every copy in the netlist.
-     - make synth (copy count)
+     - make synth (copy count built; its first full run stopped before the
+       count)
    * - 7
      - A glitch on the input of a single output register was latched and held
        for the whole crossing.
@@ -257,3 +258,12 @@ of the form ``run-<name>``.
        class with a reason, gives the upset targets, and the campaign and a
        directed test flip all of them.
      - top_upset_flops, top_campaign
+   * - 31
+     - Synthesis merged the three identical reset synchronizers into one and
+       buffered it to all three reset trees, so one upset in it would reset
+       every copy of every protected register (case 11 again, in the netlist).
+       Found by the first complete run of make synth.
+     - serious
+     - none yet: the synchronizer flops must be kept like the protected
+       copies. Listed as a known issue.
+     - make synth (reset synchronizer check)
