@@ -28,7 +28,7 @@ def parse_stat(path):
     except ValueError:
         fail(f"{path} has no design hierarchy section")
     header = re.compile(r"^\s+(\+-+Count including submodules\.|\|\s+\+-Area including submodules\.|\|(\s+\|)?)\s*$")
-    counted = re.compile(r"^\s+(\d+|-)\s+([\d.]+|-)\s+(\S+(?: \S+)*)$")
+    counted = re.compile(r"^\s+(\d+|-)\s+([\d.]+(?:[eE][-+]?\d+)?|-)\s+(\S+(?: \S+)*)$")
     area = re.compile(r"^\s+Chip area for top module '\\aa_top': ([\d.]+)$")
     sequential = re.compile(r"^\s+of which used for sequential elements: ([\d.]+) \(([\d.]+)%\)$")
     blocks = 0

@@ -1,4 +1,7 @@
 // Reset synchronizer for one reset tree
+// Kept as its own cell so that synthesis cannot merge the three trees, which
+// share one input.
+(* keep_hierarchy *)
 module aa_reset_sync (
     input  wire clk,
     input  wire rst_in,
