@@ -30,7 +30,10 @@ module aa_ctl_chk (
   logic in_reset;
   logic settled;
 
-  assign in_reset = |rst_tree;
+  // Follow the voted reset, because a pulse on one reset tree is an upset that
+  // the other two copies outvote, and the checks must hold through it
+  assign in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                    (rst_tree[0] & rst_tree[2]);
 
   // Check nothing before the first reset, while registers hold their power-up values
   logic reset_seen;

@@ -224,15 +224,20 @@ module aa_out (
   assign packed_words = fill_done ? pack_next : {`AA_OUT_W{1'b0}};
 
   // Sample the packing logic three times, then load the output copies. Each
-  // copy decodes its own enables from its own phase copy, so one glitch on an
-  // enable disturbs one copy. The copies take the voted reset, because a pulse
-  // on one reset tree would otherwise clear one copy for a whole crossing and
-  // leave a glitch on another copy undefended.
+  // copy decodes its own enables from its own vote of the phase copies, so one
+  // glitch on an enable disturbs one copy, and an upset in one phase copy
+  // disturbs none. A decode of the raw phase copy would let that upset spoil
+  // one output copy while a glitch spoils another. The copies take the voted
+  // reset, because a pulse on one reset tree would otherwise clear one copy
+  // for a whole crossing and leave a glitch on another copy undefended.
   genvar copy;
   generate
     for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
       localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
       localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
+      wire [`AA_PHASE_W-1:0] phase_own;
+      wire [`AA_PHASE_W-1:0] phase_other_a;
+      wire [`AA_PHASE_W-1:0] phase_other_b;
       wire [`AA_PHASE_W-1:0] own_phase;
       wire                   stage_load;
       wire                   word_load;
@@ -243,9 +248,16 @@ module aa_out (
       reg  [  `AA_OUT_W-1:0] stage_reg;
       reg  [  `AA_OUT_W-1:0] word_reg;
 
-      assign own_phase  = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
+      // Vote the phase copies, written around the own copy so that synthesis
+      // keeps three voters
+      assign phase_own = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
+      assign phase_other_a = phase_copy[`AA_PHASE_W*((copy+1)%NUM_COPIES)+:`AA_PHASE_W];
+      assign phase_other_b = phase_copy[`AA_PHASE_W*((copy+2)%NUM_COPIES)+:`AA_PHASE_W];
+      assign own_phase = (phase_own & (phase_other_a | phase_other_b)) |
+                         (phase_other_a & phase_other_b);
+
       assign stage_load = (own_phase == PH_STAGE);
-      assign word_load  = (own_phase == PH_OUTREG);
+      assign word_load = (own_phase == PH_OUTREG);
       assign valid_next = (own_phase == PH_OUTREG);
 
       always @(posedge clk) begin
