@@ -33,7 +33,7 @@ module aa_rx (
   localparam integer HDR_BC_W = `AA_LW_BC_MSB - `AA_LW_BC_LSB + 1;
   localparam integer CELLS_W = `AA_LW_CELLS_MSB + 1;
   localparam integer STATE_W = `AA_NUM_LINKS + `AA_DELAYS_W;
-  localparam integer TAKEN_W = `AA_BC_W + 3 + `AA_NUM_LINKS;
+  localparam integer TAKEN_W = `AA_BC_W + 4 + `AA_NUM_LINKS;
   localparam integer ERRORS_W = 2 * `AA_NUM_LINKS;
   localparam integer UPSETS = 4;
 
@@ -46,13 +46,14 @@ module aa_rx (
   wire out_en;
 
   // Crossing fields taken with the words, held in three copies because they
-  // steer the misalignment state
+  // steer the misalignment state or come from the configuration
   wire [TAKEN_W-1:0] taken_d;
   wire [TAKEN_W-1:0] taken_q;
   wire [`AA_BC_W-1:0] bc_reg;
   wire bc0_reg;
   wire synced_reg;
   wire clear_reg;
+  wire pattern_reg;
   wire [`AA_NUM_LINKS-1:0] masked_reg;
   wire [UPSETS-1:0] mismatch;
 
@@ -69,11 +70,11 @@ module aa_rx (
 
   // Per-link results
   wire [`AA_NUM_LINKS-1:0] substituted;
+  wire any_substituted;
   wire [`AA_NUM_LINKS-1:0] parity_err;
   wire [`AA_NUM_LINKS-1:0] bc_err;
   wire [`AA_NUM_LINKS-1:0] bad;
   wire [`AA_CODES_W-1:0] codes_next;
-  reg [`AA_NUM_LINKS-1:0] substituted_reg;
   wire [ERRORS_W-1:0] errors_q;
   wire [`AA_NUM_LINKS-1:0] parity_err_reg;
   wire [`AA_NUM_LINKS-1:0] bc_err_reg;
@@ -98,7 +99,12 @@ module aa_rx (
 
   // Take the crossing fields
   assign taken_d = {
-    xs_bc, xs_cmd_bc0, xs_bc_synced, xs_cmd_resync | xs_cmd_link_reset, cfg_link_mask
+    xs_bc,
+    xs_cmd_bc0,
+    xs_bc_synced,
+    xs_cmd_resync | xs_cmd_link_reset,
+    any_substituted,
+    cfg_link_mask
   };
 
   aa_tmr_reg #(
@@ -112,13 +118,7 @@ module aa_rx (
       .mismatch(mismatch[1])
   );
 
-  assign {bc_reg, bc0_reg, synced_reg, clear_reg, masked_reg} = taken_q;
-
-  always @(posedge clk) begin
-    if (select_en) begin
-      substituted_reg <= substituted;
-    end
-  end
+  assign {bc_reg, bc0_reg, synced_reg, clear_reg, pattern_reg, masked_reg} = taken_q;
 
   genvar link;
   generate
@@ -192,6 +192,8 @@ module aa_rx (
     end
   endgenerate
 
+  assign any_substituted = |substituted;
+
   // Hold the link errors in three copies, because they feed the link counters
   aa_tmr_reg #(
       .WIDTH(ERRORS_W)
@@ -229,7 +231,7 @@ module aa_rx (
                         `AA_XST_LINK_ERR) |
                        ({{(`AA_XST_W - 1) {1'b0}}, |misaligned_q} << `AA_XST_MISALIGNED) |
                        ({{(`AA_XST_W - 1) {1'b0}}, bc0_reg} << `AA_XST_BC0) |
-                       ({{(`AA_XST_W - 1) {1'b0}}, |substituted_reg} << `AA_XST_TEST_PATTERN);
+                       ({{(`AA_XST_W - 1) {1'b0}}, pattern_reg} << `AA_XST_TEST_PATTERN);
 
   always @(posedge clk) begin
     if (out_en) begin
