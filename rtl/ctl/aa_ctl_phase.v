@@ -163,7 +163,7 @@ module aa_ctl_phase (
   aa_or_tree #(
       .WIDTH(`AA_PHASE_W),
       .FANIN(PHASE_COMPARE_FANIN)
-  ) u_phase_compare (
+  ) u_compare (
       .clk(clk),
       .d  (phase_disagree),
       .q  (upset[0])
