@@ -23,6 +23,7 @@ module aa_cal_chk (
 
   logic [1:0] settle;
   logic [`AA_PHASE_W-1:0] last_phase;
+  logic phase_jumped;
   int regular;
   logic settled;
   logic primed;
@@ -45,7 +46,13 @@ module aa_cal_chk (
   end
 
   assign settled = (settle == 2'd3);
-  assign primed  = settled && (regular >= PRIME_CYCLES);
+  assign primed = settled && (regular >= PRIME_CYCLES);
+
+  // In the relock cycle the units still run on the old phase, so a stage that
+  // loads there shows its change in the first cycle after the jump. That load
+  // belongs to a crossing that is flushed.
+  assign phase_jumped = (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 :
+                                   last_phase + 1'b1));
 
   // Add the energies
   always_comb begin
@@ -63,11 +70,11 @@ module aa_cal_chk (
       phase
   ) == PH_OUT);
 
-  // The receiver record holds through the window
+  // The receiver record holds through the window, relocks aside
   a_input_window :
   assert property (@(posedge clk) disable iff (!settled) !$stable(
       {rx_codes, rx_link_bad, rx_bc, rx_status}
-  ) |-> phase == PH_FIRST);
+  ) && !phase_jumped |-> phase == PH_FIRST);
 
   // The total is the sum of the cells
   a_total :

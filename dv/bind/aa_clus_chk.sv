@@ -38,6 +38,7 @@ module aa_clus_chk (
 
   logic [1:0] settle;
   logic [`AA_PHASE_W-1:0] last_phase;
+  logic phase_jumped;
   int regular;
   logic settled;
   logic primed;
@@ -63,6 +64,12 @@ module aa_clus_chk (
 
   assign settled = (settle == 2'd3);
   assign primed = settled && (regular >= PRIME_CYCLES);
+
+  // In the relock cycle the units still run on the old phase, so a stage that
+  // loads there shows its change in the first cycle after the jump. That load
+  // belongs to a crossing that is flushed.
+  assign phase_jumped = (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 :
+                                   last_phase + 1'b1));
 
   // Add the cluster sums and the unclustered energy
   assign balance = WIDE_W'(clus_sum[0+:`AA_SUM_W]) + WIDE_W'(clus_sum[`AA_SUM_W+:`AA_SUM_W]) +
@@ -112,11 +119,11 @@ module aa_clus_chk (
       phase
   ) == PH_OUT);
 
-  // The seed record holds through the window
+  // The seed record holds through the window, relocks aside
   a_input_window :
   assert property (@(posedge clk) disable iff (!settled) !$stable(
       {seed_idx, seed_valid, seed_energy, seed_sat, seed_total, seed_link_bad, seed_bc, seed_status}
-  ) |-> phase == PH_FIRST);
+  ) && !phase_jumped |-> phase == PH_FIRST);
 
   // A cell is in at most one cluster
   a_one_owner :

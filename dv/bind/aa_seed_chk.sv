@@ -27,6 +27,7 @@ module aa_seed_chk (
 
   logic [1:0] settle;
   logic [`AA_PHASE_W-1:0] last_phase;
+  logic phase_jumped;
   int regular;
   logic settled;
   logic primed;
@@ -50,7 +51,13 @@ module aa_seed_chk (
   end
 
   assign settled = (settle == 2'd3);
-  assign primed  = settled && (regular >= PRIME_CYCLES);
+  assign primed = settled && (regular >= PRIME_CYCLES);
+
+  // In the relock cycle the units still run on the old phase, so a stage that
+  // loads there shows its change in the first cycle after the jump. That load
+  // belongs to a crossing that is flushed.
+  assign phase_jumped = (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 :
+                                   last_phase + 1'b1));
 
   // Look up the seed energies
   always_comb begin
@@ -68,11 +75,11 @@ module aa_seed_chk (
       phase
   ) == PH_OUT);
 
-  // The calibration record holds through the window
+  // The calibration record holds through the window, relocks aside
   a_input_window :
   assert property (@(posedge clk) disable iff (!settled) !$stable(
       {cal_energy, cal_sat, cal_total, cal_link_bad, cal_bc, cal_status}
-  ) |-> phase == PH_FIRST);
+  ) && !phase_jumped |-> phase == PH_FIRST);
 
   // Seeds are packed, ranked and non-zero
   for (genvar k = 0; k < `AA_NUM_CLUS; k++) begin : g_slot
