@@ -106,6 +106,13 @@ zero words with ``m_valid`` high. Crossings from the relock on are sent
 normally. A resync at phase 0 does not move the phase and leaves the fill
 counter alone. ``STATUS.FILL_DONE`` is set once the counter has reached ten.
 
+In the relock cycle every unit still follows the old phase, because the phase
+register takes the new value at the end of that cycle. A pipeline stage that
+loads at the old phase in the relock cycle therefore loads for a crossing that
+started before the relock, and its change shows in the first cycle after the
+jump. Those crossings are flushed, so nothing they compute reaches a valid
+output or a counter.
+
 Link input
 ----------
 
@@ -414,11 +421,13 @@ cycle 139, each from its own staging copy, and ``m_data`` is their bitwise
 majority. While the fill is incomplete the packing logic gives four zero
 words, and each staging copy samples the fill state at its own edge.
 
-Copy *k* (0, 1 or 2) decodes its staging enable, its output enable and its
-copy of ``m_valid`` from copy *k* of the phase register. Between loads each
-output register is rewritten from its own majority of the three output
-registers, and each ``m_valid`` copy is rewritten every cycle from its own
-decode.
+Copy *k* (0, 1 or 2) votes the three copies of the phase register with a voter
+of its own and decodes its staging enable, its output enable and its copy of
+``m_valid`` from that vote. An upset in one phase copy is therefore outvoted in
+every decoder and spoils no output copy, and a glitch in one decoder spoils only
+its own copy. Between loads each output register is rewritten from its own
+majority of the three output registers, and each ``m_valid`` copy is rewritten
+every cycle from its own decode.
 
 ======================  =====================  ===========================================
 Register                Loads at the end of    From
@@ -427,7 +436,7 @@ result registers        129 to 132             aa_exp results, sideband, order a
 staging copy *k*        136 + *k*              packing logic
 output register *k*     139                    staging copy *k*
 output register *k*     all other cycles       majority of the three output registers
-``m_valid`` copy *k*    every cycle            phase copy *k* equal to 13
+``m_valid`` copy *k*    every cycle            own phase vote of copy *k* equal to 13
 ======================  =====================  ===========================================
 
 A single-cycle glitch on the packing logic, on one staging copy or its enable,
@@ -640,7 +649,9 @@ and status) and sideband carried with them. An upset in data can corrupt only
 the crossing that holds it, so data is held once. Control is every other flop:
 configuration, counters, FSMs, lock and fill state, the phase, the command and
 strobe decisions, holding registers and pointers, and event flops that feed
-counters.
+counters. Counters 16 to 24 take their events from the result registers of the
+sent crossing, which are data, so an upset there can change the count of that
+crossing together with its words and nothing beyond it.
 
 Every control flop is held in three copies, and each copy is rewritten at every
 clock edge from its own majority voter, so a single upset is outvoted at once
@@ -650,7 +661,8 @@ phase (the load enables of the pipeline stages), it is decoded and not stored.
 A flop of data that steers control state is held as control. In aa_rx the BC,
 commands and link mask taken with a crossing, and the per-link error flags, are
 triplicated because they update the misalignment state and the link counters
-beyond the crossing. The delay lines and the captured link words stay data,
+beyond the crossing. The test-pattern flag of the crossing is taken with them,
+because it comes from configuration and not from the link words. The delay lines and the captured link words stay data,
 because a single upset in a word shows as a parity error of that link in one
 crossing, which leaves the misalignment state alone.
 
@@ -675,8 +687,8 @@ CTL       phase copies, strobe and command decisions, BC and fill counters, lock
 ========  ===============================================================================
 
 The three copies of the phase register are also brought out one by one
-(``phase_copy`` of aa_ctl), so that a unit can decode per-copy enables from
-them.
+(``phase_copy`` of aa_ctl), so that a unit can vote them once per copy and
+decode per-copy enables from its own vote.
 
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
 register, so an upset in one reset synchronizer resets one copy, which the other
@@ -763,7 +775,10 @@ phase 6.
 
 Each bank section is read by one unit inside one window of at most fourteen
 cycles. During the window the section bus carries the bank of the crossing
-that the window serves.
+that the window serves. This holds for every crossing started at or after the
+last lock or relock. In the relock cycle and the cycle after it the section
+buses may still follow the old phase, which affects only crossings started
+before the relock, whose outputs are flushed.
 
 ==============================  ==========
 Section bus                     Window
