@@ -92,7 +92,7 @@ module aa_out (
   wire [              `AA_OUT_W-1:0] word1;
   wire [              `AA_OUT_W-1:0] word2;
   wire [             NUM_COPIES-1:0] valid_copy;
-  reg                                valid_mismatch_reg;
+  wire                               valid_disagree;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
   // until the lock, so the output decodes need no lock term.
@@ -309,12 +309,19 @@ module aa_out (
   assign m_valid = (valid_copy[0] & valid_copy[1]) | (valid_copy[1] & valid_copy[2]) |
                    (valid_copy[0] & valid_copy[2]);
 
-  // Compare the valid copies, one event per cycle of disagreement
-  always @(posedge clk) begin
-    valid_mismatch_reg <= (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
-  end
+  // Compare the valid copies in two registered levels, like a protection cell,
+  // so that every control group reports a disagreement with the same latency
+  assign valid_disagree = (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
 
-  assign out_upset = valid_mismatch_reg;
+  aa_or_tree #(
+      .WIDTH (1),
+      .FANIN (1),
+      .LEVELS(2)
+  ) u_compare (
+      .clk(clk),
+      .d  (valid_disagree),
+      .q  (out_upset)
+  );
 
   // Report the sent crossing to the counters from the voted header
   assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
