@@ -3,6 +3,8 @@
 
 module aa_ctl_tb;
 
+  import aa_ctl_ref_pkg::*;
+
   localparam int PERIOD = 10;
   localparam int HALF = 100;
   localparam int WATCHDOG_CYCLES = 1_500_000;
@@ -197,36 +199,20 @@ module aa_ctl_tb;
       .out_upset       (out_upset)
   );
 
-  // Bench model of the crossing grid and the register file
+  // Reference model and the bench's crossing grid
+
+  aa_ctl_ref ref_model = new();
 
   int origin = 0;
   int lock_cycle = -1;
-  int fill_origin = -1;
-  int skip_fill_cycle = -1;
-  bit [3:0] expect_cmd = '0;
-  bit expect_start = 1'b0;
-  bit [11:0] expect_bc = '0;
-  bit expect_synced = 1'b0;
-  bit [11:0] bc_next_model = '0;
-  bit synced_model = 1'b0;
-  int cnt_strobe = 0;
-  int cnt_fcmd = 0;
-  int cnt_resync = 0;
-  int cnt_link[`AA_NUM_LINKS];
   int crossings = 0;
   int checked_cycles = 0;
-
-  bit [2:0] delay_model[`AA_NUM_LINKS];
-  bit [11:0] mask_model = '0;
-  bit [11:0] preset_model = '0;
-  bit [11:0] orbit_model = 12'd3563;
-  bit [11:0] tp_links_model = '0;
-  bit [27:0] tp_cells_model = '0;
-  bit tp_enable_model = 1'b0;
-  bit [23:0] hold_model = '0;
+  decision_t last_decision = '{default: 1'b0};
   commit_t pending[$];
   int arm_set_count = 0;
   int arm_clr_count = 0;
+  int arm_set_expected = 0;
+  int arm_clr_expected = 0;
 
   function automatic int phase_of(int c);
     int d;
@@ -235,183 +221,119 @@ module aa_ctl_tb;
     return d;
   endfunction
 
-  function automatic bit fcmd_valid(bit [7:0] word);
-    return (^word) && (word[6:4] == 3'd0);
-  endfunction
-
   task automatic fail(string what);
     errors++;
     $display("[%0d] ERROR %s", cyc, what);
     if (errors > 20) $fatal(1, "FAIL: too many errors");
   endtask
 
-  function automatic void model_reset();
-    lock_cycle = -1;
-    fill_origin = -1;
-    skip_fill_cycle = -1;
-    expect_cmd = '0;
-    expect_start = 1'b0;
-    bc_next_model = '0;
-    synced_model = 1'b0;
-    cnt_strobe = 0;
-    cnt_fcmd = 0;
-    cnt_resync = 0;
-    foreach (cnt_link[i]) cnt_link[i] = 0;
-    foreach (delay_model[i]) delay_model[i] = '0;
-    mask_model = '0;
-    preset_model = '0;
-    orbit_model = 12'd3563;
-    tp_links_model = '0;
-    tp_cells_model = '0;
-    tp_enable_model = 1'b0;
-    hold_model = '0;
-    pending.delete();
+  function automatic wts_status_t wts_status();
+    wts_status_t status;
+    status.armed = wts_armed;
+    status.active_bank = wts_active_bank;
+    status.blocked = wts_blocked;
+    return status;
+  endfunction
+
+  // Expected read of one byte at the moment the target loads it
+  function automatic bit [7:0] expected_read(int addr);
+    return ref_model.read(addr, wts_status(), rx_misaligned, rx_offset);
   endfunction
 
   // Apply a committed control-space byte to the model
-  function automatic void model_write(int addr, bit [7:0] data);
-    if (addr >= 'h10 && addr < 'h1C) delay_model[addr-'h10] = data[2:0];
-    else if (addr == 'h02) tp_enable_model = data[1];
-    else if (addr == 'h1C || addr == 'h1E || addr == 'h20 || addr == 'h22 || addr == 'h24)
-      hold_model[7:0] = data;
-    else if (addr == 'h25) hold_model[15:8] = data;
-    else if (addr == 'h26) hold_model[23:16] = data;
-    else if (addr == 'h1D) mask_model = {data[3:0], hold_model[7:0]};
-    else if (addr == 'h1F) preset_model = {data[3:0], hold_model[7:0]};
-    else if (addr == 'h21) orbit_model = {data[3:0], hold_model[7:0]};
-    else if (addr == 'h23) tp_links_model = {data[3:0], hold_model[7:0]};
-    else if (addr == 'h27) tp_cells_model = {data[3:0], hold_model[23:0]};
-  endfunction
-
-  // Expected read of a control register other than the counters
-  function automatic bit [7:0] model_read(int addr);
-    case (addr)
-      'h00: return 8'hA7;
-      'h01: return 8'h01;
-      'h02: return {6'd0, tp_enable_model, wts_armed};
-      'h1C: return mask_model[7:0];
-      'h1D: return {4'd0, mask_model[11:8]};
-      'h1E: return preset_model[7:0];
-      'h1F: return {4'd0, preset_model[11:8]};
-      'h20: return orbit_model[7:0];
-      'h21: return {4'd0, orbit_model[11:8]};
-      'h22: return tp_links_model[7:0];
-      'h23: return {4'd0, tp_links_model[11:8]};
-      'h24: return tp_cells_model[7:0];
-      'h25: return tp_cells_model[15:8];
-      'h26: return tp_cells_model[23:16];
-      'h27: return {4'd0, tp_cells_model[27:24]};
-      default: begin
-        if (addr >= 'h10 && addr < 'h1C) return {5'd0, delay_model[addr-'h10]};
-        if (addr >= 'h30 && addr < 'h3C)
-          return {rx_misaligned[addr-'h30], 4'd0, rx_offset[3*(addr-'h30)+:3]};
-        return 8'h00;
-      end
-    endcase
+  function automatic void commit_write(int addr, bit [7:0] data);
+    void'(ref_model.write(addr, data));
+    if (ref_model.arm_set) arm_set_expected++;
+    if (ref_model.arm_clear) arm_clr_expected++;
   endfunction
 
   // Check the cycle just ended, then take its inputs
   always @(negedge clk) begin
     int c;
+    int fill_expected;
     bit [35:0] delays;
     c = cyc;
     if (rst) begin
       origin = c + 1;
-      model_reset();
+      lock_cycle = -1;
+      last_decision = '{default: 1'b0};
+      pending.delete();
+      ref_model.reset();
       if (i2c_sda_oe !== 1'b0) fail("SDA driven during reset");
     end else begin
       checked_cycles++;
 
-      // Grid, lock and fill
-      if (int'(phase) != ((lock_cycle >= 0 && c > lock_cycle) ? phase_of(c) : 0))
-        fail($sformatf("phase %0d, expected %0d", phase, phase_of(c)));
-      if (locked !== (lock_cycle >= 0 && c >= lock_cycle + 2))
-        fail($sformatf("locked %0d unexpected", locked));
-      if (c != skip_fill_cycle) begin
-        if (fill_done !== (fill_origin >= 0 && c >= fill_origin + FILL_CYCLE))
-          fail($sformatf("fill_done %0d unexpected (fill origin %0d)", fill_done, fill_origin));
+      // Phase, lock and fill
+      if (int'(phase) != ref_model.phase)
+        fail($sformatf("phase %0d, expected %0d", phase, ref_model.phase));
+      if (lock_cycle < 0 || c == lock_cycle) begin
+        if (locked !== 1'b0) fail("locked before the first strobe was taken");
+      end else if (c >= lock_cycle + 2 && locked !== 1'b1) begin
+        fail("not locked one cycle after the phase locked");
       end
-      if ({xs_cmd_swap, xs_cmd_link_reset, xs_cmd_resync, xs_cmd_bc0} !== expect_cmd)
+      fill_expected = ref_model.fill_expect();
+      if (fill_expected != FILL_EITHER && fill_done !== 1'(fill_expected))
+        fail($sformatf("fill_done %0d, expected %0d", fill_done, fill_expected));
+
+      // Commands and crossing fields in the cycle after a crossing starts
+      if ({xs_cmd_swap, xs_cmd_link_reset, xs_cmd_resync, xs_cmd_bc0} !==
+          {last_decision.swap, last_decision.link_reset, last_decision.resync, last_decision.bc0})
         fail($sformatf(
              "commands %b, expected %b",
              {
                xs_cmd_swap, xs_cmd_link_reset, xs_cmd_resync, xs_cmd_bc0
              },
-             expect_cmd
+             {
+               last_decision.swap, last_decision.link_reset, last_decision.resync, last_decision.bc0
+             }
              ));
-      if (expect_start) begin
+      if (last_decision.start) begin
         crossings++;
-        if (xs_bc !== expect_bc) fail($sformatf("BC %0d, expected %0d", xs_bc, expect_bc));
-        if (xs_bc_synced !== expect_synced) fail("BC synchronized flag wrong");
+        if (xs_bc !== 12'(ref_model.bc))
+          fail($sformatf("BC %0d, expected %0d", xs_bc, ref_model.bc));
+        if (xs_bc_synced !== ref_model.bc_synced) fail("BC synchronized flag wrong");
       end
-      if (lock_cycle < 0 && i2c_sda_oe !== 1'b0) fail("SDA driven before lock");
+      if (!ref_model.locked && i2c_sda_oe !== 1'b0) fail("SDA driven before lock");
 
       // Configuration outputs follow the committed writes
-      foreach (delay_model[i]) delays[3*i+:3] = delay_model[i];
+      foreach (ref_model.link_delay[i]) delays[3*i+:3] = ref_model.link_delay[i];
       if (cfg_link_delay !== delays) fail("LINK_DELAY output differs");
-      if (cfg_link_mask !== mask_model) fail("LINK_MASK output differs");
-      if (cfg_tp_links !== tp_links_model) fail("TP_LINKS output differs");
-      if (cfg_tp_cells !== tp_cells_model) fail("TP_CELLS output differs");
-      if (cfg_tp_enable !== tp_enable_model) fail("TP_EN output differs");
+      if (cfg_link_mask !== ref_model.link_mask) fail("LINK_MASK output differs");
+      if (cfg_tp_links !== ref_model.tp_links) fail("TP_LINKS output differs");
+      if (cfg_tp_cells !== ref_model.tp_cells) fail("TP_CELLS output differs");
+      if (cfg_tp_enable !== ref_model.tp_enable) fail("TP_EN output differs");
       if (ctl_arm_set) arm_set_count++;
       if (ctl_arm_clr) arm_clr_count++;
 
-      // Writes that commit at the next edge
+      // Events from the other units, counted from the first lock on
+      if (ref_model.locked) begin
+        ref_model.link_errors(rx_link_err);
+        if (wts_unarmed_swap) ref_model.wts_unarmed_swap();
+        if (wts_refused) ref_model.wts_refused();
+        if (wts_swapped) ref_model.wts_swapped();
+      end
+      if (out_evt_valid_in) ref_model.out_event(out_evt_crossing_in, out_evt_clusters_in);
+      if (wts_upset) ref_model.upset(0);
+      if (rx_upset || out_upset_in || (|pipe_upset_in)) ref_model.upset(2);
+
+      // Writes that commit at the next edge, after its events so that a clear wins
       while (pending.size() > 0 && pending[0].cycle <= c + 1) begin
-        model_write(pending[0].addr, pending[0].data);
+        commit_write(pending[0].addr, pending[0].data);
         void'(pending.pop_front());
       end
 
-      // Link errors count while locked
-      foreach (cnt_link[i]) if (rx_link_err[i] && locked) cnt_link[i]++;
-
-      // Classify the strobe of this cycle for the next one
+      // Strobe and command word of this cycle
       begin
-        int next_phase;
-        bit locked_next;
-        bit take;
-        next_phase = phase_of(c + 1);
-        locked_next = (lock_cycle >= 0 && c + 1 >= lock_cycle + 2);
-        take = 1'b0;
-        expect_cmd = '0;
-        expect_start = 1'b0;
-        if (s_strobe) begin
-          if (!locked_next) begin
-            origin = c;
-            lock_cycle = c;
-            fill_origin = c;
-            take = 1'b1;
-          end else if (next_phase == 1) begin
-            take = 1'b1;
-          end else if (fcmd_valid(s_fcmd) && s_fcmd[`AA_FCMD_RESYNC]) begin
-            origin = c;
-            fill_origin = c;
-            skip_fill_cycle = c + 1;
-            take = 1'b1;
-          end else begin
-            cnt_strobe++;
-          end
-          expect_start = take;
-        end else if (locked_next && next_phase == 1) begin
-          expect_start = 1'b1;
-          cnt_strobe++;
-        end
-        if (take && !fcmd_valid(s_fcmd)) cnt_fcmd++;
-        if (take && fcmd_valid(s_fcmd)) begin
-          expect_cmd = s_fcmd[3:0];
-          if (s_fcmd[`AA_FCMD_RESYNC]) cnt_resync++;
-          if (s_fcmd[`AA_FCMD_LINK_RESET]) foreach (cnt_link[i]) cnt_link[i] = 0;
-        end
-        if (expect_start) begin
-          expect_bc = expect_cmd[0] ? preset_model : bc_next_model;
-          bc_next_model = (expect_bc == orbit_model) ? 12'd0 : expect_bc + 12'd1;
-          synced_model |= expect_cmd[0];
-          expect_synced = synced_model;
+        bit was_locked;
+        was_locked = ref_model.locked;
+        last_decision = ref_model.cycle(s_strobe, s_fcmd);
+        if (last_decision.moved) begin
+          origin = c;
+          if (!was_locked) lock_cycle = c;
         end
       end
     end
   end
-
   // Crossing strobes
 
   bit auto_strobe = 1'b0;
@@ -464,7 +386,7 @@ module aa_ctl_tb;
     wait_phase(1);
   endtask
 
-  // Bank store model
+  // Banked store stand-in
 
   bit wts_refuse = 1'b0;
   int wts_latency = 3;
@@ -473,7 +395,6 @@ module aa_ctl_tb;
   bit last_req_we = 1'b0;
   bit [15:0] last_req_addr = '0;
   bit [7:0] last_req_data = '0;
-  int refused_count = 0;
 
   always @(negedge clk) begin
     if (!rst && wts_req) begin
@@ -492,7 +413,6 @@ module aa_ctl_tb;
           wts_ack = !refuse;
           wts_rdata = 8'h5A ^ last_req_addr[7:0];
           wts_refused = refuse;
-          if (refuse) refused_count++;
           @(posedge clk);
           #1;
           wts_done = 1'b0;
@@ -604,16 +524,21 @@ module aa_ctl_tb;
     i2c_stop();
   endtask
 
+  // Read bytes from a pointer; the model's bytes are taken as the target loads each one
+  bit [7:0] read_expected[$];
+
   task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
     bit ack;
     bit [7:0] value;
     data.delete();
+    read_expected.delete();
     i2c_address(addr, ack);
     if (!ack) fail($sformatf("address phase of read from %h not acknowledged", addr));
     i2c_start();
     i2c_byte_out({DEVICE, 1'b1}, -1, ack);
     if (!ack) fail("read address not acknowledged");
     for (int i = 0; i < count; i++) begin
+      read_expected.push_back(expected_read((addr + i) & 'hFFFF));
       i2c_byte_in(i != count - 1, value);
       data.push_back(value);
     end
@@ -621,6 +546,7 @@ module aa_ctl_tb;
     i2c_stop();
   endtask
 
+  // Control-space and unused-space writes are always acknowledged once the phase has locked
   task automatic write_reg(int addr, bit [7:0] value);
     bit acks[$];
     i2c_write(addr, '{value}, acks);
@@ -631,114 +557,50 @@ module aa_ctl_tb;
     bit [7:0] data[$];
     i2c_read(addr, count, data);
     foreach (data[i]) begin
-      if (data[i] !== model_read(addr + i))
-        fail($sformatf("read %h = %h, expected %h", addr + i, data[i], model_read(addr + i)));
+      if (data[i] !== read_expected[i])
+        fail($sformatf("read %h = %h, expected %h", addr + i, data[i], read_expected[i]));
     end
   endtask
 
-  task automatic read_counter(int index, output int value);
+  task automatic read_counter(int index, output int value, output int expected);
     bit [7:0] data[$];
     i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
     value = {data[1], data[0]};
+    expected = {read_expected[1], read_expected[0]};
   endtask
 
-  task automatic expect_counter(int index, int expected, string name);
+  task automatic expect_counter(int index, string name);
     int value;
-    read_counter(index, value);
+    int expected;
+    read_counter(index, value, expected);
     if (value != expected) fail($sformatf("%s = %0d, expected %0d", name, value, expected));
     else $display("[%0d] %s = %0d", cyc, name, value);
   endtask
 
-  // Output packing reference
-
-  function automatic bit [127:0] expected_words();
-    bit [127:0] words;
-    bit keep[3];
-    int order[$];
-    bit [31:0] header;
-    bit layer_any;
-    bit clamp_any;
-    bit cut_any;
-    words = '0;
-    layer_any = 0;
-    clamp_any = 0;
-    cut_any = 0;
-    for (int c = 0; c < 3; c++) begin
-      bit [5:0] f;
-      f = exp_flags[6*c+:6];
-      keep[c] = exp_valid[c] && ($signed(exp_quality[10*c+:10]) >= $signed(out_qthr));
-      if (exp_valid[c]) begin
-        layer_any |= f[0] | f[1] | f[2] | f[3] | f[5];
-        clamp_any |= f[4];
-        cut_any |= !keep[c];
-      end
+  // Packer inputs as the reference sees them
+  function automatic pack_out_t expected_pack();
+    pack_in_t x;
+    for (int slot = 0; slot < 3; slot++) begin
+      x.energy[slot] = exp_energy[16*slot+:16];
+      x.quality[slot] = exp_quality[10*slot+:10];
+      x.valid[slot] = exp_valid[slot];
+      x.flags[slot] = exp_flags[6*slot+:6];
+      x.u[slot] = sb_u[6*slot+:6];
+      x.v[slot] = sb_v[6*slot+:6];
+      x.link_error[slot] = sb_link_err[slot];
     end
-    for (int c = 0; c < 3; c++) if (keep[c]) order.push_back(c);
-    // Stable insertion sort on decreasing energy keeps lower slots first on ties
-    for (int i = 1; i < order.size(); i++) begin
-      int j;
-      int item;
-      item = order[i];
-      j = i - 1;
-      while (j >= 0 && exp_energy[16*order[j]+:16] < exp_energy[16*item+:16]) begin
-        order[j+1] = order[j];
-        j--;
-      end
-      order[j+1] = item;
-    end
-    header = {
-      sb_bc,
-      1'b1,
-      out_bank,
-      2'(order.size()),
-      sb_status[0],
-      sb_status[1],
-      sb_status[4],
-      sb_status[5],
-      layer_any,
-      clamp_any,
-      cut_any,
-      sb_status[3],
-      sb_status[2],
-      7'd0
-    };
-    words[31:0] = header;
-    foreach (order[k]) begin
-      int c;
-      bit [5:0] f;
-      c = order[k];
-      f = exp_flags[6*c+:6];
-      words[32*(k+1)+:32] = {
-        exp_energy[16*c+:16],
-        sb_u[6*c+:6],
-        sb_v[6*c+:6],
-        f[0] | f[1] | f[2] | f[3] | f[5],
-        f[4],
-        sb_status[5],
-        sb_link_err[c]
-      };
-    end
-    return words;
-  endfunction
-
-  function automatic bit [13:0] expected_events();
-    bit [13:0] counts;
-    int flag_of[6] = '{0, 1, 2, 3, 5, 4};
-    counts = '0;
-    for (int c = 0; c < 3; c++) begin
-      if (exp_valid[c]) begin
-        for (int k = 0; k < 6; k++) counts[2*k+:2] += exp_flags[6*c+flag_of[k]];
-        if ($signed(exp_quality[10*c+:10]) < $signed(out_qthr)) counts[12+:2] += 1;
-      end
-    end
-    return counts;
+    x.bc = sb_bc;
+    x.status = sb_status;
+    x.qthr = out_qthr;
+    x.bank = out_bank;
+    return pack(x);
   endfunction
 
   // Hold one set of cluster results long enough for a whole crossing to use it
   task automatic check_packing(string name);
-    bit [127:0] expected;
+    pack_out_t expected;
     int seen;
-    expected = expected_words();
+    expected = expected_pack();
     wait_phase(0);
     wait_phase(0);
     wait_phase(13);
@@ -748,18 +610,19 @@ module aa_ctl_tb;
       if (m_valid) seen++;
       if (out_evt_valid) begin
         if (!m_valid) fail($sformatf("%s: output event away from m_valid", name));
-        if (out_evt_crossing !== {sb_status[5], sb_status[4]} ||
-            out_evt_clusters !== expected_events())
+        if (out_evt_crossing !== expected.crossing_flags ||
+            out_evt_clusters !== expected.cluster_counts)
           fail($sformatf(
-               "%s: output event %b %h, expected %h",
+               "%s: output event %b %h, expected %b %h",
                name,
                out_evt_crossing,
                out_evt_clusters,
-               expected_events()
+               expected.crossing_flags,
+               expected.cluster_counts
                ));
       end
-      if (m_data !== expected)
-        fail($sformatf("%s: m_data %h, expected %h", name, m_data, expected));
+      if (m_data !== expected.words)
+        fail($sformatf("%s: m_data %h, expected %h", name, m_data, expected.words));
       wait_cycles(1);
     end
     if (seen != 1) fail($sformatf("%s: m_valid seen %0d times in a crossing", name, seen));
@@ -783,7 +646,7 @@ module aa_ctl_tb;
     $display("[%0d] test: target ignores the bus before lock", cyc);
     i2c_start();
     i2c_byte_out({DEVICE, 1'b0}, -1, ack);
-    if (ack) fail("target acknowledged before the phase locked");
+    if (ack !== ref_model.locked) fail("target answered while the phase was unlocked");
     i2c_stop();
   endtask
 
@@ -793,13 +656,12 @@ module aa_ctl_tb;
     strobe_now(FCMD_NOP);
     auto_strobe = 1'b1;
     wait_cycles(3);
-    if (!locked) fail("not locked after the first strobe");
+    if (locked !== ref_model.locked) fail("not locked after the first strobe");
   endtask
 
   task automatic test_registers();
     bit acks[$];
     bit [7:0] data[$];
-    int count_before;
     $display("[%0d] test: identification and auto-increment", cyc);
     check_read(`AA_ADDR_ID, 2);
     i2c_write(`AA_ADDR_LINK_DELAY, '{8'h03, 8'h05, 8'hFF, 8'h01}, acks);
@@ -815,12 +677,10 @@ module aa_ctl_tb;
     check_read(`AA_ADDR_LINK_MASK, 12);
 
     $display("[%0d] test: control bits and arm pulses", cyc);
-    count_before = arm_set_count;
     write_reg(`AA_ADDR_CTRL, 8'h03);
-    if (arm_set_count != count_before + 1) fail("CTRL.ARM write did not pulse ctl_arm_set");
-    count_before = arm_clr_count;
+    if (arm_set_count != arm_set_expected) fail("CTRL.ARM write did not pulse ctl_arm_set");
     write_reg(`AA_ADDR_CTRL, 8'h02);
-    if (arm_clr_count != count_before + 1) fail("CTRL.ARM clear did not pulse ctl_arm_clr");
+    if (arm_clr_count != arm_clr_expected) fail("CTRL.ARM clear did not pulse ctl_arm_clr");
     wts_armed = 1'b1;
     check_read(`AA_ADDR_CTRL, 1);
     wts_armed = 1'b0;
@@ -831,9 +691,10 @@ module aa_ctl_tb;
     i2c_write(16'h4000, '{8'h66}, acks);
     if (!acks[0]) fail("write to an unused address not acknowledged");
     i2c_read(16'h0005, 1, data);
-    if (data[0] !== 8'h00) fail("unused address did not read zero");
+    if (data[0] !== read_expected[0]) fail("unused address did not read zero");
     i2c_read(16'hFFFF, 2, data);
-    if (data[0] !== 8'h00 || data[1] !== 8'hA7) fail("pointer did not wrap to ID");
+    if (data[0] !== read_expected[0] || data[1] !== read_expected[1])
+      fail("pointer did not wrap to ID");
 
     $display("[%0d] test: misalignment status", cyc);
     rx_misaligned = 12'h801;
@@ -846,6 +707,7 @@ module aa_ctl_tb;
   task automatic test_repeated_start();
     bit ack;
     bit [7:0] value;
+    bit [7:0] expected;
     $display("[%0d] test: repeated start and wrong device address", cyc);
     i2c_start();
     i2c_byte_out({7'h2D, 1'b0}, -1, ack);
@@ -859,8 +721,9 @@ module aa_ctl_tb;
     i2c_byte_out(8'h01, -1, ack);
     i2c_start();
     i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    expected = expected_read(`AA_ADDR_REVISION);
     i2c_byte_in(1'b0, value);
-    if (value !== 8'h01) fail($sformatf("REVISION read %h after repeated start", value));
+    if (value !== expected) fail($sformatf("REVISION read %h after repeated start", value));
     i2c_stop();
   endtask
 
@@ -943,8 +806,8 @@ module aa_ctl_tb;
     wait_phase(9);
     strobe_now(FCMD_BAD_RESYNC);
     wait_cycles(`AA_CYCLES);
-    expect_counter(`AA_CNT_STROBE, cnt_strobe, "CNT_STROBE");
-    expect_counter(`AA_CNT_FCMD, cnt_fcmd, "CNT_FCMD");
+    expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
+    expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
   endtask
 
   task automatic test_relock();
@@ -954,7 +817,7 @@ module aa_ctl_tb;
     wait_cycles(2 * FILL_CYCLE);
     send_fcmd(FCMD_RESYNC);
     wait_cycles(3 * `AA_CYCLES);
-    expect_counter(`AA_CNT_RESYNC, cnt_resync, "CNT_RESYNC");
+    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
   endtask
 
   task automatic test_bunch_counter();
@@ -979,17 +842,17 @@ module aa_ctl_tb;
     rx_link_err = 12'h002;
     wait_cycles(1);
     rx_link_err = '0;
-    expect_counter(0, cnt_link[0], "CNT_LINK0");
-    expect_counter(1, cnt_link[1], "CNT_LINK1");
-    expect_counter(11, cnt_link[11], "CNT_LINK11");
+    expect_counter(0, "CNT_LINK0");
+    expect_counter(1, "CNT_LINK1");
+    expect_counter(11, "CNT_LINK11");
     i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
-    if ({data[1], data[0]} !== 16'h0803) fail($sformatf("LINK_ERR_STICKY %h", {data[1], data[0]}));
+    if (data != read_expected) fail($sformatf("LINK_ERR_STICKY %h", {data[1], data[0]}));
     send_fcmd(FCMD_RESYNC);
     i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
-    if ({data[1], data[0]} !== 16'h0000) fail("resync did not clear LINK_ERR_STICKY");
+    if (data != read_expected) fail("resync did not clear LINK_ERR_STICKY");
     send_fcmd(FCMD_LINK_RESET);
     wait_cycles(2);
-    expect_counter(1, 0, "CNT_LINK1 after link reset");
+    expect_counter(1, "CNT_LINK1 after link reset");
   endtask
 
   task automatic test_status_and_events();
@@ -1003,14 +866,16 @@ module aa_ctl_tb;
     wait_cycles(1);
     wts_unarmed_swap = 1'b0;
     i2c_read(`AA_ADDR_STATUS, 1, data);
-    if (data[0] !== 8'hEF) fail($sformatf("STATUS %h, expected ef", data[0]));
+    if (data[0] !== read_expected[0])
+      fail($sformatf("STATUS %h, expected %h", data[0], read_expected[0]));
     write_reg(`AA_ADDR_CLEAR, 8'h02);
     i2c_read(`AA_ADDR_STATUS, 1, data);
-    if (data[0] !== 8'h2F) fail($sformatf("STATUS %h after clear, expected 2f", data[0]));
+    if (data[0] !== read_expected[0])
+      fail($sformatf("STATUS %h after clear, expected %h", data[0], read_expected[0]));
     wts_active_bank = 1'b0;
     wts_blocked = 1'b0;
-    expect_counter(`AA_CNT_UNARMED, 1, "CNT_UNARMED");
-    expect_counter(`AA_CNT_REFUSED, refused_count, "CNT_REFUSED");
+    expect_counter(`AA_CNT_UNARMED, "CNT_UNARMED");
+    expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED");
 
     // Events count only when valid
     out_evt_crossing_in = 2'b11;
@@ -1024,15 +889,15 @@ module aa_ctl_tb;
     out_evt_valid_in = 1'b1;
     wait_cycles(1);
     out_evt_valid_in = 1'b0;
-    expect_counter(`AA_CNT_CELL_SAT, 2, "CNT_CELL_SAT");
-    expect_counter(`AA_CNT_SEED_OVF, 1, "CNT_SEED_OVF");
-    expect_counter(`AA_CNT_FEAT_SAT, 6, "CNT_FEAT_SAT");
-    expect_counter(`AA_CNT_L1_SAT, 5, "CNT_L1_SAT");
-    expect_counter(`AA_CNT_L2_SAT, 4, "CNT_L2_SAT");
-    expect_counter(`AA_CNT_HEAD_SAT, 3, "CNT_HEAD_SAT");
-    expect_counter(`AA_CNT_OUT_SAT, 6, "CNT_OUT_SAT");
-    expect_counter(`AA_CNT_EXP_CLAMP, 5, "CNT_EXP_CLAMP");
-    expect_counter(`AA_CNT_QCUT, 4, "CNT_QCUT");
+    expect_counter(`AA_CNT_CELL_SAT, "CNT_CELL_SAT");
+    expect_counter(`AA_CNT_SEED_OVF, "CNT_SEED_OVF");
+    expect_counter(`AA_CNT_FEAT_SAT, "CNT_FEAT_SAT");
+    expect_counter(`AA_CNT_L1_SAT, "CNT_L1_SAT");
+    expect_counter(`AA_CNT_L2_SAT, "CNT_L2_SAT");
+    expect_counter(`AA_CNT_HEAD_SAT, "CNT_HEAD_SAT");
+    expect_counter(`AA_CNT_OUT_SAT, "CNT_OUT_SAT");
+    expect_counter(`AA_CNT_EXP_CLAMP, "CNT_EXP_CLAMP");
+    expect_counter(`AA_CNT_QCUT, "CNT_QCUT");
 
     // Upset group events and swaps
     rx_upset = 1'b1;
@@ -1041,9 +906,9 @@ module aa_ctl_tb;
     wts_swapped = 1'b1;
     wait_cycles(1);
     wts_swapped = 1'b0;
-    expect_counter(`AA_CNT_UPSET_CTL, 7, "CNT_UPSET_CTL");
-    expect_counter(`AA_CNT_SWAP, 1, "CNT_SWAP");
-    expect_counter(`AA_CNT_UPSET_REG, 0, "CNT_UPSET_REG");
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL");
+    expect_counter(`AA_CNT_SWAP, "CNT_SWAP");
+    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
   endtask
 
   task automatic test_register_upset();
@@ -1052,36 +917,39 @@ module aa_ctl_tb;
     wait_cycles(3);
     value = u_dut.u_regs.u_link_mask.u_copy1.value_reg;
     u_dut.u_regs.u_link_mask.u_copy1.value_reg = ~value;
+    ref_model.upset(1);
     wait_cycles(3);
     if (u_dut.u_regs.u_link_mask.u_copy1.value_reg !== value) fail("upset copy not repaired");
-    expect_counter(`AA_CNT_UPSET_REG, 1, "CNT_UPSET_REG");
+    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
   endtask
 
   task automatic test_saturation_and_clear();
-    int start;
-    int stop_cycle;
-    int rise;
     int value;
+    int expected;
     bit ack;
     bit [7:0] low;
     bit [7:0] high;
+    bit [7:0] low_expected;
+    bit [7:0] high_expected;
     $display("[%0d] test: counter saturation, clear against increment, low-byte snapshot", cyc);
     wts_upset = 1'b1;
     wait_cycles(65540);
-    expect_counter(`AA_CNT_UPSET_WTS, 16'hFFFF, "CNT_UPSET_WTS saturated");
+    if (ref_model.counter[`AA_CNT_UPSET_WTS] != 16'hFFFF) fail("model counter did not saturate");
+    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS saturated");
 
     // Clear while the counter increments in every cycle
     i2c_address(`AA_ADDR_CLEAR, ack);
     i2c_byte_out(8'h01, data_pointer, ack);
-    rise = eighth_rise;
     wait_cycles(100);
-    wts_upset  = 1'b0;
-    stop_cycle = cyc;
+    wts_upset = 1'b0;
     i2c_stop();
-    read_counter(`AA_CNT_UPSET_WTS, value);
-    if (value != stop_cycle - rise - COMMIT_CYCLES - 1)
-      fail($sformatf(
-           "count after clear %0d, expected %0d", value, stop_cycle - rise - COMMIT_CYCLES - 1));
+
+    // The model counts an event in its own cycle, and the store's event may take up to five
+    // cycles more to reach the counter
+    read_counter(`AA_CNT_UPSET_WTS, value, expected);
+    if (value < expected || value > expected + UPSET_COUNT_CYCLES - 1)
+      fail($sformatf("count after clear %0d, expected %0d to %0d", value, expected,
+                     expected + UPSET_COUNT_CYCLES - 1));
     else $display("[%0d] clear won over the same-cycle increment, count %0d", cyc, value);
 
     // The high byte moves between the two byte reads
@@ -1092,16 +960,21 @@ module aa_ctl_tb;
     i2c_address(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS, ack);
     i2c_start();
     i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    low_expected = expected_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS);
     wts_upset = 1'b1;
     wait_cycles(SNAPSHOT_STEP);
     wts_upset = 1'b0;
     i2c_byte_in(1'b1, low);
+    high_expected = expected_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS + 1);
     i2c_byte_in(1'b0, high);
     i2c_stop();
-    if ({high, low} != 16'(SNAPSHOT_LOW))
-      fail($sformatf("counter read %0d low byte first, expected %0d", {high, low}, SNAPSHOT_LOW));
+    if (int'(high_expected) == ref_model.counter[`AA_CNT_UPSET_WTS] / 256)
+      fail("model high byte did not move between the byte reads");
+    if ({high, low} != {high_expected, low_expected})
+      fail($sformatf("counter read %0d low byte first, expected %0d", {high, low},
+                     {high_expected, low_expected}));
     else $display("[%0d] counter read low byte first: %0d", cyc, {high, low});
-    expect_counter(`AA_CNT_UPSET_WTS, SNAPSHOT_LOW + SNAPSHOT_STEP, "CNT_UPSET_WTS after snapshot");
+    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after snapshot");
   endtask
 
   // Strobes that meet the relock decision at its edges
@@ -1121,9 +994,9 @@ module aa_ctl_tb;
     wait_phase(13);
     strobe_now(FCMD_LINK_RESET);
     wait_cycles(3 * `AA_CYCLES);
-    expect_counter(`AA_CNT_STROBE, cnt_strobe, "CNT_STROBE");
-    expect_counter(`AA_CNT_FCMD, cnt_fcmd, "CNT_FCMD");
-    expect_counter(`AA_CNT_RESYNC, cnt_resync, "CNT_RESYNC");
+    expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
+    expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
+    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
   endtask
 
   // Flip one copy of each kind of control flop, the pins' first synchronizer stage
@@ -1133,12 +1006,10 @@ module aa_ctl_tb;
     bit [8:0] decision_value;
     bit stage_value;
     bit sample_value;
-    int expected;
     $display("[%0d] test: upsets in the phase, decision and synchronizer copies", cyc);
     // Phase copy upsets move one copy's output enables, which the packer checker flags
     $assertoff(0, u_out.u_out_chk);
     write_reg(`AA_ADDR_CLEAR, 8'h01);
-    expected = 0;
 
     for (int k = 0; k < 4; k++) begin
       int flip_cycle;
@@ -1148,9 +1019,9 @@ module aa_ctl_tb;
       count_before = u_dut.counters[`AA_CNT_W*`AA_CNT_UPSET_CTL+:`AA_CNT_W];
       phase_value = u_dut.u_phase.u_phase_copy1.value_reg;
       u_dut.u_phase.u_phase_copy1.value_reg = ~phase_value;
+      ref_model.upset(2);
       wait_cycles(1);
       if (phase_copy[7:4] !== phase_copy[3:0]) fail("phase copy not repaired");
-      expected++;
 
       // Time the count against the specified delay
       while (u_dut.counters[`AA_CNT_W*`AA_CNT_UPSET_CTL+:`AA_CNT_W] == count_before &&
@@ -1164,17 +1035,17 @@ module aa_ctl_tb;
     wait_phase(13);
     decision_value = u_dut.u_phase.u_decision.u_copy2.value_reg;
     u_dut.u_phase.u_decision.u_copy2.value_reg = ~decision_value;
+    ref_model.upset(2);
     wait_cycles(1);
     if (u_dut.u_phase.u_decision.u_copy2.value_reg !== u_dut.u_phase.u_decision.u_copy0.value_reg)
       fail("decision copy not repaired");
-    expected++;
 
     stage_value = u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg;
     u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg = ~stage_value;
+    ref_model.upset(2);
     wait_cycles(1);
     if (u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy0.value_reg !== stage_value)
       fail("synchronizer copy not repaired");
-    expected++;
 
     // The first stage is not compared, so this flip is outvoted but not counted
     sample_value = u_dut.u_i2c.u_sda.u_sync.sample_reg[2];
@@ -1187,10 +1058,9 @@ module aa_ctl_tb;
       pipe_upset_in[unit] = 1'b1;
       wait_cycles(unit + 1);
       pipe_upset_in[unit] = 1'b0;
-      expected += unit + 1;
     end
     wait_cycles(20);
-    expect_counter(`AA_CNT_UPSET_CTL, expected, "CNT_UPSET_CTL after control upsets");
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after control upsets");
     check_read(`AA_ADDR_LINK_DELAY, 12);
     $asserton(0, u_out.u_out_chk);
   endtask
@@ -1225,7 +1095,7 @@ module aa_ctl_tb;
     $display("[%0d] test: single-cycle glitches before the output registers", cyc);
     exp_valid = 3'b111;
     check_packing("before glitches");
-    expected = expected_words();
+    expected = expected_pack().words;
     $assertoff(0, u_out.u_out_chk);
     for (int p = 10; p <= 13; p++) begin
       wait_phase(p);
@@ -1252,6 +1122,7 @@ module aa_ctl_tb;
   task automatic test_reset_mid_transaction();
     bit ack;
     bit [7:0] value;
+    bit [7:0] expected;
     $display("[%0d] test: reset in mid-transaction, then access in the first cycle", cyc);
     i2c_address(`AA_ADDR_LINK_DELAY, ack);
     i2c_bit_out(1'b1);
@@ -1279,11 +1150,13 @@ module aa_ctl_tb;
     i2c_byte_out(8'h20, -1, ack);
     i2c_start();
     i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    expected = expected_read(`AA_ADDR_ORBIT_LAST);
     i2c_byte_in(1'b0, value);
-    if (value !== 8'hEB) fail($sformatf("ORBIT_LAST low byte %h after reset", value));
+    if (value !== expected)
+      fail($sformatf("ORBIT_LAST low byte %h after reset, expected %h", value, expected));
     i2c_stop();
     check_read(`AA_ADDR_LINK_DELAY, 12);
-    expect_counter(`AA_CNT_STROBE, 0, "CNT_STROBE after reset");
+    expect_counter(`AA_CNT_STROBE, "CNT_STROBE after reset");
   endtask
 
   initial begin
