@@ -125,20 +125,29 @@ def rows(table, root):
 
 
 def relocate(table):
-    """Record the new line of every live row, and mark rows whose line is gone."""
+    """Record the line and anchor of every live row, and mark rows whose line is gone."""
     table_rows = read_table(table)
     for row in table_rows:
         if not live(row):
             continue
         found = None
+        lines = []
         if os.path.isfile(row["file"]):
-            found = locate(read_lines(row["file"]), row["line"], row["old"], row["anchor"])
+            lines = read_lines(row["file"])
+            found = locate(lines, row["line"], row["old"], row["anchor"])
         if found is None:
             row["verdict"] = "left: line gone"
             print(f"mutate.py: {row['id']} line gone, the row leaves the table")
-        elif str(found) != row["line"]:
+            continue
+        if str(found) != row["line"]:
             print(f"mutate.py: {row['id']} moved from line {row['line']} to {found}")
             row["line"] = str(found)
+
+        # Take a fresh anchor, because the old one may have changed or gone
+        fresh = anchor(lines, found)
+        if fresh and fresh != row["anchor"]:
+            print(f"mutate.py: {row['id']} anchored to {fresh.strip()}")
+            row["anchor"] = fresh
     write_table(table, table_rows)
 
 

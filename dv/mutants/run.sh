@@ -8,67 +8,96 @@ work=${MUTANT_WORK:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
 limit=${MUTANT_LIMIT:-900}
 jobs=${MUTANT_JOBS:-2}
+begin=$(date +%s)
 
-# Run one row and print its result line
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 verdict=$7
-  local dir=$work/$id result=survived test rc start
-  start=$(date +%s)
-  rm -rf "$dir"
+# Copy the snapshot into a fresh folder
+copy_tree() {
+  rm -rf "$1"
 
   # Create the feature bench folder, because Verilator makes only the last level of its --Mdir
-  mkdir -p "$dir/build/feat"
-  (cd "$tree" && tar -cf - .) | tar -xf - -C "$dir"
+  mkdir -p "$1/build/feat"
+  (cd "$tree" && tar -cf - .) | tar -xf - -C "$1"
+}
+
+# Run one bench in a copy and print pass, killed, build error, time-out or no verdict
+run_test() {
+  local dir=$1 test=$2 log=$1/$2.log rc
+  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") >"$log" 2>&1
+  rc=$?
+
+  # Judge only what the bench printed after its build, which announces itself with "<test>: running"
+  if [ $rc = 0 ]; then
+    echo pass
+  elif [ $rc = 124 ]; then
+    echo time-out
+  elif ! grep -qE "^$test: running" "$log"; then
+    echo "build error"
+  elif sed -n "/^$test: running/,\$p" "$log" |
+    grep -qE "%Fatal|Assertion failed|Verilog \\\$stop|FAIL"; then
+    echo killed
+  else
+    echo "no verdict"
+  fi
+}
+
+# Run one bench without a mutant, because a kill counts only where it passes
+run_baseline() {
+  local test=$1 dir=$work/baseline/$1 outcome
+  copy_tree "$dir"
+  outcome=$(run_test "$dir" "$test")
+  printf "%s\t%s\n" "$test" "$outcome" >>"$baseline"
+  echo "mutants: baseline $test $outcome"
+  [ "$outcome" = pass ] && rm -rf "$dir"
+}
+
+# Run one row's tests in order until one does not pass
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
+  local dir=$work/$id outcomes="" outcome="" test start
+  start=$(date +%s)
+  copy_tree "$dir"
   if [ "$line" = gone ]; then
-    result="line gone, the row must leave the table"
+    outcomes="line gone"
   else
     python3 dv/mutants/mutate.py apply "$dir" "$file" "$line" "$old" "$new"
     case $? in
       0) ;;
-      1) result="line gone, the row must leave the table" ;;
-      *) result="not run, copy failed" ;;
+      1) outcomes="line gone" ;;
+      *) outcomes="copy failed" ;;
     esac
   fi
-
-  # Run the tests in order until one fails with a verdict
-  for test in ${tests//,/ }; do
-    [ "$result" = survived ] || break
-    if ! grep -qx "$test pass" "$baseline"; then
-      result="not run, $test fails without the mutant"
-      break
-    fi
-    echo "mutants: $id (line $line) running $test"
-    (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") \
-      >"$dir/$test.log" 2>&1
-    rc=$?
-    if [ ! -f "$dir/$test.log" ]; then
-      result="not run, copy removed during $test"
-    elif [ $rc = 124 ]; then
-      result="time-out after ${limit}s in $test"
-    elif [ $rc != 0 ] && grep -qE "%Error: Exiting due to|collect2: error|%Error: .make -C|\.(cpp|h):[0-9]+:[0-9]+: error:|No rule to make target" \
-      "$dir/$test.log"; then
-      result="build error in $test"
-    elif [ $rc != 0 ] && grep -qE "%Fatal|Assertion failed|Verilog \\\$stop|FAIL" "$dir/$test.log"; then
-      result="killed by $test"
-    elif [ $rc != 0 ]; then
-      result="not run, $test failed without a verdict"
-    fi
-  done
-  case $result in
-    survived) [ -n "$verdict" ] && result="survived, $verdict" ;;
-    killed*) rm -rf "$dir/build" ;;
-  esac
-  printf "%s\t%s\t%s\t%s\n" "$id" "$line" "$result" "$(($(date +%s) - start))s" >>"$results"
-  echo "mutants: $id $result ($(($(date +%s) - start))s)"
+  if [ -z "$outcomes" ]; then
+    for test in ${tests//,/ }; do
+      echo "mutants: $id (line $line) running $test"
+      outcome=$(run_test "$dir" "$test")
+      outcomes="$outcomes$test=$outcome;"
+      [ "$outcome" = pass ] || break
+    done
+  fi
+  [ "$outcome" = killed ] && rm -rf "$dir/build"
+  printf "%s\t%s\t%s\t%s\n" "$id" "$line" "$outcomes" "$(($(date +%s) - start))" >>"$raw"
+  echo "mutants: $id ran ${outcomes:-nothing} ($(($(date +%s) - start))s)"
 }
-export -f run_one
+
+# Run a baseline or a row from one job record
+run_job() {
+  local kind=$1
+  shift
+  if [ "$kind" = base ]; then
+    run_baseline "$1"
+  else
+    run_row "$@"
+  fi
+}
+export -f copy_tree run_test run_baseline run_row run_job
 
 # Snapshot the committed tree once, so every row of this run sees the same files
 mkdir -p "$work"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
-export work limit jobs tree results baseline
+raw=$tree.raw
+export work limit jobs tree baseline raw
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 
@@ -83,50 +112,88 @@ if [ -z "${MUTANT_IDS:-}${MUTANT_UNITS:-}" ] && [ "$live" != 30 ]; then
   echo "mutants: FAIL, the table must hold 30 live rows (run dv/mutants/draw.sh with a new seed)"
   exit 1
 fi
+declare -A row_tests row_verdict
+selected=()
 while IFS= read -r -d '' id && IFS= read -r -d '' file && IFS= read -r -d '' line &&
   IFS= read -r -d '' old && IFS= read -r -d '' new && IFS= read -r -d '' tests &&
   IFS= read -r -d '' verdict; do
   unit=$(basename "$(dirname "$file")")
   if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
   if [ -n "${MUTANT_UNITS:-}" ] && [[ " $MUTANT_UNITS " != *" $unit "* ]]; then continue; fi
-  printf "%s\0%s\0%s\0%s\0%s\0%s\0%s\0" "$id" "$file" "$line" "$old" "$new" "$tests" "$verdict"
-done <"$tree.rows" >"$tree.selected"
+  selected+=("$id" "$file" "$line" "$old" "$new" "$tests")
+  row_tests[$id]=$tests
+  row_verdict[$id]=$verdict
+done <"$tree.rows"
+[ ${#selected[@]} != 0 ] || { echo "mutants: FAIL, no row selected"; exit 1; }
 
-# Run every listed test once without a mutant, because a kill counts only where it passes
-run_baseline() {
-  local test=$1 dir=$work/baseline/$1 rc
-  rm -rf "$dir"
-  mkdir -p "$dir/build/feat"
-  (cd "$tree" && tar -cf - .) | tar -xf - -C "$dir"
-  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") >"$dir.log" 2>&1
-  rc=$?
-  if [ $rc = 0 ]; then
-    echo "$test pass" >>"$baseline"
-    rm -rf "$dir"
-  else
-    echo "$test fail" >>"$baseline"
-  fi
-  echo "mutants: baseline $test $([ $rc = 0 ] && echo passes || echo "FAILS (rc $rc), log in $dir.log")"
-}
-export -f run_baseline
+# Queue each bench's baseline ahead of its rows, benches with the most rows first
+for ((i = 0; i < ${#selected[@]}; i += 6)); do
+  echo "${selected[i + 5]%%,*}"
+done | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $2 }' >"$tree.order"
+touch "$tree.queued"
+: >"$tree.jobs"
+while read -r first; do
+  for ((i = 0; i < ${#selected[@]}; i += 6)); do
+    [ "${selected[i + 5]%%,*}" = "$first" ] || continue
+    for test in ${selected[i + 5]//,/ }; do
+      grep -qx "$test" "$tree.queued" && continue
+      printf "base\0%s\0\0\0\0\0\0" "$test" >>"$tree.jobs"
+      echo "$test" >>"$tree.queued"
+    done
+    printf "row\0%s\0%s\0%s\0%s\0%s\0%s\0" "${selected[@]:i:6}" >>"$tree.jobs"
+  done
+done <"$tree.order"
+
+# Run the baselines and the rows side by side
 mkdir -p "$work/baseline"
 : >"$baseline"
-xargs -0 -n 7 <"$tree.selected" sh -c 'echo "$6"' sh | tr ',' '\n' | sort -u |
-  xargs -P "$parallel" -I{} bash -c 'cd "$0" && run_baseline "$1"' "$root" {}
+: >"$raw"
+echo "mutants: $((${#selected[@]} / 6)) rows and $(wc -l <"$tree.queued") baselines, $parallel at a time"
+xargs -0 -n 7 -P "$parallel" bash -c 'cd "$0" && run_job "$@"' "$root" <"$tree.jobs"
 
-xargs -0 -n 7 -P "$parallel" bash -c 'cd "$0" && run_one "$@"' "$root" <"$tree.selected"
+# Judge every row, a kill counting only against a bench that passed its baseline
+declare -A base
+while IFS=$'\t' read -r test outcome; do base[$test]=$outcome; done <"$baseline"
+: >"$results"
+while IFS=$'\t' read -r id line outcomes seconds; do
+  result=survived
+  case $outcomes in
+    "line gone") result="line gone, the row must leave the table" ;;
+    "copy failed") result="not run, copy failed" ;;
+  esac
+  IFS=';' read -r -a steps <<<"$outcomes"
+  for step in "${steps[@]}"; do
+    [ "$result" = survived ] || break
+    [[ $step == *=* ]] || continue
+    test=${step%%=*}
+    outcome=${step#*=}
+    if [ "${base[$test]:-missing}" != pass ]; then
+      result="not judged, $test ${base[$test]:-missing} without the mutant"
+    elif [ "$outcome" = killed ]; then
+      result="killed by $test"
+    elif [ "$outcome" != pass ]; then
+      result="$outcome in $test"
+    fi
+  done
+  if [ "$result" = survived ] && [ -n "${row_verdict[$id]}" ]; then
+    result="survived, ${row_verdict[$id]}"
+  fi
+  printf "%s\t%s\t%s\t%ss\n" "$id" "$line" "$result" "$seconds" >>"$results"
+done <"$raw"
 
 # Summarize, failing on anything that is neither killed nor an accepted survivor
-rm -rf "$tree" "$tree.rows" "$tree.selected" "$baseline"
-[ -f "$results" ] || { echo "mutants: FAIL, no row ran"; exit 1; }
 sort -o "$results" "$results"
 cat "$results" >>"$work/results.tsv"
+rm -rf "$tree" "$tree".{rows,order,queued,jobs,baseline,raw}
 total=$(wc -l <"$results")
+missing=$((${#selected[@]} / 6 - total))
 killed=$(grep -c $'\tkilled by' "$results")
 accepted=$(grep -cE $'\tsurvived, (equivalent|waived)' "$results")
-open=$((total - killed - accepted))
-echo "mutants: $total run, $killed killed, $accepted survived as equivalent or waived, $open open"
-grep -vE $'\t(killed by|survived, (equivalent|waived))' "$results" | sed 's/^/mutants: open /'
+open=$((total - killed - accepted + missing))
+sed 's/^/mutants: result /' "$results"
+echo "mutants: $total run, $killed killed, $accepted survived as equivalent or waived, $open open," \
+  "$(($(date +%s) - begin))s in all"
+[ "$missing" = 0 ] || echo "mutants: $missing selected rows left no result"
 if [ "$open" != 0 ]; then
   echo "mutants: FAIL"
   exit 1
