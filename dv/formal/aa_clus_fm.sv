@@ -4,9 +4,17 @@
 
 module aa_clus_fm #(
     parameter integer CHECK_OWNER = 1,
-    parameter integer CHECK_BALANCE = 1
+    parameter [2:0] CHECK_RINGS = 3'b111,
+    parameter [`AA_NUM_CELLS-1:0] GRID = {`AA_NUM_CELLS{1'b1}}
 ) (
-    input wire clk
+    input wire clk,
+    input wire [`AA_ES_W-1:0] any_energy,
+    input wire [`AA_NUM_CLUS*`AA_CELL_IDX_W-1:0] any_seed_idx,
+    input wire [`AA_NUM_CLUS-1:0] any_seed_valid,
+    input wire [`AA_NUM_CELLS-1:0] any_sat,
+    input wire [`AA_NUM_LINKS-1:0] any_link_bad,
+    input wire [`AA_SUM_W-1:0] any_total,
+    input wire [`AA_NBR_W-1:0] any_nbr
 );
 
   localparam integer CELLS = `AA_NUM_CELLS;
@@ -21,6 +29,8 @@ module aa_clus_fm #(
   localparam integer CHECK_PHASE = (`AA_T_CLUS + 1) % `AA_CYCLES;
   localparam integer START_PHASE = (WINDOW_PHASE + `AA_CYCLES - RESET_CYCLES) % `AA_CYCLES;
   localparam integer CHECK_STEP = RESET_CYCLES + (`AA_T_CLUS + 1 - `AA_WIN_CLU_CLUS);
+  localparam integer WINDOW_FIRST = RESET_CYCLES;
+  localparam integer WINDOW_LAST = WINDOW_FIRST + `AA_CYCLES - 1;
 
   reg [`AA_PHASE_W-1:0] phase = START_PHASE[`AA_PHASE_W-1:0];
   reg [5:0] step = 6'd0;
@@ -32,19 +42,40 @@ module aa_clus_fm #(
     end
   end
 
-  // One crossing of free inputs, held over the whole window as aa_seed holds them
-  (* anyconst *) reg [CELLS*E_W-1:0] energy;
+  // One crossing of free inputs on the cells of the grid, presented over the window in
+  // which aa_seed holds them, and free values before it
+  (* anyconst *) reg [CELLS*E_W-1:0] grid_energy;
   (* anyconst *) reg [CLUS*IDX_W-1:0] seed_idx;
   (* anyconst *) reg [CLUS-1:0] seed_valid;
   (* anyconst *) reg [CELLS-1:0] seed_sat;
   (* anyconst *) reg [`AA_NUM_LINKS-1:0] link_bad;
   (* anyconst *) reg [`AA_BC_W-1:0] bc;
   (* anyconst *) reg [`AA_XST_W-1:0] status;
-  (* anyconst *) reg [`AA_NBR_W-1:0] nbr;
-  (* anyconst *) reg [`AA_SUM_W-1:0] total;
+  (* anyconst *) reg [`AA_NBR_W-1:0] grid_nbr;
 
-  // Seeds as aa_seed sends them: valid slots first, distinct cells
+  reg [CELLS*E_W-1:0] energy;
+  reg [`AA_NBR_W-1:0] nbr;
+  reg [SUM_W-1:0] total;
+  integer row;
+
   always @(*) begin
+    total = {SUM_W{1'b0}};
+    for (row = 0; row < CELLS; row = row + 1) begin
+      energy[E_W*row+:E_W] = grid_energy[E_W*row+:E_W] & {E_W{GRID[row]}};
+      nbr[CELLS*row+:CELLS] = grid_nbr[CELLS*row+:CELLS] & GRID & {CELLS{GRID[row]}};
+      total = total + {{(SUM_W - E_W) {1'b0}}, energy[E_W*row+:E_W]};
+    end
+  end
+
+  wire in_window = (step >= WINDOW_FIRST) && (step <= WINDOW_LAST);
+
+  // Seeds as aa_seed sends them: valid slots first, distinct cells of the grid
+  wire [63:0] grid_padded = {{(64 - CELLS) {1'b0}}, GRID};
+
+  always @(*) begin
+    assume (!seed_valid[0] || grid_padded[seed_idx[0+:IDX_W]]);
+    assume (!seed_valid[1] || grid_padded[seed_idx[IDX_W+:IDX_W]]);
+    assume (!seed_valid[2] || grid_padded[seed_idx[2*IDX_W+:IDX_W]]);
     assume (!seed_valid[1] || seed_valid[0]);
     assume (!seed_valid[2] || seed_valid[1]);
     assume (!seed_valid[0] || (seed_idx[0+:IDX_W] < CELLS));
@@ -78,15 +109,15 @@ module aa_clus_fm #(
       .clk             (clk),
       .rst_tree        ((step < RESET_CYCLES) ? 3'b111 : 3'b000),
       .phase           (phase),
-      .seed_idx        (seed_idx),
-      .seed_valid      (seed_valid),
-      .seed_energy     (energy),
-      .seed_sat        (seed_sat),
-      .seed_total      (total),
-      .seed_link_bad   (link_bad),
+      .seed_idx        (in_window ? seed_idx : any_seed_idx),
+      .seed_valid      (in_window ? seed_valid : any_seed_valid),
+      .seed_energy     (in_window ? energy : any_energy),
+      .seed_sat        (in_window ? seed_sat : any_sat),
+      .seed_total      (in_window ? total : any_total),
+      .seed_link_bad   (in_window ? link_bad : any_link_bad),
       .seed_bc         (bc),
       .seed_status     (status),
-      .clus_nbr        (nbr),
+      .clus_nbr        (in_window ? nbr : any_nbr),
       .clus_ring       (clus_ring),
       .clus_valid      (clus_valid),
       .clus_seed_idx   (clus_seed_idx),
@@ -121,6 +152,40 @@ module aa_clus_fm #(
     end
   end
 
+  // Recompute the ring sums from the ring labels. Add runs of eight cells first, because
+  // the solver matches the adders of the unit far more easily in that order.
+  localparam integer RUN_CELLS = 8;
+
+  reg [SUM_W-1:0] expect_ring[0:3*CLUS-1];
+  reg [SUM_W-1:0] run_ring[0:3*CLUS-1];
+  reg [`AA_RING_W-1:0] label;
+  integer slot;
+  integer ring;
+
+  always @(*) begin
+    for (slot = 0; slot < 3 * CLUS; slot = slot + 1) begin
+      expect_ring[slot] = {SUM_W{1'b0}};
+      run_ring[slot] = {SUM_W{1'b0}};
+    end
+    for (cell = 0; cell < CELLS; cell = cell + 1) begin
+      for (slot = 0; slot < CLUS; slot = slot + 1) begin
+        label = clus_ring[`AA_RINGS_W*slot+`AA_RING_W*cell+:`AA_RING_W];
+        for (ring = 0; ring < 3; ring = ring + 1) begin
+          if (GRID[cell] && (label == ring + 1)) begin
+            run_ring[3*slot+ring] = run_ring[3*slot+ring] +
+                {{(SUM_W - E_W) {1'b0}}, energy[E_W*cell+:E_W]};
+          end
+        end
+      end
+      if (cell % RUN_CELLS == RUN_CELLS - 1) begin
+        for (slot = 0; slot < 3 * CLUS; slot = slot + 1) begin
+          expect_ring[slot] = expect_ring[slot] + run_ring[slot];
+          run_ring[slot] = {SUM_W{1'b0}};
+        end
+      end
+    end
+  end
+
   // Ring labels padded to every seed index, so that no index falls outside
   localparam integer PAD_W = `AA_RING_W * (1 << IDX_W) - `AA_RINGS_W;
   wire [`AA_RING_W*(1<<IDX_W)-1:0] ring_padded0 = {{PAD_W{1'b0}}, clus_ring[0+:`AA_RINGS_W]};
@@ -150,11 +215,34 @@ module aa_clus_fm #(
       assert (!clus_valid[2] || (ring_padded2[`AA_RING_W*seed_idx[2*IDX_W+:IDX_W]+:`AA_RING_W] ==
               `AA_RING_0));
     end
-    if ((step == CHECK_STEP) && (CHECK_BALANCE != 0)) begin
+    if ((step == CHECK_STEP) && CHECK_RINGS[0]) begin
       // Cluster sums plus unclustered energy equal the crossing total
       assert (clus_total == total);
       assert (clus_sum[0+:SUM_W] + clus_sum[SUM_W+:SUM_W] + clus_sum[2*SUM_W+:SUM_W] +
               clus_unclustered == total);
+
+      // Each cluster sum is the sum of its rings, and the seed ring holds the seed energy
+      assert (clus_sum[0+:SUM_W] == clus_sum_r0[0+:SUM_W] + clus_sum_r1[0+:SUM_W] +
+              clus_sum_r2[0+:SUM_W]);
+      assert (clus_sum[SUM_W+:SUM_W] == clus_sum_r0[SUM_W+:SUM_W] + clus_sum_r1[SUM_W+:SUM_W] +
+              clus_sum_r2[SUM_W+:SUM_W]);
+      assert (clus_sum[2*SUM_W+:SUM_W] == clus_sum_r0[2*SUM_W+:SUM_W] +
+              clus_sum_r1[2*SUM_W+:SUM_W] + clus_sum_r2[2*SUM_W+:SUM_W]);
+      assert (clus_sum_r0[0+:SUM_W] == expect_ring[0]);
+      assert (clus_sum_r0[SUM_W+:SUM_W] == expect_ring[3]);
+      assert (clus_sum_r0[2*SUM_W+:SUM_W] == expect_ring[6]);
+    end
+
+    // Ring 1 and ring 2 sums are the energy of the cells with that label
+    if ((step == CHECK_STEP) && CHECK_RINGS[1]) begin
+      assert (clus_sum_r1[0+:SUM_W] == expect_ring[1]);
+      assert (clus_sum_r1[SUM_W+:SUM_W] == expect_ring[4]);
+      assert (clus_sum_r1[2*SUM_W+:SUM_W] == expect_ring[7]);
+    end
+    if ((step == CHECK_STEP) && CHECK_RINGS[2]) begin
+      assert (clus_sum_r2[0+:SUM_W] == expect_ring[2]);
+      assert (clus_sum_r2[SUM_W+:SUM_W] == expect_ring[5]);
+      assert (clus_sum_r2[2*SUM_W+:SUM_W] == expect_ring[8]);
     end
   end
 

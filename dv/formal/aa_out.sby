@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 28
+depth 40
 timeout 600
 
 [engines]

@@ -3,35 +3,62 @@
 `include "aa_defines.vh"
 
 module aa_out_fm (
-    input wire clk
+    input wire clk,
+    input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] any_energy,
+    input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] any_quality,
+    input wire [`AA_NUM_CLUS-1:0] any_valid,
+    input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] any_flags,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] any_u,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] any_v,
+    input wire [`AA_NUM_CLUS-1:0] any_link_err,
+    input wire [`AA_BC_W-1:0] any_bc,
+    input wire [`AA_XST_W-1:0] any_status,
+    input wire [`AA_QUAL_W-1:0] any_qthr,
+    input wire any_bank,
+    input wire any_fill
 );
 
   localparam integer CLUS = `AA_NUM_CLUS;
   localparam integer WORD_W = `AA_WORD_W;
   localparam integer EOUT_W = `AA_EOUT_W;
+  localparam integer FLAG_W = `AA_FLAG_W;
   localparam integer RESET_CYCLES = 2;
 
-  // Run one crossing from reset, starting at the first cycle of the OUT window
-  localparam integer FIRST_CYCLE = `AA_WIN_OUT_Q - RESET_CYCLES;
+  // Windows of the packer inputs in cycles of crossing n, from the internal schedule
+  localparam integer EXP_FIRST = `AA_T_EXP + 1;
+  localparam integer EXP_LAST = `AA_T_EXP + `AA_CYCLES - 1;
+  localparam integer SB_FIRST = 119;
+  localparam integer SB_LAST = 132;
+  localparam integer Q_FIRST = `AA_WIN_OUT_Q;
+  localparam integer Q_LAST = `AA_WIN_OUT_Q + `AA_CYCLES - 1;
+  localparam integer CLUSTER_STEP = 4;
+
+  // The fill counter steps in cycle 1 of every crossing, so it holds from cycle 2 of
+  // crossing n + 9 through cycle 1 of crossing n + 10
+  localparam integer FILL_FIRST = `AA_LATENCY - `AA_CYCLES + 2;
+  localparam integer FILL_LAST = `AA_LATENCY + 1;
+
+  // Run crossing n from reset, two cycles before its first window, to the end of its slot
+  localparam integer FIRST_CYCLE = EXP_FIRST - RESET_CYCLES;
   localparam integer SLOT_CYCLE = `AA_LATENCY;
-  localparam integer CHECK_STEP = SLOT_CYCLE - FIRST_CYCLE;
+  localparam integer LAST_CYCLE = `AA_LATENCY + `AA_CYCLES - 1;
   localparam integer START_PHASE = FIRST_CYCLE % `AA_CYCLES;
 
   reg [`AA_PHASE_W-1:0] phase = START_PHASE[`AA_PHASE_W-1:0];
-  reg [5:0] step = 6'd0;
+  reg [7:0] cycle = FIRST_CYCLE[7:0];
 
   always @(posedge clk) begin
     phase <= (phase == `AA_CYCLES - 1) ? {`AA_PHASE_W{1'b0}} : phase + 1'b1;
-    if (step != 6'd63) begin
-      step <= step + 1'b1;
+    if (cycle != 8'd255) begin
+      cycle <= cycle + 1'b1;
     end
   end
 
-  // One crossing of free cluster results, sideband and constants
+  // Crossing n's results, sideband and constants
   (* anyconst *) reg [CLUS*EOUT_W-1:0] energy;
   (* anyconst *) reg [CLUS*`AA_QUAL_W-1:0] quality;
   (* anyconst *) reg [CLUS-1:0] valid;
-  (* anyconst *) reg [CLUS*`AA_FLAG_W-1:0] flags;
+  (* anyconst *) reg [CLUS*FLAG_W-1:0] flags;
   (* anyconst *) reg [CLUS*`AA_CENTROID_W-1:0] sb_u;
   (* anyconst *) reg [CLUS*`AA_CENTROID_W-1:0] sb_v;
   (* anyconst *) reg [CLUS-1:0] sb_link_err;
@@ -40,6 +67,31 @@ module aa_out_fm (
   (* anyconst *) reg [`AA_QUAL_W-1:0] qthr;
   (* anyconst *) reg bank;
   (* anyconst *) reg fill_done;
+
+  // Present them inside their windows only, and free values everywhere else
+  wire in_sb = (cycle >= SB_FIRST) && (cycle <= SB_LAST);
+  wire in_q = (cycle >= Q_FIRST) && (cycle <= Q_LAST);
+  wire in_fill = (cycle >= FILL_FIRST) && (cycle <= FILL_LAST);
+  reg [CLUS*EOUT_W-1:0] exp_energy;
+  reg [CLUS*`AA_QUAL_W-1:0] exp_quality;
+  reg [CLUS-1:0] exp_valid;
+  reg [CLUS*FLAG_W-1:0] exp_flags;
+  integer c;
+
+  always @(*) begin
+    exp_energy  = any_energy;
+    exp_quality = any_quality;
+    exp_valid   = any_valid;
+    exp_flags   = any_flags;
+    for (c = 0; c < CLUS; c = c + 1) begin
+      if ((cycle >= EXP_FIRST + CLUSTER_STEP * c) && (cycle <= EXP_LAST + CLUSTER_STEP * c)) begin
+        exp_energy[EOUT_W*c+:EOUT_W] = energy[EOUT_W*c+:EOUT_W];
+        exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W] = quality[`AA_QUAL_W*c+:`AA_QUAL_W];
+        exp_valid[c] = valid[c];
+        exp_flags[FLAG_W*c+:FLAG_W] = flags[FLAG_W*c+:FLAG_W];
+      end
+    end
+  end
 
   wire [`AA_OUT_W-1:0] m_data;
   wire m_valid;
@@ -50,22 +102,22 @@ module aa_out_fm (
 
   aa_out u_out (
       .clk             (clk),
-      .rst_tree        ((step < RESET_CYCLES) ? 3'b111 : 3'b000),
+      .rst_tree        ((cycle < FIRST_CYCLE + RESET_CYCLES) ? 3'b111 : 3'b000),
       .phase           (phase),
       .phase_copy      ({3{phase}}),
       .locked          (1'b1),
-      .fill_done       (fill_done),
-      .exp_energy      (energy),
-      .exp_quality     (quality),
-      .exp_valid       (valid),
-      .exp_flags       (flags),
-      .sb_u            (sb_u),
-      .sb_v            (sb_v),
-      .sb_link_err     (sb_link_err),
-      .sb_bc           (sb_bc),
-      .sb_status       (sb_status),
-      .out_qthr        (qthr),
-      .out_bank        (bank),
+      .fill_done       (in_fill ? fill_done : any_fill),
+      .exp_energy      (exp_energy),
+      .exp_quality     (exp_quality),
+      .exp_valid       (exp_valid),
+      .exp_flags       (exp_flags),
+      .sb_u            (in_sb ? sb_u : any_u),
+      .sb_v            (in_sb ? sb_v : any_v),
+      .sb_link_err     (in_sb ? sb_link_err : any_link_err),
+      .sb_bc           (in_sb ? sb_bc : any_bc),
+      .sb_status       (in_sb ? sb_status : any_status),
+      .out_qthr        (in_q ? qthr : any_qthr),
+      .out_bank        (in_q ? bank : any_bank),
       .m_data          (m_data),
       .m_valid         (m_valid),
       .out_evt_valid   (evt_valid),
@@ -77,84 +129,141 @@ module aa_out_fm (
   // Cluster words and the kept set, formed from the field tables
   reg [CLUS*WORD_W-1:0] expect_word;
   reg [CLUS-1:0] keep;
+  reg [CLUS-1:0] layer_sat;
+  reg [CLUS-1:0] exp_clamp;
   reg [1:0] kept;
-  reg [`AA_FLAG_W-1:0] flag;
-  integer c;
+  reg [FLAG_W-1:0] flag;
 
   always @(*) begin
     kept = 2'd0;
     for (c = 0; c < CLUS; c = c + 1) begin
-      flag = flags[`AA_FLAG_W*c+:`AA_FLAG_W];
+      flag = flags[FLAG_W*c+:FLAG_W];
       keep[c] = valid[c] && ($signed(quality[`AA_QUAL_W*c+:`AA_QUAL_W]) >= $signed(qthr));
       kept = kept + {1'b0, keep[c]};
+      layer_sat[c] = valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
+                                  flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
+                                  flag[`AA_FLAG_OUT_SAT]);
+      exp_clamp[c] = valid[c] && flag[`AA_FLAG_EXP_CLAMP];
       expect_word[WORD_W*c+:WORD_W] = {
         energy[EOUT_W*c+:EOUT_W],
         sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
         sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W],
-        valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] || flag[`AA_FLAG_L2_SAT] ||
-                     flag[`AA_FLAG_HEAD_SAT] || flag[`AA_FLAG_OUT_SAT]),
-        valid[c] && flag[`AA_FLAG_EXP_CLAMP],
+        layer_sat[c],
+        exp_clamp[c],
         sb_status[`AA_XST_SEED_OVF],
         sb_link_err[c]
       };
     end
   end
 
+  // Header from the crossing record and the cluster summaries
+  wire [WORD_W-1:0] expect_header = {
+    sb_bc,
+    1'b1,
+    bank,
+    kept,
+    sb_status[`AA_XST_LINK_ERR],
+    sb_status[`AA_XST_MISALIGNED],
+    sb_status[`AA_XST_CELL_SAT],
+    sb_status[`AA_XST_SEED_OVF],
+    |layer_sat,
+    |exp_clamp,
+    |(valid & ~keep),
+    sb_status[`AA_XST_TEST_PATTERN],
+    sb_status[`AA_XST_BC0],
+    7'd0
+  };
+
   // Words 1 to 3 as sent, and how often each kept cluster appears among them
-  wire [WORD_W-1:0] sent1 = m_data[WORD_W+:WORD_W];
-  wire [WORD_W-1:0] sent2 = m_data[2*WORD_W+:WORD_W];
-  wire [WORD_W-1:0] sent3 = m_data[3*WORD_W+:WORD_W];
+  reg [WORD_W-1:0] sent[1:CLUS];
   reg [1:0] seen_count[0:CLUS-1];
   reg [1:0] same_count[0:CLUS-1];
   reg [CLUS-1:0] slot_matches[1:CLUS];
   integer j;
 
   always @(*) begin
+    sent[1] = m_data[WORD_W+:WORD_W];
+    sent[2] = m_data[2*WORD_W+:WORD_W];
+    sent[3] = m_data[3*WORD_W+:WORD_W];
     for (c = 0; c < CLUS; c = c + 1) begin
-      seen_count[c] = {1'b0, (kept >= 2'd1) && (sent1 == expect_word[WORD_W*c+:WORD_W])} +
-                      {1'b0, (kept >= 2'd2) && (sent2 == expect_word[WORD_W*c+:WORD_W])} +
-                      {1'b0, (kept >= 2'd3) && (sent3 == expect_word[WORD_W*c+:WORD_W])};
+      seen_count[c] = {1'b0, (kept >= 2'd1) && (sent[1] == expect_word[WORD_W*c+:WORD_W])} +
+                      {1'b0, (kept >= 2'd2) && (sent[2] == expect_word[WORD_W*c+:WORD_W])} +
+                      {1'b0, (kept >= 2'd3) && (sent[3] == expect_word[WORD_W*c+:WORD_W])};
       same_count[c] = 2'd0;
       for (j = 0; j < CLUS; j = j + 1) begin
         same_count[c] = same_count[c] + {1'b0, keep[j] &&
             (expect_word[WORD_W*j+:WORD_W] == expect_word[WORD_W*c+:WORD_W])};
       end
-      slot_matches[1][c] = keep[c] && (sent1 == expect_word[WORD_W*c+:WORD_W]);
-      slot_matches[2][c] = keep[c] && (sent2 == expect_word[WORD_W*c+:WORD_W]);
-      slot_matches[3][c] = keep[c] && (sent3 == expect_word[WORD_W*c+:WORD_W]);
+      slot_matches[1][c] = keep[c] && (sent[1] == expect_word[WORD_W*c+:WORD_W]);
+      slot_matches[2][c] = keep[c] && (sent[2] == expect_word[WORD_W*c+:WORD_W]);
+      slot_matches[3][c] = keep[c] && (sent[3] == expect_word[WORD_W*c+:WORD_W]);
     end
   end
 
+  // Reference order: a kept cluster goes behind every kept cluster of higher energy, and
+  // behind those of equal energy and lower rank
+  reg [1:0] place[0:CLUS-1];
+  reg [CLUS*WORD_W-1:0] expect_slots;
+  integer d;
+
   always @(*) begin
-    if (step == CHECK_STEP) begin
+    expect_slots = {(CLUS * WORD_W) {1'b0}};
+    for (c = 0; c < CLUS; c = c + 1) begin
+      place[c] = 2'd0;
+      for (d = 0; d < CLUS; d = d + 1) begin
+        if (keep[d] && ((energy[EOUT_W*d+:EOUT_W] > energy[EOUT_W*c+:EOUT_W]) ||
+                        ((energy[EOUT_W*d+:EOUT_W] == energy[EOUT_W*c+:EOUT_W]) && (d < c)))) begin
+          place[c] = place[c] + 2'd1;
+        end
+      end
+    end
+    for (c = 0; c < CLUS; c = c + 1) begin
+      if (keep[c]) begin
+        expect_slots[WORD_W*place[c]+:WORD_W] = expect_word[WORD_W*c+:WORD_W];
+      end
+    end
+  end
+
+  reg [`AA_OUT_W-1:0] last_data;
+
+  always @(posedge clk) begin
+    last_data <= m_data;
+  end
+
+  always @(*) begin
+    if (cycle == SLOT_CYCLE) begin
       assert (phase == 0);
       assert (m_valid);
       if (!fill_done) begin
         assert (m_data == {`AA_OUT_W{1'b0}});
       end else begin
-        assert (m_data[`AA_HDR_VALID]);
-        assert (m_data[`AA_HDR_NCLUS_LSB+:2] == kept);
+        assert (m_data[0+:WORD_W] == expect_header);
 
         // Kept clusters first, the rest zero words
-        assert ((kept >= 2'd1) ? (slot_matches[1] != 3'b000) : (sent1 == {WORD_W{1'b0}}));
-        assert ((kept >= 2'd2) ? (slot_matches[2] != 3'b000) : (sent2 == {WORD_W{1'b0}}));
-        assert ((kept >= 2'd3) ? (slot_matches[3] != 3'b000) : (sent3 == {WORD_W{1'b0}}));
+        assert ((kept >= 2'd1) ? (slot_matches[1] != 3'b000) : (sent[1] == {WORD_W{1'b0}}));
+        assert ((kept >= 2'd2) ? (slot_matches[2] != 3'b000) : (sent[2] == {WORD_W{1'b0}}));
+        assert ((kept >= 2'd3) ? (slot_matches[3] != 3'b000) : (sent[3] == {WORD_W{1'b0}}));
 
         // Each kept cluster exactly as often as it was produced
-        for (c = 0; c < CLUS; c = c + 1) begin
-          if (keep[c]) begin
-            assert (seen_count[c] == same_count[c]);
-          end
-        end
+        assert (!keep[0] || (seen_count[0] == same_count[0]));
+        assert (!keep[1] || (seen_count[1] == same_count[1]));
+        assert (!keep[2] || (seen_count[2] == same_count[2]));
 
-        // Energies never rise along the kept words
+        // Energies never rise along the kept words, and equal energies go by rank
         if (kept >= 2'd2) begin
-          assert (sent1[WORD_W-1-:EOUT_W] >= sent2[WORD_W-1-:EOUT_W]);
+          assert (sent[1][WORD_W-1-:EOUT_W] >= sent[2][WORD_W-1-:EOUT_W]);
         end
         if (kept >= 2'd3) begin
-          assert (sent2[WORD_W-1-:EOUT_W] >= sent3[WORD_W-1-:EOUT_W]);
+          assert (sent[2][WORD_W-1-:EOUT_W] >= sent[3][WORD_W-1-:EOUT_W]);
         end
+        assert (m_data[WORD_W+:CLUS*WORD_W] == expect_slots);
       end
+    end
+
+    // The words hold for the fourteen cycles of the slot
+    if ((cycle > SLOT_CYCLE) && (cycle <= LAST_CYCLE)) begin
+      assert (!m_valid);
+      assert (m_data == last_data);
     end
   end
 

@@ -5,7 +5,7 @@ module aa_tmr_reg_fm #(
     parameter integer WIDTH = 3,
     parameter integer WE_W = 1,
     parameter [WIDTH-1:0] RESET_VALUE = 3'b101,
-    parameter integer LAG = 8
+    parameter integer COUNT_DELAY = 2
 ) (
     input wire             clk,
     input wire [ WE_W-1:0] we,
@@ -15,7 +15,7 @@ module aa_tmr_reg_fm #(
     input wire [      1:0] tree_copy
 );
 
-  localparam integer SETTLE = LAG + 2;
+  localparam integer SETTLE = COUNT_DELAY + 2;
   localparam integer AGE_W = 5;
 
   // Reset the whole register for the first cycles
@@ -97,23 +97,14 @@ module aa_tmr_reg_fm #(
     end
   end
 
-  // Count disagreeing cycles against correction events
-  wire             disagree;
-  reg  [      3:0] owed_reg;
-  reg  [      3:0] quiet_reg;
-  wire [      3:0] owed_next;
+  // Delay the disagreement by the two register levels of the comparison
+  wire                   disagree;
+  reg  [COUNT_DELAY-1:0] disagree_reg;
 
-  assign disagree  = (seen0 != seen1) || (seen1 != seen2);
-  assign owed_next = owed_reg + {3'b000, disagree} - {3'b000, mismatch};
+  assign disagree = (seen0 != seen1) || (seen1 != seen2);
 
   always @(posedge clk) begin
-    if (settling) begin
-      owed_reg  <= 4'd0;
-      quiet_reg <= 4'd0;
-    end else begin
-      owed_reg  <= owed_next;
-      quiet_reg <= disagree ? 4'd0 : (quiet_reg == 4'd15) ? quiet_reg : quiet_reg + 4'd1;
-    end
+    disagree_reg <= {disagree_reg[COUNT_DELAY-2:0], disagree};
   end
 
   always @(*) begin
@@ -128,12 +119,8 @@ module aa_tmr_reg_fm #(
         assert ((seen0 == ref_reg) && (seen1 == ref_reg) && (seen2 == ref_reg));
       end
 
-      // Every disagreeing cycle raises exactly one event, within LAG cycles
-      assert (!(mismatch && (owed_reg == 4'd0) && !disagree));
-      assert (owed_reg <= LAG);
-      if (quiet_reg >= LAG) begin
-        assert (owed_reg == 4'd0);
-      end
+      // Every disagreeing cycle raises exactly one event, a fixed two cycles later
+      assert (mismatch == disagree_reg[COUNT_DELAY-1]);
     end
   end
 

@@ -5,6 +5,7 @@
 
 module aa_wts_swap_fm (
     input wire clk,
+    input wire strobe_taken,
     input wire cmd_swap,
     input wire arm_set,
     input wire arm_clr
@@ -13,6 +14,7 @@ module aa_wts_swap_fm (
   localparam integer READERS = `AA_WTS_READERS;
   localparam integer HIST = `AA_BANK_HIST;
   localparam integer RESET_CYCLES = 2;
+  localparam integer SINCE_W = 4;
 
   // Window start of each section reader, from the section bus table
   function integer window;
@@ -35,8 +37,7 @@ module aa_wts_swap_fm (
     end
   endfunction
 
-  // Free-running phase after lock, with the reset at the start
-  reg [`AA_PHASE_W-1:0] phase;
+  // Reset at the start only
   reg [1:0] age = 2'd0;
   wire in_reset = (age < RESET_CYCLES);
 
@@ -44,20 +45,39 @@ module aa_wts_swap_fm (
     if (age != 2'd3) begin
       age <= age + 1'b1;
     end
-    phase <= (phase == `AA_CYCLES - 1) ? {`AA_PHASE_W{1'b0}} : phase + 1'b1;
   end
 
-  always @(*) begin
-    assume (phase < `AA_CYCLES);
+  // Phase as aa_ctl drives it. A taken strobe (the lock, a relock or a strobe at phase 0)
+  // makes the next cycle phase 1, so a relock may move the phase at any cycle.
+  reg locked;
+  reg [`AA_PHASE_W-1:0] phase;
+  wire taken = strobe_taken && !in_reset;
+  wire moves = taken && locked && (phase != {`AA_PHASE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      locked <= 1'b0;
+      phase  <= {`AA_PHASE_W{1'b0}};
+    end else if (taken) begin
+      locked <= 1'b1;
+      phase  <= 4'd1;
+    end else if (locked) begin
+      phase <= (phase == `AA_CYCLES - 1) ? {`AA_PHASE_W{1'b0}} : phase + 1'b1;
+    end
   end
 
-  // Commands come with the crossing, in the cycle after its strobe, and never in reset
-  wire command = cmd_swap && !in_reset;
+  // Swap commands come in the cycle after a taken strobe, and arm writes at any cycle
+  reg taken_reg;
+
+  always @(posedge clk) begin
+    taken_reg <= taken;
+  end
+
+  wire command = cmd_swap && taken_reg && !in_reset;
   wire set = arm_set && !in_reset;
   wire clear = arm_clr && !in_reset;
 
   always @(*) begin
-    assume (!cmd_swap || (phase == `AA_SWAP_PHASE));
     assume (!(arm_set && arm_clr));
   end
 
@@ -85,11 +105,14 @@ module aa_wts_swap_fm (
       .mismatch    (mismatch)
   );
 
-  // Reference arming, active bank and bank of every crossing in flight. The command
-  // sees the armed state before a write in the same cycle.
+  // Reference arming, active bank and bank of every crossing started. A crossing starts
+  // in the cycle after its strobe, and the command sees the armed state before a write
+  // in the same cycle.
   reg ref_armed;
   reg ref_active;
   reg [HIST-1:0] ref_history;
+  reg [SINCE_W-1:0] since_relock;
+  wire start = (phase == `AA_SWAP_PHASE);
   wire execute = command && ref_armed;
 
   always @(posedge clk) begin
@@ -100,9 +123,18 @@ module aa_wts_swap_fm (
     end else begin
       ref_armed  <= set ? 1'b1 : clear ? 1'b0 : execute ? 1'b0 : ref_armed;
       ref_active <= ref_active ^ execute;
-      if (phase == `AA_SWAP_PHASE) begin
+      if (start) begin
         ref_history <= {ref_history[HIST-2:0], ref_active ^ execute};
       end
+    end
+  end
+
+  // Count the crossings started since the lock or the last relock that moved the phase
+  always @(posedge clk) begin
+    if (in_reset || !locked || moves) begin
+      since_relock <= {SINCE_W{1'b0}};
+    end else if (start && (since_relock != HIST)) begin
+      since_relock <= since_relock + 1'b1;
     end
   end
 
@@ -122,7 +154,8 @@ module aa_wts_swap_fm (
     end
   endfunction
 
-  // Every reader carries the bank of the crossing that its window serves
+  // Every reader carries the bank of the crossing that its window serves, for every
+  // crossing started on the current phase. Crossings started before a relock are flushed.
   wire [15:0] history_padded = {{(16 - HIST) {1'b0}}, ref_history};
   genvar r;
   generate
@@ -131,18 +164,30 @@ module aa_wts_swap_fm (
       wire [3:0] age_index = AGES[4*phase+:4];
 
       always @(*) begin
-        if (!in_reset) begin
+        if (!in_reset && locked && (age_index < since_relock)) begin
           assert (reader_bank[r] == history_padded[age_index]);
         end
       end
     end
   endgenerate
 
-  // The swap takes effect in its own crossing and disarms
+  // A bank that a crossing in flight still reads is never open for writes. The oldest
+  // entry leaves the read span in its crossing's cycle 131, before the next start.
+  wire [HIST-1:0] other_bank = ref_history ^ {HIST{ref_active}};
+  wire in_use = (|other_bank[HIST-2:0]) || (other_bank[HIST-1] && !start);
+
   always @(*) begin
     if (!in_reset) begin
+      // The swap takes effect in its own crossing and disarms
       assert (armed == ref_armed);
       assert (active_bank == ref_active);
+      assert (!in_use || blocked);
+      assert (!ref_armed || blocked);
+
+      // Lemmas
+      assert (phase < `AA_CYCLES);
+      assert (locked || (phase == {`AA_PHASE_W{1'b0}}));
+      assert (since_relock <= HIST);
     end
   end
 

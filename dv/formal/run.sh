@@ -11,22 +11,33 @@ jobs="aa_tmr_reg.sby word
 aa_tmr_reg.sby bits
 aa_clus.sby owner
 aa_clus.sby balance
+aa_clus.sby ring1
+aa_clus.sby ring2
 aa_out.sby -
 aa_wts_swap.sby -
 aa_ctl_phase.sby -"
 
-# Run one job and print its result line
+# Run one job and print its result line with the engine and the depth or proof mode
 run_job() {
-  local file=$1 task=$2 name dir start status
+  local file=$1 task=$2 name dir start status engine mode depth
   name=${file%.sby}$([ "$task" = - ] || echo "_$task")
   dir=$PWD/$work/$name
+  engine=$(awk '/^\[engines\]/ {getline; print; exit}' "dv/formal/$file")
+  mode=$(awk '$1 == "mode" {print $2; exit}' "dv/formal/$file")
+  depth=$(awk '$1 == "depth" {print $2; exit}' "dv/formal/$file")
+  if [ "$mode" = bmc ]; then
+    mode="bounded, depth $depth"
+  else
+    mode="unbounded"
+  fi
   start=$(date +%s)
   echo "formal: $name started"
   (cd dv/formal && timeout "$limit" sby -f -d "$dir" "$file" $([ "$task" = - ] || echo "$task")) \
     >"$dir.log" 2>&1
   status=$(cat "$dir/status" 2>/dev/null || echo "no status")
   status=${status%% *}
-  printf "%s\t%s\t%ss\n" "$name" "$status" "$(($(date +%s) - start))" >>"$results"
+  printf "%s\t%s\t%s\t%s\t%ss\n" "$name" "$status" "$engine" "$mode" \
+    "$(($(date +%s) - start))" >>"$results"
   echo "formal: $name $status ($(($(date +%s) - start))s)"
 }
 export -f run_job
