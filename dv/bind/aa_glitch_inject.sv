@@ -4,8 +4,8 @@
 
 module aa_glitch_inject ();
 
-  // Points drawn by the campaign, and the points only directed tests use
-  localparam int POINTS = 8;
+  // Points drawn by the campaign
+  localparam int POINTS = 9;
   localparam int KIND_PACKED = 0;
   localparam int KIND_STAGE = 1;
   localparam int KIND_WORD = 2;
@@ -15,7 +15,6 @@ module aa_glitch_inject ();
   localparam int KIND_WORD_ENABLE = 6;
   localparam int KIND_PACK_LOGIC = 7;
   localparam int KIND_VALID = 8;
-  localparam int PERIOD = 1786;
   localparam int SETTLE = 1;
 
   logic [`AA_OUT_W-1:0] glitched;
@@ -23,6 +22,13 @@ module aa_glitch_inject ();
   logic enable_value;
   int copy;
   bit trace;
+
+  // Keep a forced net through the next edge only. The force ends just after
+  // that edge, so the next crossing's glitch never waits for this one.
+  task automatic hold_across_edge();
+    @(posedge aa_out.clk);
+    #SETTLE;
+  endtask
 
   // Spoil the value one staging copy took at the edge just passed
   task automatic flip_stage(int index);
@@ -72,19 +78,19 @@ module aa_glitch_inject ();
       0: begin
         enable_value = !aa_out.g_copy[0].stage_load;
         force aa_out.g_copy[0].stage_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[0].stage_load;
       end
       1: begin
         enable_value = !aa_out.g_copy[1].stage_load;
         force aa_out.g_copy[1].stage_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[1].stage_load;
       end
       default: begin
         enable_value = !aa_out.g_copy[2].stage_load;
         force aa_out.g_copy[2].stage_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[2].stage_load;
       end
     endcase
@@ -96,19 +102,19 @@ module aa_glitch_inject ();
       0: begin
         enable_value = !aa_out.g_copy[0].word_load;
         force aa_out.g_copy[0].word_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[0].word_load;
       end
       1: begin
         enable_value = !aa_out.g_copy[1].word_load;
         force aa_out.g_copy[1].word_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[1].word_load;
       end
       default: begin
         enable_value = !aa_out.g_copy[2].word_load;
         force aa_out.g_copy[2].word_load = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[2].word_load;
       end
     endcase
@@ -120,29 +126,31 @@ module aa_glitch_inject ();
       0: begin
         enable_value = !aa_out.g_copy[0].valid_next;
         force aa_out.g_copy[0].valid_next = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[0].valid_next;
       end
       1: begin
         enable_value = !aa_out.g_copy[1].valid_next;
         force aa_out.g_copy[1].valid_next = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[1].valid_next;
       end
       default: begin
         enable_value = !aa_out.g_copy[2].valid_next;
         force aa_out.g_copy[2].valid_next = enable_value;
-        #PERIOD;
+        hold_across_edge();
         release aa_out.g_copy[2].valid_next;
       end
     endcase
   endtask
 
   // Serve the requests of the testbench. Every glitch changes what exactly one
-  // edge samples. Nets are held wrong for one period across the next edge.
-  // Register copies are flipped just after an edge, as if the edge had loaded
-  // a glitched input, and keep the wrong bit until their own logic rewrites
-  // it. Points 3 and 4 wait for the copy's own load edge.
+  // edge samples. Nets are held wrong across the next edge. Register copies
+  // are flipped just after an edge, as if the edge had loaded a glitched
+  // input, and keep the wrong bit until their own logic rewrites it. A copy is
+  // never forced across an edge, because releasing it after a load would put
+  // back the stale value for a whole crossing. Points 3 and 4 wait for the
+  // copy's own load edge.
   initial begin
     aa_tb_inject_pkg::glitch_points = POINTS;
     trace = $test$plusargs("glitch_trace");
@@ -162,7 +170,7 @@ module aa_glitch_inject ();
         KIND_PACKED: begin
           glitched = aa_out.packed_words ^ mask;
           force aa_out.packed_words = glitched;
-          #PERIOD;
+          hold_across_edge();
           release aa_out.packed_words;
         end
         KIND_STAGE: begin
@@ -190,7 +198,7 @@ module aa_glitch_inject ();
         KIND_PACK_LOGIC: begin
           glitched = aa_out.pack_next ^ mask;
           force aa_out.pack_next = glitched;
-          #PERIOD;
+          hold_across_edge();
           release aa_out.pack_next;
         end
         KIND_VALID: invert_valid(copy);

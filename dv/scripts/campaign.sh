@@ -16,12 +16,13 @@ run_seed() {
   start=$(date +%s)
   "${@:2}" +test=campaign +aa_glitch +seed="$seed" +crossings="$crossings" >"$log_dir/seed_$seed.log" 2>&1
   echo $? >"$log_dir/seed_$seed.status"
-  echo "campaign: seed $seed done after $(( $(date +%s) - start ))s, status $(cat "$log_dir/seed_$seed.status")"
+  echo "campaign: seed $seed done after $(( $(date +%s) - start ))s, status $(cat "$log_dir/seed_$seed.status")" |
+    tee "$log_dir/seed_$seed.time"
 }
 
 running=0
 for seed in $(seq 1 "$seeds"); do
-  rm -f "$log_dir/seed_$seed.status" "$log_dir/seed_$seed.log"
+  rm -f "$log_dir/seed_$seed.status" "$log_dir/seed_$seed.log" "$log_dir/seed_$seed.time"
   run_seed "$seed" "$@" &
   running=$((running + 1))
   if [ "$running" -ge "$parallel" ]; then
@@ -35,6 +36,8 @@ wait
 total=0
 mismatches=0
 failures=0
+events=0
+seconds=0
 for seed in $(seq 1 "$seeds"); do
   log="$log_dir/seed_$seed.log"
   status=$(cat "$log_dir/seed_$seed.status" 2>/dev/null || echo 1)
@@ -55,8 +58,19 @@ for seed in $(seq 1 "$seeds"); do
     echo "campaign: seed $seed FAILED, log in $log"
     grep -E 'ERROR|MISMATCH|Assertion|%Error' "$log" | head -n 5
   fi
+  counters=$(grep -E 'CNT_UPSET_WTS [0-9]+, CNT_UPSET_REG [0-9]+, CNT_UPSET_CTL [0-9]+' "$log" 2>/dev/null | tail -n 1)
+  if [ -n "$counters" ]; then
+    counted=$(echo "$counters" | sed -E 's/.*CNT_UPSET_WTS ([0-9]+), CNT_UPSET_REG ([0-9]+), CNT_UPSET_CTL ([0-9]+).*/\1 + \2 + \3/')
+    events=$((events + counted))
+  fi
+  elapsed=$(sed -nE 's/campaign: seed [0-9]+ done after ([0-9]+)s.*/\1/p' "$log_dir/seed_$seed.time" 2>/dev/null)
+  seconds=$((seconds + ${elapsed:-0}))
   total=$((total + ran))
   mismatches=$((mismatches + bad))
 done
-echo "campaign: $total crossings run over $seeds seeds, $mismatches mismatches, $failures failing runs"
+echo "campaign: $total crossings run over $seeds seeds, $mismatches mismatching crossings, $failures failing runs"
+echo "campaign: $events correction events counted by CNT_UPSET_WTS, CNT_UPSET_REG and CNT_UPSET_CTL"
+if [ "$seconds" -gt 0 ]; then
+  echo "campaign: $((total / seconds)) crossings per second per process"
+fi
 [ "$failures" = 0 ]

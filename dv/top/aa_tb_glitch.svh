@@ -1,12 +1,5 @@
 // Directed output-path glitch tests
 
-// Glitch points of the injector bound into aa_out
-localparam int GLITCH_PACKED = 0;
-localparam int GLITCH_STAGE_ENABLE = 5;
-localparam int GLITCH_WORD_ENABLE = 6;
-localparam int GLITCH_PACK_LOGIC = 7;
-localparam int GLITCH_VALID = 8;
-
 longint valid_glitches;
 longint out_upsets;
 

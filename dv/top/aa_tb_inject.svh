@@ -1,5 +1,16 @@
 // Upset and glitch injection helpers
 
+// Glitch points of the injector bound into aa_out
+localparam int GLITCH_PACKED = 0;
+localparam int GLITCH_STAGE = 1;
+localparam int GLITCH_WORD = 2;
+localparam int GLITCH_STAGE_LOAD = 3;
+localparam int GLITCH_WORD_LOAD = 4;
+localparam int GLITCH_STAGE_ENABLE = 5;
+localparam int GLITCH_WORD_ENABLE = 6;
+localparam int GLITCH_PACK_LOGIC = 7;
+localparam int GLITCH_VALID = 8;
+
 // Upset tallies by target class
 longint upsets_copy;
 longint upsets_copy_wts;
@@ -10,6 +21,10 @@ longint upsets_event_wts;
 longint upsets_sync;
 longint upsets_single;
 longint glitches;
+longint glitches_by_kind[int];
+longint upsets_by_unit[string];
+bit upset_registers_hit[int];
+string injection_history[$];
 int upset_targets;
 longint upset_last_cycle;
 string upset_last_path;
@@ -47,7 +62,11 @@ function automatic bit upset_load();
     upset_targets = 0;
     return 0;
   end
-  $display("[%0d] upset scan %s: %0d control registers", cyc, file, upset_targets);
+  $display("[%0d] upset scan %s: %0d control registers, status %s", cyc, file, upset_targets,
+           aa_tb_upset_status());
+  if (aa_tb_upset_status() != "ok") begin
+    tb_error($sformatf("upset scan status is '%s'", aa_tb_upset_status()));
+  end
   $display("[%0d]   unit       data flops  control flops  registers", cyc);
   for (int unit = 0; unit < aa_tb_upset_units(); unit++) begin
     string name = aa_tb_upset_unit_name(unit);
@@ -85,6 +104,9 @@ function automatic void flip_target(int index, int element, int bit_index);
   end
   upset_last_cycle = cyc;
   upset_last_path = path;
+  upsets_by_unit[aa_tb_upset_unit(index)]++;
+  upset_registers_hit[index] = 1;
+  note_injection($sformatf("upset %s[%0d] bit %0d", path, element, bit_index));
   if (target_is_sync[index]) begin
     upsets_sync++;
   end else if (target_is_event[index]) begin
@@ -105,36 +127,144 @@ endfunction
 function automatic void inject_upset();
   int index;
   if (upset_targets == 0) return;
+  if (fixed_upset_index >= 0) begin
+    flip_target(fixed_upset_index, fixed_upset_element, fixed_upset_bit);
+    return;
+  end
   index = $urandom_range(upset_targets - 1);
   flip_target(index, $urandom_range(aa_tb_upset_depth(index) - 1),
               $urandom_range(aa_tb_upset_width(index) - 1));
 endfunction
 
-// Glitch one bit of one net of the output path for one cycle
+// Fixed faults that replay one campaign failure as a directed case. Path
+// "none" or glitch point -1 leaves that fault out.
+bit fixed_faults;
+string fixed_upset_path;
+int fixed_upset_index = -1;
+int fixed_upset_element;
+int fixed_upset_bit;
+int fixed_upset_cycle;
+bit fixed_glitch;
+int fixed_glitch_kind;
+int fixed_glitch_copy;
+int fixed_glitch_bit;
+int fixed_glitch_cycle;
+
+function automatic void fixed_faults_load();
+  if ($value$plusargs("upset_path=%s", fixed_upset_path)) begin
+    fixed_faults = 1;
+    fixed_upset_element = 0;
+    fixed_upset_bit = 0;
+    fixed_upset_cycle = 0;
+    void'($value$plusargs("upset_element=%d", fixed_upset_element));
+    void'($value$plusargs("upset_bit=%d", fixed_upset_bit));
+    void'($value$plusargs("upset_cycle=%d", fixed_upset_cycle));
+    for (int index = 0; index < upset_targets; index++) begin
+      if (aa_tb_upset_path(index) == fixed_upset_path) fixed_upset_index = index;
+    end
+    if (fixed_upset_path != "none" && fixed_upset_index < 0) begin
+      tb_error($sformatf("no control register %s in the scan", fixed_upset_path));
+    end
+    $display("[%0d] fixed upset %s[%0d] bit %0d at phase %0d", cyc, fixed_upset_path, fixed_upset_element,
+             fixed_upset_bit, fixed_upset_cycle);
+  end
+  if ($value$plusargs("glitch_kind=%d", fixed_glitch_kind)) begin
+    fixed_faults = 1;
+    fixed_glitch = 1;
+    fixed_glitch_copy = 0;
+    fixed_glitch_bit = 0;
+    fixed_glitch_cycle = 0;
+    void'($value$plusargs("glitch_copy=%d", fixed_glitch_copy));
+    void'($value$plusargs("glitch_bit=%d", fixed_glitch_bit));
+    void'($value$plusargs("glitch_cycle=%d", fixed_glitch_cycle));
+    $display("[%0d] fixed glitch point %0d copy %0d bit %0d at phase %0d", cyc, fixed_glitch_kind,
+             fixed_glitch_copy, fixed_glitch_bit, fixed_glitch_cycle);
+  end
+endfunction
+
+// Replace the drawn upset cycle by the fixed one, -1 for none
+function automatic int fixed_upset_draw(int drawn);
+  if (fixed_upset_path == "") return drawn;
+  return (fixed_upset_index < 0) ? -1 : fixed_upset_cycle;
+endfunction
+
+// Replace the drawn glitch by the fixed one, returning -1 for none
+function automatic int fixed_glitch_draw(int drawn);
+  if (!fixed_glitch) return drawn;
+  if (fixed_glitch_kind < 0) return -1;
+  aa_tb_inject_pkg::glitch_kind = fixed_glitch_kind;
+  aa_tb_inject_pkg::glitch_copy = fixed_glitch_copy;
+  aa_tb_inject_pkg::glitch_bit = fixed_glitch_bit;
+  aa_tb_inject_pkg::glitch_wait = 1;
+  return fixed_glitch_cycle;
+endfunction
+
+// Draw the glitch of the coming crossing and return the cycle it acts at.
+// Points 3 and 4 act at their copy's own load edge, so every glitch stays
+// inside its crossing and no two glitches meet on the same output words.
+function automatic int glitch_draw();
+  int kind;
+  int copy;
+  kind = $urandom_range(aa_tb_inject_pkg::glitch_points - 1);
+  copy = $urandom_range(2);
+  aa_tb_inject_pkg::glitch_kind = kind;
+  aa_tb_inject_pkg::glitch_copy = copy;
+  aa_tb_inject_pkg::glitch_bit = $urandom_range(`AA_OUT_W - 1);
+  aa_tb_inject_pkg::glitch_wait = 1;
+  if (kind == GLITCH_STAGE_LOAD) return (`AA_T_STAGE0 + copy) % XC;
+  if (kind == GLITCH_WORD_LOAD) return `AA_T_OUTREG % XC;
+  return $urandom_range(XC - 1);
+endfunction
+
+// Fire the drawn glitch on the edge that ends the current cycle
 task automatic inject_glitch();
   int applied_before = aa_tb_inject_pkg::glitch_done;
   if (aa_tb_inject_pkg::glitch_points == 0) return;
-  while (aa_tb_inject_pkg::glitch_busy != 0) begin
-    @(posedge clk);
-    #900;
-  end
-  aa_tb_inject_pkg::glitch_kind = $urandom_range(aa_tb_inject_pkg::glitch_points - 1);
-  aa_tb_inject_pkg::glitch_copy = $urandom_range(2);
-  aa_tb_inject_pkg::glitch_bit = $urandom_range(`AA_OUT_W - 1);
-
-  // Captured faults land just after the copy's own load edge in this crossing
-  begin
-    int phase = int'((cyc - grid_origin) % XC);
-    int load_phase = (aa_tb_inject_pkg::glitch_kind == 3) ?
-        (`AA_T_STAGE0 + aa_tb_inject_pkg::glitch_copy) % XC : `AA_T_OUTREG % XC;
-    aa_tb_inject_pkg::glitch_wait = ((load_phase - phase + XC) % XC) + 1;
+  if (aa_tb_inject_pkg::glitch_busy != 0) begin
+    tb_error("glitch drawn while the previous one is still applied");
+    return;
   end
   ->aa_tb_inject_pkg::glitch_fire;
   #0;
   #0;
   if (aa_tb_inject_pkg::glitch_done != applied_before + 1) tb_error("glitch was not applied");
   glitches++;
+  glitches_by_kind[aa_tb_inject_pkg::glitch_kind]++;
+  note_injection($sformatf("glitch point %0d copy %0d bit %0d", aa_tb_inject_pkg::glitch_kind,
+                           aa_tb_inject_pkg::glitch_copy, aa_tb_inject_pkg::glitch_bit));
 endtask
+
+// Keep the injections of the last few crossings for failure reports
+function automatic void note_injection(string what);
+  injection_history.push_back($sformatf("[%0d] phase %0d %s", cyc, (cyc - grid_origin) % XC, what));
+  while (injection_history.size() > 40) void'(injection_history.pop_front());
+endfunction
+
+function automatic void print_injections();
+  foreach (injection_history[k]) $display("  %s", injection_history[k]);
+endfunction
+
+// Print the upsets per unit and the glitches per point, failing when a unit
+// with control flops or a glitch point was never drawn
+function automatic void injection_summary();
+  for (int unit = 0; unit < aa_tb_upset_units(); unit++) begin
+    string name = aa_tb_upset_unit_name(unit);
+    longint count = upsets_by_unit.exists(name) ? upsets_by_unit[name] : 0;
+    int registers = 0;
+    for (int index = 0; index < upset_targets; index++) begin
+      if (aa_tb_upset_unit(index) == name) registers++;
+    end
+    $display("[%0d]   %-8s %8d upsets into %0d registers", cyc, name, count, registers);
+    if (registers > 0 && count == 0 && !fixed_faults) tb_error($sformatf("no upset was drawn in %s", name));
+  end
+  $display("[%0d]   %0d of %0d control registers took an upset", cyc, upset_registers_hit.size(),
+           upset_targets);
+  for (int kind = 0; kind < aa_tb_inject_pkg::glitch_points; kind++) begin
+    longint count = glitches_by_kind.exists(kind) ? glitches_by_kind[kind] : 0;
+    $display("[%0d]   glitch point %0d: %0d glitches", cyc, kind, count);
+    if (count == 0 && !fixed_faults) tb_error($sformatf("glitch point %0d was never drawn", kind));
+  end
+endfunction
 
 function automatic bit path_has(string path, string part);
   for (int k = 0; k + part.len() <= path.len(); k++) begin

@@ -480,47 +480,78 @@ bit traffic_bank;
 longint traffic_writes;
 longint traffic_bank_writes;
 longint traffic_swaps;
+longint traffic_reads;
 
+// Take the actions in a fixed rotation, because one transaction lasts about
+// 500 crossings and a random choice can leave a short run without a swap
 task automatic campaign_traffic();
   bit [7:0] data[$];
+  int turn = 0;
   traffic_idle = 0;
   while (traffic_run) begin
-    int action = $urandom_range(99);
-    if (action < 30) begin
-      // Bank write of one constant into the inactive bank
-      int base = traffic_bank ? `AA_BANK_A_BASE : `AA_BANK_B_BASE;
-      int choice = $urandom_range(3);
-      case (choice)
-        0: write_constant(base + `AA_OFS_L1W + $urandom_range(767), 1, $urandom_range(254) - 127);
-        1: write_constant(base + `AA_OFS_L2W + $urandom_range(511), 1, $urandom_range(254) - 127);
-        2: write_constant(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - 1), 2, 1536 + $urandom_range(1024));
-        default: write_constant(base + `AA_OFS_HW + $urandom_range(31), 1, $urandom_range(254) - 127);
-      endcase
-      traffic_bank_writes++;
-    end else if (action < 45) begin
-      // Armed swap with the next crossing, then the other bank is the inactive one
-      i2c_write_byte(`AA_ADDR_CTRL, 1);
-      queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
-      wait (directed_q.size() == 0);
-      traffic_bank = ~traffic_bank;
-      traffic_swaps++;
-    end else if (action < 75) begin
-      // Register write that the links see from the next crossing
-      case ($urandom_range(4))
-        0: write_constant(`AA_ADDR_BC0_PRESET, 2, $urandom_range(3563));
-        1: write_constant(`AA_ADDR_TP_CELLS, 4, {$urandom} & 32'h0FFF_FFFF);
-        2: write_constant(`AA_ADDR_TP_LINKS, 2, $urandom_range(4095));
-        3: i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
-        default: write_constant(`AA_ADDR_LINK_MASK, 2, ($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
-      endcase
-      traffic_writes++;
-    end else begin
-      // Reads of status and a counter
-      i2c_read(`AA_ADDR_STATUS, 1, data);
-      i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(15), 2, data);
-    end
+    case (turn % 5)
+      0, 3: begin
+        // Write one constant into the inactive bank
+        int base = traffic_bank ? `AA_BANK_A_BASE : `AA_BANK_B_BASE;
+        case ($urandom_range(3))
+          0: write_constant(base + `AA_OFS_L1W + $urandom_range(767), 1, $urandom_range(254) - 127);
+          1: write_constant(base + `AA_OFS_L2W + $urandom_range(511), 1, $urandom_range(254) - 127);
+          2: write_constant(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - 1), 2, 1536 + $urandom_range(1024));
+          default: write_constant(base + `AA_OFS_HW + $urandom_range(31), 1, $urandom_range(254) - 127);
+        endcase
+        traffic_bank_writes++;
+      end
+      1: begin
+        // Arm a swap for the next crossing, after which the other bank is inactive
+        i2c_write_byte(`AA_ADDR_CTRL, 1);
+        queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+        wait (directed_q.size() == 0);
+        traffic_bank = ~traffic_bank;
+        traffic_swaps++;
+      end
+      2: begin
+        // Write a register that the links see from the next crossing
+        case ($urandom_range(4))
+          0: write_constant(`AA_ADDR_BC0_PRESET, 2, $urandom_range(3563));
+          1: write_constant(`AA_ADDR_TP_CELLS, 4, {$urandom} & 32'h0FFF_FFFF);
+          2: write_constant(`AA_ADDR_TP_LINKS, 2, $urandom_range(4095));
+          3: i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
+          default: write_constant(`AA_ADDR_LINK_MASK, 2, ($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
+        endcase
+        traffic_writes++;
+      end
+      default: begin
+        // Read the status and a counter
+        i2c_read(`AA_ADDR_STATUS, 1, data);
+        i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(15), 2, data);
+        traffic_reads++;
+      end
+    endcase
+    turn++;
   end
   traffic_idle = 1;
+endtask
+
+// Compare the port just before each edge with its value just after the last
+// one. A receiver samples at the edge, and an upset that lands inside a cycle
+// reaches the port vote before the scoreboard's next look.
+longint port_changes;
+
+task automatic watch_port();
+  bit [`AA_OUT_W-1:0] data_after_edge;
+  bit valid_after_edge;
+  while (traffic_run) begin
+    @(posedge clk);
+    #2;
+    data_after_edge = m_data;
+    valid_after_edge = m_valid;
+    #(2 * HALF_PERIOD - 8);
+    if (m_data !== data_after_edge || m_valid !== valid_after_edge) begin
+      port_changes++;
+      tb_error($sformatf("port changed inside cycle %0d (phase %0d), m_valid %0b to %0b", cyc,
+                         (cyc - grid_origin) % XC, valid_after_edge, m_valid));
+    end
+  end
 endtask
 
 task automatic test_campaign();
@@ -531,6 +562,9 @@ task automatic test_campaign();
   longint others;
   longint low;
   longint high;
+  longint upsets_near_writes = 0;
+  longint failures_seen = 0;
+  int failure_reports = 0;
   void'($value$plusargs("crossings=%d", crossings));
   payload_mode = PAY_SHOWER;
   bc0_every = 50;
@@ -540,26 +574,44 @@ task automatic test_campaign();
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
   run_crossings(2);
   if (!upset_load()) return;
+  fixed_faults_load();
   aa_tb_error_limit(10000);
   $display("[%0d] %0d glitch points found", cyc, aa_tb_inject_pkg::glitch_points);
   if (aa_tb_inject_pkg::glitch_points == 0) tb_error("no glitch points in the output path");
   $display("[%0d] campaign: %0d crossings, one control upset and one output glitch in each, I2C traffic alongside",
            cyc, crossings);
 
-  // Upsets and glitches, with register writes, bank writes and swaps alongside
+  // Start on the crossing grid, so that each draw below covers exactly one crossing
   traffic_run = 1;
   traffic_bank = 0;
   fork
     campaign_traffic();
+    watch_port();
   join_none
+  step_to_phase(XC - 1);
+  failures_seen = errors + aa_tb_error_count();
+
+  // Draw one upset and one glitch per crossing, each at its own cycle
   for (int k = 0; k < crossings; k++) begin
-    int upset_cycle = $urandom_range(XC - 1);
-    int glitch_cycle = $urandom_range(XC - 1);
+    int upset_cycle = fixed_upset_draw($urandom_range(XC - 1));
+    int glitch_cycle = fixed_glitch_draw(glitch_draw());
     for (int step = 0; step < XC; step++) begin
       @(posedge clk);
       #900;
-      if (step == upset_cycle) inject_upset();
+      if (int'((cyc - grid_origin) % XC) != step) begin
+        tb_error($sformatf("campaign left the crossing grid at phase %0d", (cyc - grid_origin) % XC));
+      end
+      if (step == upset_cycle) begin
+        inject_upset();
+        if (i2c_commit_near(cyc)) upsets_near_writes++;
+      end
       if (step == glitch_cycle) inject_glitch();
+    end
+    if (errors + aa_tb_error_count() > failures_seen && failure_reports < 10) begin
+      $display("[%0d] campaign: new failure in crossing %0d of the run, injections of the last crossings:", cyc, k);
+      print_injections();
+      failures_seen = errors + aa_tb_error_count();
+      failure_reports++;
     end
     if ((k + 1) % 1000 == 0) begin
       $display("[%0d] campaign %0d of %0d crossings, %0d mismatches, %0d errors, %0d failed assertions", cyc, k + 1,
@@ -572,16 +624,26 @@ task automatic test_campaign();
            cyc, upsets_copy, upsets_copy_wts, upsets_copy_uncertain, upsets_event);
   $display("[%0d] upsets: %0d reset synchronizer stages, %0d unprotected control flops; %0d glitches", cyc,
            upsets_sync, upsets_single, glitches);
-  $display("[%0d] traffic: %0d register writes, %0d bank writes, %0d armed swaps, %0d bytes refused", cyc,
-           traffic_writes, traffic_bank_writes, traffic_swaps, i2c_refused);
+  $display("[%0d] traffic: %0d register writes, %0d bank writes, %0d armed swaps, %0d reads, %0d bytes refused", cyc,
+           traffic_writes, traffic_bank_writes, traffic_swaps, traffic_reads, i2c_refused);
+  $display("[%0d] %0d upsets landed within two cycles of a write commit, %0d port changes inside a cycle", cyc,
+           upsets_near_writes, port_changes);
+  injection_summary();
+
+  // The traffic must meet the upsets in every drawn run
+  if (!fixed_faults) begin
+    if (traffic_writes == 0) tb_error("no register write during the campaign");
+    if (traffic_bank_writes == 0) tb_error("no bank write during the campaign");
+    if (traffic_swaps == 0) tb_error("no armed swap during the campaign");
+  end
   run_crossings(12);
 
   // Each copy upset is one event in its group, unless a write commit next to it
   // hid the event. A disagreement-path upset adds at most one event to its group,
   // and a synchronizer upset at most one to every group. A phase copy upset can
-  // also make the m_valid copy decoded from it disagree, one event more. The
-  // register and control groups are checked together, because the testbench
-  // does not tell their copies apart.
+  // also make the m_valid copy decoded from it disagree, one event more, and so
+  // can a glitch on one m_valid decode. The register and control groups are
+  // checked together, because the testbench does not tell their copies apart.
   i2c_check_reads = 0;
   read_counter(`AA_CNT_UPSET_WTS, wts_count);
   read_counter(`AA_CNT_UPSET_REG, reg_count);
@@ -595,7 +657,8 @@ task automatic test_campaign();
   end
   others = upsets_copy - upsets_copy_wts;
   low = others - upsets_copy_uncertain;
-  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync + upsets_copy_phase;
+  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync + upsets_copy_phase +
+      (glitches_by_kind.exists(GLITCH_VALID) ? glitches_by_kind[GLITCH_VALID] : 0);
   if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
     tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
   end
