@@ -48,3 +48,12 @@ $(addprefix run-top_,$(TOP_NAMES)): run-top_%: $(TOP_BIN)
 # All 200,000 crossings of the upset and glitch campaign, outside CI
 campaign: $(TOP_BIN)
 	dv/scripts/campaign.sh $(CAMPAIGN_SEEDS) $(CAMPAIGN_CROSSINGS) $(CAMPAIGN_PARALLEL) $(TOP_RUN)
+
+# A phase copy upset and an output enable glitch on another copy at the same
+# edge, in every crossing of a short campaign
+TOP_TESTS += top_campaign_vote
+.PHONY: run-top_campaign_vote
+run-top_campaign_vote: $(TOP_BIN)
+	$(TOP_RUN) +test=campaign +aa_glitch +crossings=40 \
+	  +upset_path=u_ctl.u_phase.u_phase_copy0.value_reg +upset_bit=0 +upset_cycle=13 \
+	  +glitch_kind=6 +glitch_copy=1 +glitch_cycle=13
