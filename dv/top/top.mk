@@ -6,7 +6,7 @@ TOP_SCAN     := $(TOP_DIR)/scan
 TOP_NAMES    := empty showers shower_empty link_errors full_occupancy max_exponent equal_seeds \
                 link_delay bc0_header misalign mask_tp bank_i2c swaps resets strobe lost_bc0 \
                 counters random accuracy campaign upset_flops relock_bank glitch_pack glitch_enable \
-                glitch_valid
+                glitch_valid cover_upset_write
 TOP_TESTS    += $(addprefix top_,$(TOP_NAMES))
 TOP_SV       := dv/top/aa_tb_inject_pkg.sv $(sort $(wildcard dv/bind/*.sv)) dv/top/aa_tb.sv
 TOP_C        := $(sort $(wildcard dv/model/*.c))
