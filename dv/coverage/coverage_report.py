@@ -131,20 +131,36 @@ def excluded_by(entries, cache, path, point_lines):
     return None
 
 
-# Cover point names from the test plan's table rows
+# Cover point names from the test plan's table rows, and whether a top-level test must hit them
 def read_plan(path):
     names = []
     with open(path, encoding="utf-8") as handle:
         for line in handle:
-            match = re.match(r"^``(cov_[a-z0-9_]+)``", line)
+            match = re.match(r"^``(cov_[a-z0-9_]+)``\s+(\S+)\s+(any|top)\s", line)
             if match:
-                names.append(match.group(1))
+                names.append((match.group(1), match.group(3) == "top"))
+            elif re.match(r"^``cov_[a-z0-9_]+``\s\s", line):
+                names.append((line.split("``")[1], None))
     return names
 
 
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
+
+
+# Newest file under the given files and folders
+def newest(paths):
+    best = ("", 0.0)
+    for top in paths:
+        candidates = [top]
+        if os.path.isdir(top):
+            candidates = [os.path.join(folder, name) for folder, _, names in os.walk(top)
+                          for name in names]
+        for path in candidates:
+            if os.path.isfile(path) and os.path.getmtime(path) > best[1]:
+                best = (path, os.path.getmtime(path))
+    return best
 
 
 def percent(hit, total):
@@ -161,6 +177,7 @@ def main():
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--summary", required=True)
     parser.add_argument("--annotate")
+    parser.add_argument("--sources")
     args = parser.parse_args()
     root = os.getcwd()
     errors = []
@@ -171,7 +188,9 @@ def main():
     data_files = []
     without_data = []
     for test in args.tests.split():
-        path = os.path.join(args.data, f"run-{test}.dat")
+        path = os.path.join(args.data, f"{test}.dat")
+        if not os.path.isfile(path):
+            path = os.path.join(args.data, f"run-{test}.dat")
         if os.path.isfile(path):
             data_files.append(path)
         elif test in known:
@@ -181,11 +200,21 @@ def main():
             fail(errors, f"{test} left no data file {path}")
     print(f"coverage: reading {len(data_files)} data files")
 
+    # Refuse data older than the sources it measures
+    if args.sources and data_files:
+        newest_source, newest_time = newest(args.sources.split())
+        for path in data_files:
+            if os.path.getmtime(path) < newest_time:
+                fail(errors, f"{path} is older than {newest_source}, run make coverage-clean "
+                     f"and make coverage again")
+
     # Sum every point over tests, builds and instances
     counts = collections.Counter()
     lines_of = {}
     user = collections.Counter()
+    user_top = collections.Counter()
     for path in data_files:
+        top_level = os.path.basename(path).replace("run-", "").startswith("top_")
         with open(path, encoding="utf-8", errors="replace") as handle:
             for line in handle:
                 if not line.startswith("C "):
@@ -198,6 +227,8 @@ def main():
                 kind = fields.get("t", "")
                 if kind == "user":
                     user[fields.get("o", "")] += count
+                    if top_level:
+                        user_top[fields.get("o", "")] += count
                     continue
                 if kind not in ("line", "branch"):
                     fail(errors, f"{path}: unexpected point type '{kind}'")
@@ -221,7 +252,7 @@ def main():
         entry = excluded_by(entries, cache, key[0], lines_of[key] | {key[1]})
         if entry:
             entry["points"] += 1
-            if count > 0 and entry["label"].startswith("function"):
+            if count > 0:
                 fail(errors, f"{key[0]}:{key[1]} in excluded {entry['label']} was reached at run time")
         else:
             kept[key] = count
@@ -271,11 +302,16 @@ def main():
         fail(errors, f"{args.plan}: no cover points found")
     report.append("")
     report.append("cover points:")
-    for name in plan:
-        report.append(f"  {user.get(name, 0):10}  {name}")
-        if user.get(name, 0) == 0:
+    report.append(f"  {'all tests':>10}  {'top level':>10}  name")
+    for name, need_top in plan:
+        report.append(f"  {user.get(name, 0):10}  {user_top.get(name, 0):10}  {name}")
+        if need_top is None:
+            fail(errors, f"{args.plan}: cover point {name} has no level (any or top)")
+        elif user.get(name, 0) == 0:
             fail(errors, f"cover point {name} was not hit")
-    for name in sorted(set(user) - set(plan)):
+        elif need_top and user_top.get(name, 0) == 0:
+            fail(errors, f"cover point {name} was not hit by a top-level test")
+    for name in sorted(set(user) - {name for name, _ in plan}):
         fail(errors, f"cover point {name} is in the data but not in the test plan")
 
     if percent(line_hit, line_total) < args.min:
