@@ -30,9 +30,11 @@ TOP_TESTS  :=
 all: lint elab test
 
 # Everything CI runs, lint, elaboration and proofs side by side, then the tests
+# with coverage on, and the judgement of their coverage data
 ci:
 	$(MAKE) -j 6 lint elab formal
-	TEST_PARALLEL=6 JOBS=4 $(MAKE) test
+	TEST_PARALLEL=6 JOBS=4 $(MAKE) test COVERAGE=1
+	$(MAKE) coverage
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -1,39 +1,72 @@
 # Line, branch and cover-point coverage over the test list of make test
 
+COVERAGE       ?= 0
 COVERAGE_DIR   := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt dv/coverage/aa_cover.sv
 COVERAGE_MIN   := 90
 
-# The model self-test compiles no RTL, so it is left out
+# The model self-test compiles no RTL, so it leaves no data
 COVERAGE_SKIP  := model
 COVERAGE_UNITS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
-COVERAGE_TESTS := $(COVERAGE_UNITS) $(if $(TOP_TESTS),top_build -- $(TOP_TESTS))
 
-.PHONY: coverage coverage-run coverage-report
+# Instrument every bench and give each run its own data file
+# The file name is taken from TEST_NAME in the shell, which run_tests.sh sets for every
+# test, because a make variable holding $@ would be expanded too early in TOP_RUN.
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COVERAGE_DIR)/data)
+# Build the one-time setup code without optimization. It registers every coverage point
+# in one function, which gcc takes over twenty minutes to optimize for the top level.
+VSIM_FLAGS := $(subst -CFLAGS "-O2",-MAKEFLAGS "OPT_FAST=-O2",$(VSIM_FLAGS)) $(COVERAGE_FLAGS)
+VSIM_RUN   += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
+TOP_RUN    += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
+endif
 
-# Rebuild every bench in build/coverage with coverage on, run the list, then judge the data.
-# Each run writes its own data file named after its make target.
+# Rebuild the top-level bench when coverage is switched on or off
+# A first plain build gets an old mark, so that an existing plain binary is kept.
+COVERAGE_MODE := $(BUILD)/coverage_mode_$(COVERAGE)
+
+$(COVERAGE_MODE):
+	@mkdir -p $(BUILD)
+	@if [ "$(COVERAGE)" = 0 ] && ! ls $(BUILD)/coverage_mode_* >/dev/null 2>&1; then \
+	  touch -d @0 $@; \
+	else \
+	  rm -f $(BUILD)/coverage_mode_*; \
+	  touch $@; \
+	fi
+
+$(TOP_BIN): $(COVERAGE_MODE)
+
+.PHONY: coverage coverage-run coverage-report coverage-clean
+
+# Judge the data of the last instrumented run, or run the list first when there is none
 coverage:
 	@start=$$(date +%s); \
-	echo "coverage: running $(words $(COVERAGE_UNITS) $(TOP_TESTS)) tests with coverage builds in $(COVERAGE_DIR)"; \
-	rm -rf $(COVERAGE_DIR)/data; \
-	mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs; \
-	$(MAKE) --no-print-directory coverage-run BUILD=$(COVERAGE_DIR) TOP_DIR=$(COVERAGE_DIR)/top \
-	  'VSIM_FLAGS=$(VSIM_FLAGS) $(COVERAGE_FLAGS)' \
-	  'VSIM_RUN=$(VSIM_RUN) +verilator+coverage+file+$(CURDIR)/$(COVERAGE_DIR)/data/$$@.dat' \
-	  'TOP_RUN=$$(TOP_BIN) $$(VSIM_RUN) +upset_targets=$$(TOP_SCAN)/upset_targets.txt'; \
-	tests=$$?; \
+	if ls $(COVERAGE_DIR)/data/*.dat >/dev/null 2>&1; then \
+	  echo "coverage: judging the data of the last instrumented run in $(COVERAGE_DIR)/data"; \
+	  tests=0; \
+	else \
+	  echo "coverage: no data in $(COVERAGE_DIR)/data, running the test list with COVERAGE=1"; \
+	  $(MAKE) --no-print-directory coverage-run; \
+	  tests=$$?; \
+	fi; \
 	$(MAKE) --no-print-directory coverage-report; \
 	report=$$?; \
 	echo "coverage: took $$(( $$(date +%s) - start )) s"; \
 	[ $$tests = 0 ] && [ $$report = 0 ]
 
+# The test list of make test with every bench instrumented
 coverage-run:
-	TEST_LOG_DIR=$(BUILD)/logs dv/scripts/run_tests.sh $(COVERAGE_TESTS)
+	@mkdir -p $(COVERAGE_DIR)/data
+	$(MAKE) --no-print-directory test COVERAGE=1
 
-# Judge the data of the last run without running anything
+# Judge the data without running anything
 coverage-report:
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DIR)/data \
 	  --tests "$(COVERAGE_UNITS) $(TOP_TESTS)" --known dv/known_failing.txt \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --min $(COVERAGE_MIN) \
+	  --sources "rtl dv/coverage/aa_cover.sv dv/coverage/coverage.vlt" \
 	  --summary $(COVERAGE_DIR)/summary.txt --annotate $(COVERAGE_DIR)/annotate
+
+# Drop the data, so the next make coverage runs the list again
+coverage-clean:
+	rm -rf $(COVERAGE_DIR)/data

@@ -11,7 +11,7 @@ mkdir -p "$log_dir"
 run_one() {
   local test=$1 start result
   start=$(date +%s)
-  if make --no-print-directory "run-$test" >"$log_dir/$test.log" 2>&1; then
+  if TEST_NAME=$test make --no-print-directory "run-$test" >"$log_dir/$test.log" 2>&1; then
     result=pass
   else
     result=fail
