@@ -201,122 +201,208 @@ aa_ctl reference have not been read against the specification.
 Coverage
 --------
 
-``make coverage`` builds every bench and the top-level testbench again in
-``build/coverage`` with Verilator line coverage (which includes branch points)
-and user cover points, runs the test list of ``make test`` with the same
-known-failing handling, and then judges the data with
-``dv/coverage/coverage_report.py``. Only the RTL under ``rtl/`` is counted.
-The testbench, the bound checkers and the model are left uninstrumented by
-``dv/coverage/coverage.vlt``. Points are summed over every test, build and
-instance, so a line counts as covered when any bench or top-level test reached
-it. A line is covered when every point that names it was hit. The target fails
-when lines or branches are below 90 percent, when a cover point below was not
-hit, when a test left no data file, or when an exclusion matches nothing.
+Coverage is collected by the CI test run itself. With ``COVERAGE=1`` every
+unit bench and the top-level testbench are built with Verilator line coverage
+(which includes branch points) and the user cover points, and every test run
+writes its own data file, ``build/coverage/data/NAME.dat``. ``make ci`` runs
+``make test COVERAGE=1`` and then ``make coverage``, which only judges the data
+that the test run left.
 
-The model self-test is left out of the run, because it compiles no RTL. A test
-that fails with ``$fatal`` writes no coverage data, so a test listed in
-``dv/known_failing.txt`` adds nothing to the figures. You find every missed
-point in ``build/coverage/summary.txt`` and the annotated sources in
+=========================  =====================================================
+Command                    Effect
+=========================  =====================================================
+``make coverage``          judges the data in ``build/coverage/data``, and first
+                           runs the test list with ``COVERAGE=1`` when there is
+                           none
+``make coverage-report``   judges the data without running anything
+``make coverage-clean``    drops the data, so that the next ``make coverage``
+                           runs the list again
+``make test COVERAGE=1``   runs the test list instrumented, as CI does
+=========================  =====================================================
+
+The top-level binary is rebuilt whenever ``COVERAGE`` changes, so an
+instrumented and a plain build never mix. Only the RTL under ``rtl/`` is
+counted. The testbenches, the bound checkers, the cover modules and the model
+are left uninstrumented by ``dv/coverage/coverage.vlt``. Points are summed over
+every test, build and instance, so a line counts as covered when any bench or
+top-level test reached it, and a line is covered when every point that names it
+was hit.
+
+Verilator puts line points only on statements inside procedural blocks, and
+each ``case`` item is a line point of its own. Continuous assignments and
+instance connections are not part of the line figure. Branch points are the
+two sides of every ``if`` and of every conditional operator, in continuous
+assignments as well.
+
+``make coverage`` fails when
+
+* lines or branches are below 90 percent,
+* a cover point below was not hit, or a point marked ``top`` was not hit by a
+  top-level test,
+* a test left no data file and is not listed in ``dv/known_failing.txt``,
+* an exclusion matches no point, or an excluded point was reached,
+* a data line cannot be parsed, or a data file is older than the RTL or the
+  cover modules.
+
+The model self-test is left out, because it compiles no RTL. A test that fails
+stops with ``$fatal`` before Verilator writes its data, so a failing test adds
+nothing to the figures. You find every missed point in
+``build/coverage/summary.txt`` and the annotated sources in
 ``build/coverage/annotate``.
 
 Exclusions
 ^^^^^^^^^^
 
-``dv/coverage/exclusions.txt`` lists each excluded RTL line or source text with
-its reason.
+``dv/coverage/exclusions.txt`` lists each excluded RTL line, source text or
+function with its reason. Most exclusions are constant functions that size a
+parameter or build a constant mask. Verilator evaluates such a function while
+it elaborates, so its body never runs and its points stay at zero. The other
+two are the shift loops of aa_mac_array that move a third requantization group
+along. No MAC array of the design has more than two groups, so the loop bound
+is zero. An excluded point that is reached fails the target, because its
+reason no longer holds.
 
 Cover points
 ^^^^^^^^^^^^
 
 The cover points are ``cover property`` statements. Those on unit ports sit in
-``dv/coverage/aa_cover.sv``, which is bound into every coverage build, so unit
-benches and top-level tests both count. The last one is in the top-level
-testbench.
+``dv/coverage/aa_cover.sv``, which is bound into every instrumented build, so
+unit benches and top-level tests both count. ``cov_tb_upset_on_write`` is in the
+top-level testbench. A point marked ``top`` in the level column must be hit by
+a top-level test, because it stands for a corner case of the requirements or
+because only the whole block reaches it. A point marked ``any`` may be hit by a
+unit bench alone.
 
-========================================  =========  =====================================================
-Cover point                               Bound to   Condition
-========================================  =========  =====================================================
-``cov_cal_all_cells_max_exponent``        aa_cal     all 48 cell codes are 0x7F
-``cov_cal_bad_link``                      aa_cal     a bad link in the crossing
-``cov_cal_cell_saturated``                aa_cal     a calibrated cell saturated
-``cov_seed_equal_adjacent``               aa_seed    a seed candidate has a neighbour of equal energy
-``cov_seed_overflow``                     aa_seed    more than three seed candidates
-``cov_seed_none``                         aa_seed    no seed in the crossing
-``cov_clus_shared_cell``                  aa_clus    a non-seed cell lies in two footprints
-``cov_clus_link_error``                   aa_clus    a cluster carries the link-error flag
-``cov_feat_saturated``                    aa_feat    a valid cluster has FEAT saturation
-``cov_exp_input_low_edge``                aa_exp     a valid log correction of -32768
-``cov_exp_input_high_edge``               aa_exp     a valid log correction of 32767
-``cov_exp_out_saturated``                 aa_exp     a valid cluster has OUT saturation
-``cov_ctl_swap_with_resync``              aa_ctl     an armed bank swap and a resync in one command
-``cov_ctl_swap_executed``                 aa_ctl     a swap executed
-``cov_ctl_unarmed_swap``                  aa_ctl     a swap command while not armed
-``cov_ctl_bank_write_refused``            aa_ctl     a refused bank write
-``cov_ctl_bank_read``                     aa_ctl     a bank read over I2C
-``cov_ctl_relock``                        aa_ctl     a strobe with resync at another phase
-``cov_ctl_stray_strobe``                  aa_ctl     a strobe at another phase without resync
-``cov_ctl_missing_strobe``                aa_ctl     a phase 0 without a strobe
-``cov_ctl_bad_fast_command``              aa_ctl     a fast-command word with bad parity or a reserved bit
-``cov_out_fill_slot``                     aa_out     four zero words with ``m_valid``
-``cov_out_three_clusters``                aa_out     a valid header with three clusters
-``cov_out_no_cluster``                    aa_out     a valid header with no cluster
-``cov_out_quality_cut``                   aa_out     a valid header with a quality cut
-``cov_tb_upset_on_write``                 testbench  a weight copy flipped in its write's commit cycle
-========================================  =========  =====================================================
+========================================  =========  =====  ===================================================
+Cover point                               Bound to   Level  Condition
+========================================  =========  =====  ===================================================
+``cov_cal_all_cells_max_exponent``        aa_cal     top    all 48 cell codes are 0x7F
+``cov_cal_bad_link``                      aa_cal     any    a bad link in the crossing
+``cov_cal_cell_saturated``                aa_cal     any    a calibrated cell saturated
+``cov_seed_equal_adjacent``               aa_seed    top    a seed candidate has a neighbour of equal energy
+``cov_seed_overflow``                     aa_seed    any    more than three seed candidates
+``cov_seed_none``                         aa_seed    any    no seed in the crossing
+``cov_clus_shared_cell``                  aa_clus    any    a non-seed cell lies in two footprints
+``cov_clus_link_error``                   aa_clus    any    a cluster carries the link-error flag
+``cov_feat_saturated``                    aa_feat    any    a valid cluster has FEAT saturation
+``cov_exp_input_low_edge``                aa_exp     top    a valid log correction of -32768
+``cov_exp_input_high_edge``               aa_exp     top    a valid log correction of 32767
+``cov_exp_out_saturated``                 aa_exp     any    a valid cluster has OUT saturation
+``cov_ctl_swap_with_resync``              aa_ctl     top    an armed bank swap and a resync in one command
+``cov_ctl_swap_executed``                 aa_ctl     any    a swap executed
+``cov_ctl_unarmed_swap``                  aa_ctl     any    a swap command while not armed
+``cov_ctl_bank_write_refused``            aa_ctl     any    a refused bank write
+``cov_ctl_bank_read``                     aa_ctl     any    a bank read over I2C
+``cov_ctl_relock``                        aa_ctl     any    a strobe with resync at another phase
+``cov_ctl_stray_strobe``                  aa_ctl     any    a strobe at another phase without resync
+``cov_ctl_missing_strobe``                aa_ctl     any    a phase 0 without a strobe
+``cov_ctl_bad_fast_command``              aa_ctl     any    a fast-command word with bad parity or a reserved
+                                                            bit
+``cov_out_fill_slot``                     aa_out     any    four zero words with ``m_valid``
+``cov_out_three_clusters``                aa_out     any    a valid header with three clusters
+``cov_out_no_cluster``                    aa_out     any    a valid header with no cluster
+``cov_out_quality_cut``                   aa_out     any    a valid header with a quality cut
+``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
+========================================  =========  =====  ===================================================
 
 Coverage results
 ^^^^^^^^^^^^^^^^
 
-The first run of ``make coverage`` (with ``JOBS=2`` and ``TEST_PARALLEL=2`` on
-a shared and heavily loaded machine) finished the unit benches in 27 minutes,
-but its top-level build had not completed after a further 80 minutes and was
-stopped, so no top-level test has contributed yet. The run used the RTL as it
-stood before the shared MAC array, the receiver and the control changes were
-merged, so every figure below must be measured again on the current design. The ctl bench
-failed in that run on ``CNT_UPSET_CTL`` because of its unconnected upset inputs,
-which the bench has fixed since, and left no data. The table below is therefore
-the unit benches alone (clus, exp, exp_no_exp, feat, mac, mut_cal, seed and
-wts), judged by ``make coverage-report`` with the exclusions above.
+The figures below come from one instrumented run of the whole test list with
+``JOBS=2`` and ``TEST_PARALLEL=2``. The run was made on the design before the
+phase vote of the output copies, the two-level ``m_valid`` comparison and the
+triplicated test-pattern flag of aa_rx were merged. In that run
+``top_accuracy`` could not write its CSV file from the old coverage build
+folder, so it was run again alone with the same binary, and the data of all
+tests was then judged by ``dv/coverage/coverage_report.py`` with the options
+of ``make coverage`` except the age check, which the later merge fails. Every
+check of the target passed: all lines, all branches but one, every cover
+point, and every ``top`` point from a top-level test. The four tests listed in ``dv/known_failing.txt`` (``top_campaign``,
+``top_upset_flops``, ``top_relock_bank`` and ``top_glitch_valid``) stopped with
+``$fatal`` and left no data, so their stimulus is not in the figures.
 
-========  ===============  ===============
-Unit      Lines            Branches
-========  ===============  ===============
-aa_cal    31 of 31         14 of 14
-aa_seed   66 of 66         22 of 22
-aa_clus   93 of 93         24 of 24
-aa_feat   208 of 208       36 of 36
-aa_l1     82 of 82         22 of 22
-aa_l23    96 of 96         30 of 30
-aa_exp    51 of 51         10 of 10
-aa_wts    40 of 40         58 of 58
-common    34 of 34         3 of 4
-all       701 of 701       219 of 220
-========  ===============  ===============
+========  ==============  ======  ===============  ======
+Unit      Lines           %       Branches         %
+========  ==============  ======  ===============  ======
+aa_cal    31 of 31        100.0   14 of 14         100.0
+aa_clus   93 of 93        100.0   24 of 24         100.0
+common    86 of 86        100.0   20 of 20         100.0
+aa_ctl    141 of 141      100.0   81 of 82         98.8
+aa_exp    51 of 51        100.0   10 of 10         100.0
+aa_feat   211 of 211      100.0   36 of 36         100.0
+aa_l1     12 of 12        100.0   4 of 4           100.0
+aa_l23    17 of 17        100.0   10 of 10         100.0
+aa_out    39 of 39        100.0   20 of 20         100.0
+aa_rx     26 of 26        100.0   22 of 22         100.0
+aa_seed   66 of 66        100.0   22 of 22         100.0
+aa_wts    39 of 39        100.0   56 of 56         100.0
+all       812 of 812      100.0   319 of 320       99.7
+========  ==============  ======  ===============  ======
 
-The missed branch is the ``else`` of the enable in ``rtl/common/aa_delay.v``
-line 24. aa_rx, aa_ctl, aa_out and aa_top have no figure yet, because only the
-top-level tests and the ctl bench reach them, so the 100 percent above is not a
-figure for the block. The cover points on aa_cal, aa_seed, aa_clus, aa_feat and
-aa_exp were hit by the unit benches as follows. Those on aa_ctl and aa_out and
-``cov_tb_upset_on_write`` wait for the top-level tests, so ``make coverage``
-does not yet pass.
+The missed branch is the empty ``else`` of the SCL-rise test in
+``rtl/ctl/aa_ctl_i2c.v`` (line 181), taken when SCL rises while the bit counter
+is past the acknowledge slot. The counter leaves that value at the next fall of
+SCL, so the branch needs two rises without a fall between them. It is not
+excluded, because no proof has checked that argument. aa_top has no
+procedural code and so no point of its own.
 
-====================================  ==========
-Cover point                           Hits
-====================================  ==========
-cov_cal_all_cells_max_exponent        40
-cov_cal_bad_link                      2,194
-cov_cal_cell_saturated                2,682
-cov_seed_equal_adjacent               318
-cov_seed_overflow                     554
-cov_seed_none                         69
-cov_clus_shared_cell                  608
-cov_clus_link_error                   235
-cov_feat_saturated                    1,581
-cov_exp_input_low_edge                56
-cov_exp_input_high_edge               56
-cov_exp_out_saturated                 255,174
-====================================  ==========
+====================================  ==========  ==========
+Cover point                           All tests   Top level
+====================================  ==========  ==========
+cov_cal_all_cells_max_exponent                85          45
+cov_cal_bad_link                           6,663       4,469
+cov_cal_cell_saturated                     2,761          79
+cov_seed_equal_adjacent                    3,878       3,560
+cov_seed_overflow                         61,385      60,831
+cov_seed_none                             80,034      79,965
+cov_clus_shared_cell                     123,243     122,635
+cov_clus_link_error                        4,596       4,361
+cov_feat_saturated                         5,771       2,609
+cov_exp_input_low_edge                    35,444      35,388
+cov_exp_input_high_edge                   51,776      51,720
+cov_exp_out_saturated                    767,139     511,965
+cov_ctl_swap_with_resync                       2           2
+cov_ctl_swap_executed                         33          32
+cov_ctl_unarmed_swap                           4           3
+cov_ctl_bank_write_refused                     2           1
+cov_ctl_bank_read                            170         167
+cov_ctl_relock                                 7           2
+cov_ctl_stray_strobe                          19          16
+cov_ctl_missing_strobe                         5           4
+cov_ctl_bad_fast_command                       5           3
+cov_out_fill_slot                            277         234
+cov_out_three_clusters                    81,042      81,038
+cov_out_no_cluster                       131,072      86,531
+cov_out_quality_cut                       51,730      38,577
+cov_tb_upset_on_write                          8           8
+====================================  ==========  ==========
+
+Cost
+^^^^
+
+Instrumentation costs little at run time but much in the top-level build.
+Verilator registers every coverage point of every instance in one generated
+setup function (11,508 points for the top level), and gcc took about 21
+minutes to optimize the object that holds it, against about 2.5 minutes for
+the same object of a plain build. Instrumented builds therefore build their
+one-time setup code without optimization, while the simulation code keeps
+``-O2``. The instrumented figures below were measured before that change.
+
+==========================================  ==========  ============
+Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
+==========================================  ==========  ============
+top-level build, scan included              17 min      49 min
+``top_link_errors``, CPU time               20.2 s      25.8 s
+``top_bc0_header``, CPU time                17.8 s      21.5 s
+``top_link_delay``, CPU time                38.8 s      42.2 s
+==========================================  ==========  ============
+
+The plain build had the same flags and started in the same minute as the
+instrumented one. The plain run times come from a plain build whose RTL
+differs only by a synthesis attribute. The whole instrumented run took 3,963 s, of which the
+top-level build took 2,914 s and the ten unit benches 1,176 s together.
+``top_accuracy`` took 596 s when run alone. The cost inside ``make ci``, which
+builds with ``JOBS=4``, has not been measured.
 
 Design review cases
 -------------------
@@ -375,8 +461,9 @@ The following points are known weak:
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
   ``make campaign`` have not been run,
-* ``top_cover_upset_write`` is written and passes Verilator's elaboration, but
-  it has not been run and is therefore not yet in the ``make test`` list,
+* ``top_cover_upset_write`` fails on the register property checker (see
+  ``dv/known_failing.txt``), so ``cov_tb_upset_on_write`` has no hit from a
+  passing test,
 * the aa_wts and aa_ctl benches still compare against reference code written
   with the RTL.
 
