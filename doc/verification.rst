@@ -461,9 +461,6 @@ The following points are known weak:
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
   ``make campaign`` have not been run,
-* ``top_cover_upset_write`` fails on the register property checker (see
-  ``dv/known_failing.txt``), so ``cov_tb_upset_on_write`` has no hit from a
-  passing test,
 * the aa_wts and aa_ctl benches still compare against reference code written
   with the RTL.
 
