@@ -386,7 +386,10 @@ setup function (11,508 points for the top level), and gcc took about 21
 minutes to optimize the object that holds it, against about 2.5 minutes for
 the same object of a plain build. Instrumented builds therefore build their
 one-time setup code without optimization, while the simulation code keeps
-``-O2``. The instrumented figures below were measured before that change.
+``-O2``. The instrumented figures below were measured before that change. A
+later instrumented build with the setup code unoptimized compiled its two
+setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
+carried a load average of about 25 against about 12 during the first build.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
