@@ -662,9 +662,10 @@ A flop of data that steers control state is held as control. In aa_rx the BC,
 commands and link mask taken with a crossing, and the per-link error flags, are
 triplicated because they update the misalignment state and the link counters
 beyond the crossing. The test-pattern flag of the crossing is taken with them,
-because it comes from configuration and not from the link words. The delay lines and the captured link words stay data,
-because a single upset in a word shows as a parity error of that link in one
-crossing, which leaves the misalignment state alone.
+because it comes from configuration and not from the link words. The delay
+lines and the captured link words stay data, because a single upset in a word
+shows as a parity error of that link in one crossing, which leaves the
+misalignment state alone.
 
 The comparison of the copies raises at most one correction event per cycle and
 group. Each event is counted a fixed number of cycles after the cycle in which
