@@ -211,13 +211,15 @@ void aa_ref_crossing(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd
   run_crossing(m, links, fcmd, has_strobe, words);
 }
 
-int aa_ref_offphase_strobe(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd,
+int aa_ref_strobe_at_phase(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd, int phase,
                            uint32_t words[4]) {
   int resync = aa_odd_parity8(fcmd) && !(fcmd & AA_FCMD_RESERVED) && (fcmd & AA_FCMD_RESYNC);
   memset(words, 0, 4 * sizeof(uint32_t));
 
   /* First lock or relock: crossings in flight are flushed and never counted */
   if (!m->locked || resync) {
+    /* A relock in old phase 13 still sends the output due at the old phase 0 */
+    if (m->locked && phase == AA_CYCLES - 1) send_oldest(m);
     m->locked = 1;
     m->fill = 0;
     m->pending_count = 0;
@@ -226,6 +228,12 @@ int aa_ref_offphase_strobe(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_
   }
   count(m, AA_CNT_STROBE, 1);
   return 0;
+}
+
+/* Strobe at a phase from 1 to 12, or while unlocked */
+int aa_ref_offphase_strobe(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd,
+                           uint32_t words[4]) {
+  return aa_ref_strobe_at_phase(m, links, fcmd, 1, words);
 }
 
 void aa_ref_upset_event(aa_ref *m, int group) {

@@ -298,6 +298,8 @@ void aa_ref_crossing(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd
                      uint32_t words[4]);
 int aa_ref_offphase_strobe(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd,
                            uint32_t words[4]);
+int aa_ref_strobe_at_phase(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_t fcmd, int phase,
+                           uint32_t words[4]);
 int aa_ref_i2c_write(aa_ref *m, int addr, int data);
 int aa_ref_i2c_read(aa_ref *m, int addr);
 void aa_ref_backdoor_write(aa_ref *m, int addr, int data);

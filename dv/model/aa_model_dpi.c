@@ -45,6 +45,17 @@ svBit aa_model_offphase_strobe(void *model, const svBitVecVal *links, const svBi
   return (svBit)(taken != 0);
 }
 
+svBit aa_model_strobe_at_phase(void *model, const svBitVecVal *links, const svBitVecVal *fcmd,
+                                int phase, svBitVecVal *words) {
+  uint32_t link_words[AA_NUM_LINKS];
+  uint32_t out[4];
+  int taken;
+  unpack_words(links, link_words, AA_NUM_LINKS);
+  taken = aa_ref_strobe_at_phase((aa_ref *)model, link_words, (uint8_t)(fcmd[0] & 0xFF), phase, out);
+  pack_words(out, words, 4);
+  return (svBit)(taken != 0);
+}
+
 svBit aa_model_i2c_write(void *model, int addr, int data) {
   return (svBit)(aa_ref_i2c_write((aa_ref *)model, addr, data) != 0);
 }

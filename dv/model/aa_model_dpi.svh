@@ -27,6 +27,17 @@ import "DPI-C" function bit aa_model_offphase_strobe(
   output bit [127:0] words
 );
 
+// The same with the phase of the grid at which the strobe arrived (0 while
+// unlocked). A relock at phase 13 still sends the output due in the next cycle,
+// which the model counts before it flushes the crossings in flight.
+import "DPI-C" function bit aa_model_strobe_at_phase(
+  input chandle model,
+  input bit [383:0] links,
+  input bit [7:0] fcmd,
+  input int phase,
+  output bit [127:0] words
+);
+
 // Register access as seen at the commit of each I2C data byte
 import "DPI-C" function bit aa_model_i2c_write(input chandle model, input int addr, input int data);
 import "DPI-C" function int aa_model_i2c_read(input chandle model, input int addr);
