@@ -112,3 +112,100 @@ task automatic preload_weights(string name);
   csv_eshift = bank_eshift;
   auto_lock = 1;
 endtask
+
+// Bank reader check. Each section bus must carry, in every cycle of its
+// window, the bank of the crossing that the window serves. The bank of each
+// crossing is the BANK bit of the model's header.
+localparam int READERS = 12;
+localparam int READER_SPAN = XC;
+localparam int reader_start[READERS] = '{4, 8, 28, 49, 63, 67, 75, 79, 87, 89, 111, 117};
+
+function automatic string reader_label(int reader);
+  case (reader)
+    0: return "CAL";
+    1: return "CLU for aa_seed";
+    2: return "CLU neighbor table";
+    3: return "FEAT";
+    4: return "L1W";
+    5: return "L1 multiplier";
+    6: return "L2W";
+    7: return "L2 multiplier";
+    8: return "HW";
+    9: return "head multiplier";
+    10: return "OUT ESHIFT";
+    default: return "OUT QTHR";
+  endcase
+endfunction
+
+typedef struct {
+  longint start;
+  longint last;
+  longint index;
+  bit bank;
+  bit after_relock;
+} served_t;
+
+served_t served_q[$];
+bit reader_check = 0;
+bit reader_first_pending = 0;
+longint reader_relocks = 0;
+longint reader_cycles = 0;
+longint reader_first_cycles = 0;
+longint reader_misses = 0;
+
+function automatic void reader_reset();
+  served_q.delete();
+  reader_first_pending = 0;
+endfunction
+
+// Record a crossing that was taken, with the bank the model computed it with
+function automatic void reader_crossing(longint start, longint index, bit bank);
+  served_t entry;
+  entry.start = start;
+  entry.last = start + reader_start[READERS-1] + READER_SPAN - 1;
+  entry.index = index;
+  entry.bank = bank;
+  entry.after_relock = reader_first_pending;
+  reader_first_pending = 0;
+  served_q.push_back(entry);
+endfunction
+
+// Crossings of the old phase are flushed, so their readers stop mattering
+// from the relock cycle on. The next crossing taken is the relock crossing.
+function automatic void reader_relock(longint relock_cycle);
+  foreach (served_q[k]) begin
+    if (served_q[k].last >= relock_cycle) served_q[k].last = relock_cycle - 1;
+  end
+  reader_first_pending = 1;
+  reader_relocks++;
+endfunction
+
+// Compare every reader that serves a recorded crossing in this cycle
+function automatic void reader_cycle(bit [READERS-1:0] reader_bank);
+  while (served_q.size() > 0 && served_q[0].last < cyc) void'(served_q.pop_front());
+  foreach (served_q[k]) begin
+    served_t entry = served_q[k];
+    longint age = cyc - entry.start;
+    if (cyc > entry.last) continue;
+    for (int reader = 0; reader < READERS; reader++) begin
+      if (age < reader_start[reader] || age >= reader_start[reader] + READER_SPAN) continue;
+      reader_cycles++;
+      if (entry.after_relock) reader_first_cycles++;
+      if (reader_bank[reader] !== entry.bank) begin
+        reader_misses++;
+        tb_error($sformatf("%s reader uses bank %0b in cycle %0d of crossing %0d%s, expected bank %0b",
+                           reader_label(reader), reader_bank[reader], age, entry.index,
+                           entry.after_relock ? " (first after a relock)" : "", entry.bank));
+      end
+    end
+  end
+endfunction
+
+initial begin
+  if ($test$plusargs("reader_check")) reader_check = 1;
+  forever begin
+    @(posedge clk);
+    #3;
+    if (reader_check && !rst && tb_locked) reader_cycle(dut.u_wts.u_swap.reader_bank);
+  end
+end

@@ -15,6 +15,7 @@ longint full_crossings;
 longint valid_crossings;
 longint csv_lines;
 bit outputs_started;
+longint late_valid_cycle;
 bit [127:0] last_data;
 int csv_file;
 int csv_eshift;
@@ -41,21 +42,27 @@ function automatic void score_reset();
   slot_valid.delete();
   slot_word.delete();
   outputs_started = 0;
+  late_valid_cycle = -1;
 endfunction
 
-// Crossings of the old phase never leave after a phase-moving relock
-function automatic void score_relock(longint relock_cycle);
+// Crossings of the old phase never leave after a phase-moving relock, except
+// that a relock in old phase 13 still sends the output due at the old phase 0,
+// in the cycle after the relock strobe
+function automatic void score_relock(longint relock_cycle, int old_phase);
   longint late[$];
   int flushed = 0;
+  longint kept = (old_phase == XC - 1) ? relock_cycle + 1 : relock_cycle;
+  late_valid_cycle = (old_phase == XC - 1) ? relock_cycle + 1 : -1;
 
   // Collect the keys first, because deleting while stepping loses the iterator
-  foreach (expected_words[key]) if (key > relock_cycle) late.push_back(key);
+  foreach (expected_words[key]) if (key > kept) late.push_back(key);
   foreach (late[k]) begin
     expected_words.delete(late[k]);
     expected_crossing.delete(late[k]);
     flushed++;
   end
-  $display("[%0d] relock flushes %0d crossings in flight", relock_cycle, flushed);
+  $display("[%0d] relock at phase %0d flushes %0d crossings in flight%s", relock_cycle, old_phase, flushed,
+           (late_valid_cycle > 0) ? ", the output due next cycle still leaves" : "");
 endfunction
 
 // Record the model's words of a crossing and, when asked, its slots
@@ -144,6 +151,7 @@ task automatic monitor_cycle();
     return;
   end
   expect_valid = tb_locked && !in_reset && cyc > grid_origin && ((cyc - grid_origin) % XC == 0);
+  if (tb_locked && !in_reset && cyc == late_valid_cycle) expect_valid = 1;
   if (m_valid !== expect_valid) begin
     tb_error($sformatf("m_valid is %0b, expected %0b (phase %0d)", m_valid, expect_valid,
                        tb_locked ? (cyc - grid_origin) % XC : -1));

@@ -285,14 +285,15 @@ function automatic void plan_trim();
 endfunction
 
 // Hand a crossing to the model and record its words
-function automatic void model_crossing(bit offphase, bit has_strobe, bit [`AA_LINKS_W-1:0] links,
-                                       bit [7:0] fcmd, output bit taken);
+function automatic void model_crossing(bit offphase, int phase, bit has_strobe,
+                                       bit [`AA_LINKS_W-1:0] links, bit [7:0] fcmd, output bit taken);
   bit [127:0] words;
   taken = 1;
-  if (offphase) taken = aa_model_offphase_strobe(model, links, fcmd, words);
+  if (offphase) taken = aa_model_strobe_at_phase(model, links, fcmd, phase, words);
   else aa_model_crossing(model, links, fcmd, has_strobe, words);
   if (taken) begin
     expect_crossing(cyc + LATENCY, crossing_index, words);
+    reader_crossing(cyc, crossing_index, words[`AA_HDR_BANK]);
     crossings_sent++;
   end
 endfunction
@@ -322,6 +323,7 @@ task automatic drive_cycle();
     aa_model_reset(model);
     stim_reset_shadows();
     score_reset();
+    reader_reset();
     tb_locked = 0;
   end
 
@@ -335,7 +337,7 @@ task automatic drive_cycle();
       plan_until(crossing_index);
       fcmd = plan[crossing_index].fcmd;
       strobe = 1'b1;
-      model_crossing(1, 1, links, fcmd, taken);
+      model_crossing(1, 0, 1, links, fcmd, taken);
       if (!taken) tb_error("model did not lock on the first strobe");
       tb_locked = 1;
       grid_origin = cyc;
@@ -349,10 +351,10 @@ task automatic drive_cycle();
     fcmd = plan[crossing_index].fcmd;
     if (missing_strobes > 0) begin
       missing_strobes--;
-      model_crossing(0, 0, links, fcmd, taken);
+      model_crossing(0, 0, 0, links, fcmd, taken);
     end else begin
       strobe = 1'b1;
-      model_crossing(0, 1, links, fcmd, taken);
+      model_crossing(0, 0, 1, links, fcmd, taken);
     end
     plan_trim();
   end else if (phase == relock_phase) begin
@@ -361,8 +363,9 @@ task automatic drive_cycle();
     fcmd = relock_fcmd;
     strobe = 1'b1;
     relock_phase = -1;
-    score_relock(cyc);
-    model_crossing(1, 1, links, fcmd, taken);
+    score_relock(cyc, phase);
+    reader_relock(cyc);
+    model_crossing(1, phase, 1, links, fcmd, taken);
     if (!taken) begin
       tb_error($sformatf("model did not take the relock strobe at phase %0d", phase));
       crossing_index--;
@@ -375,7 +378,7 @@ task automatic drive_cycle();
     strobe = 1'b1;
     fcmd = stray_fcmd;
     stray_phase = -1;
-    model_crossing(1, 1, links, fcmd, taken);
+    model_crossing(1, phase, 1, links, fcmd, taken);
     if (taken) tb_error($sformatf("model took a stray strobe at phase %0d", phase));
   end
 

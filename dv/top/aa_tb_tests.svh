@@ -666,22 +666,219 @@ task automatic test_campaign();
            crossings, mismatches, errors, aa_tb_error_count());
 endtask
 
-// Flip every scanned control flop once in a busy crossing and blame the ones that corrupt output
+// Flip every scanned control flop, one per crossing, in full traffic
 typedef struct {
   int index;
   int element;
   int bit_index;
 } flip_t;
 
+// Upset counter groups
+localparam int GROUP_WTS = 0;
+localparam int GROUP_REG = 1;
+localparam int GROUP_CTL = 2;
+localparam int GROUPS = 3;
+
+// Flip classes, by what the specification says they add to the upset counters
+localparam int FLIP_COPY = 0;
+localparam int FLIP_EVENT = 1;
+localparam int FLIP_SYNC = 2;
+localparam int FLIP_UNCOMPARED = 3;
+localparam int FLIP_SINGLE = 4;
+localparam int FLIP_CLASSES = 5;
+function automatic string flip_class_name(int kind);
+  case (kind)
+    FLIP_COPY: return "copy";
+    FLIP_EVENT: return "event path";
+    FLIP_SYNC: return "reset synchronizer";
+    FLIP_UNCOMPARED: return "I2C first stage";
+    default: return "held once";
+  endcase
+endfunction
+
+// Group of a target, from the group table of the specification
+function automatic int target_group(string path);
+  if (path_has(path, "u_wts.")) return GROUP_WTS;
+  if (path_has(path, "u_ctl.u_regs.") || path_has(path, "u_ctl.u_counters.") ||
+      path_has(path, "u_ctl.u_reg_upset.") || path_has(path, "u_ctl.u_i2c.u_pointer.") ||
+      path_has(path, "u_ctl.u_i2c.u_shift.") || path_has(path, "u_ctl.u_i2c.u_rdata.")) begin
+    return GROUP_REG;
+  end
+  return GROUP_CTL;
+endfunction
+
+function automatic int target_class(int index);
+  string path = aa_tb_upset_path(index);
+  if (target_is_sync[index]) return FLIP_SYNC;
+  if (path_has(path, "u_i2c.") && path_has(path, ".sample_reg")) return FLIP_UNCOMPARED;
+  if (target_is_event[index] || path_has(path, "_compare.") || path_has(path, "_upset.") ||
+      path_has(path, "mismatch_reg")) begin
+    return FLIP_EVENT;
+  end
+  if (target_is_copy[index]) return FLIP_COPY;
+  return FLIP_SINGLE;
+endfunction
+
+// Read the three upset counters and compare them with the bounds of a batch
+task automatic check_upset_counts(string batch, int flips, int low[GROUPS], int high[GROUPS]);
+  int count[GROUPS];
+  bit [7:0] data[$];
+
+  // Read the three counters low byte first in one transaction
+  i2c_check_reads = 0;
+  i2c_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS, 2 * GROUPS, data);
+  i2c_check_reads = 1;
+  for (int group = 0; group < GROUPS; group++) begin
+    count[group] = (data.size() == 2 * GROUPS) ? {data[2*group+1], data[2*group]} : -1;
+  end
+  $display("[%0d] %s: %0d flips, CNT_UPSET_WTS %0d (%0d to %0d), CNT_UPSET_REG %0d (%0d to %0d), CNT_UPSET_CTL %0d (%0d to %0d)",
+           cyc, batch, flips, count[GROUP_WTS], low[GROUP_WTS], high[GROUP_WTS], count[GROUP_REG],
+           low[GROUP_REG], high[GROUP_REG], count[GROUP_CTL], low[GROUP_CTL], high[GROUP_CTL]);
+  for (int group = 0; group < GROUPS; group++) begin
+    if (count[group] < low[group] || count[group] > high[group]) begin
+      tb_error($sformatf("%s: upset counter %0d reads %0d, expected %0d to %0d", batch,
+                         `AA_CNT_UPSET_WTS + group, count[group], low[group], high[group]));
+    end
+  end
+  i2c_write_byte(`AA_ADDR_CLEAR, 1);
+endtask
+
+// Start again from reset with the same weights after a flip that failed
+task automatic restart_after_flip();
+  auto_lock = 0;
+  hw_reset(8);
+  preload_banks("random_s1", "random_s2");
+  wait_locked();
+  run_crossings(12);
+endtask
+
+// A flip as made, for replay
+typedef struct {
+  flip_t flip;
+  int phase;
+  longint cycle;
+} made_flip_t;
+
+// Counter bounds of a batch
+int owed_low[GROUPS];
+int owed_high[GROUPS];
+
+// Add the events that one flip owes to the counters of the batch
+function automatic void owe_events(flip_t flip);
+  string path = aa_tb_upset_path(flip.index);
+  int group = target_group(path);
+  case (target_class(flip.index))
+    FLIP_COPY: begin
+      owed_low[group]++;
+      owed_high[group]++;
+    end
+    FLIP_EVENT: owed_high[group]++;
+    FLIP_SYNC: begin
+      // One copy of every group is reset for one cycle. The banks and the
+      // lock state always differ from their reset values here, the register
+      // file may not.
+      owed_low[GROUP_WTS]++;
+      owed_high[GROUP_WTS]++;
+      owed_high[GROUP_REG]++;
+      owed_low[GROUP_CTL]++;
+      owed_high[GROUP_CTL]++;
+    end
+    default: ;
+  endcase
+endfunction
+
+// Flip at a phase, keeping flips at least min_gap cycles apart so an
+// event-path flip never meets the event of the flip before
+task automatic make_flip(flip_t flip, int phase, int min_gap, output longint flip_cycle);
+  step_to_phase(phase);
+  if (cyc - upset_last_cycle < min_gap) step_to_phase(phase);
+  flip_cycle = cyc;
+  flip_target(flip.index, flip.element, flip.bit_index);
+  owe_events(flip);
+endtask
+
+function automatic string flip_text(made_flip_t made);
+  return $sformatf("%s %s[%0d] bit %0d at cycle %0d phase %0d", flip_class_name(target_class(made.flip.index)),
+                   aa_tb_upset_path(made.flip.index), made.flip.element, made.flip.bit_index, made.cycle,
+                   made.phase);
+endfunction
+
+// Flips of the running test
+string flips_failed[$];
+int unit_flips[string];
+int unit_failed[string];
+made_flip_t recent_flips[$];
+int errors_seen;
+int asserts_seen;
+
+function automatic void blame_unit(string unit);
+  unit_failed[unit] = unit_failed.exists(unit) ? unit_failed[unit] + 1 : 1;
+endfunction
+
+// A word spoiled by a flip leaves up to ten crossings later, so after any new
+// error replay the recent flips one at a time from reset and blame each one
+// that fails again
+task automatic blame_recent_flips(int replay_window, int min_gap);
+  made_flip_t suspects[$];
+  made_flip_t latest;
+  int found = 0;
+  if (errors == errors_seen && aa_tb_error_count() == asserts_seen) return;
+  suspects = recent_flips;
+  recent_flips.delete();
+  if (suspects.size() == 0) begin
+    tb_error("an error came with no flip to blame");
+    errors_seen = errors;
+    asserts_seen = aa_tb_error_count();
+    return;
+  end
+  latest = suspects[$];
+  $display("[%0d] error after %s; first %s; replaying the last %0d flips", cyc, flip_text(latest), first_error_note,
+           suspects.size());
+  restart_after_flip();
+  owed_low = '{0, 0, 0};
+  owed_high = '{0, 0, 0};
+  foreach (suspects[s]) begin
+    made_flip_t again = suspects[s];
+    int replay_errors = errors;
+    int replay_asserts = aa_tb_error_count();
+    longint replay_mismatches = mismatches;
+    first_error_note = "";
+    make_flip(again.flip, again.phase, min_gap, again.cycle);
+    wait_crossings(replay_window);
+    if (errors != replay_errors || aa_tb_error_count() != replay_asserts) begin
+      string note = $sformatf("%s: %0d mismatches, %0d other errors, %0d assertions; first %s", flip_text(again),
+                              mismatches - replay_mismatches,
+                              errors - replay_errors - int'(mismatches - replay_mismatches),
+                              aa_tb_error_count() - replay_asserts, first_error_note);
+      $display("[%0d] UPSET-FAIL %s", cyc, note);
+      flips_failed.push_back(note);
+      blame_unit(aa_tb_upset_unit(again.flip.index));
+      found++;
+      restart_after_flip();
+      owed_low = '{0, 0, 0};
+      owed_high = '{0, 0, 0};
+    end
+  end
+  if (found == 0) begin
+    string note = $sformatf("error after %s not reproduced by replaying the %0d flips up to it", flip_text(latest),
+                            suspects.size());
+    $display("[%0d] UPSET-FAIL %s", cyc, note);
+    flips_failed.push_back(note);
+    blame_unit(aa_tb_upset_unit(latest.flip.index));
+  end
+  errors_seen = errors;
+  asserts_seen = aa_tb_error_count();
+  first_error_note = "";
+endtask
+
 task automatic test_upset_flops();
-  flip_t flips[$];
-  flip_t bank_pool[$];
-  string failed[$];
-  int all_bits = 0;
-  int bank_sample = 100;
-  int window = 12;
-  void'($value$plusargs("all_bits=%d", all_bits));
-  void'($value$plusargs("bank_bits=%d", bank_sample));
+  flip_t batch_flips[string][$];
+  string batch_names[$];
+  int bank_bits = 1;
+  int total_flips = 0;
+  int min_gap = 8;
+  int replay_window = LATENCY / XC + 2;
+  void'($value$plusargs("bank_bits=%d", bank_bits));
   payload_mode = PAY_FULL;
   bc0_every = 50;
   preload_banks("random_s1", "random_s2");
@@ -690,64 +887,84 @@ task automatic test_upset_flops();
   if (!upset_load()) return;
   if (aa_tb_upset_status() != "ok") tb_error($sformatf("upset scan: %s", aa_tb_upset_status()));
 
-  // Every bit of unprotected flops, one bit of each protected register, a sample of the banks
+  // Every bit outside the banks, and bank_bits random bits of every bank register
   for (int index = 0; index < upset_targets; index++) begin
     string path = aa_tb_upset_path(index);
+    string batch = flip_class_name(target_class(index));
     int width = aa_tb_upset_width(index);
     int depth = aa_tb_upset_depth(index);
-    if (path_has(path, "u_wts.u_store.")) begin
-      bank_pool.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
-    end else if (all_bits != 0 || !(target_is_copy[index] || target_is_event[index])) begin
-      for (int element = 0; element < depth; element++) begin
-        for (int bit_index = 0; bit_index < width; bit_index++) flips.push_back(flip_t'{index, element, bit_index});
+    if (!batch_flips.exists(batch)) batch_names.push_back(batch);
+    if (path_has(path, "u_wts.u_store.") && bank_bits < width * depth) begin
+      for (int k = 0; k < bank_bits; k++) begin
+        batch_flips[batch].push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
       end
     end else begin
-      flips.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
+      for (int element = 0; element < depth; element++) begin
+        for (int bit_index = 0; bit_index < width; bit_index++) begin
+          batch_flips[batch].push_back(flip_t'{index, element, bit_index});
+        end
+      end
     end
   end
-  bank_pool.shuffle();
-  for (int k = 0; k < bank_sample && k < bank_pool.size(); k++) flips.push_back(bank_pool[k]);
-  $display("[%0d] %0d flips, %0d of them into the banks, each followed by %0d crossings", cyc, flips.size(),
-           (bank_sample < bank_pool.size()) ? bank_sample : bank_pool.size(), window);
+  foreach (batch_names[k]) total_flips += batch_flips[batch_names[k]].size();
+  $display("[%0d] %0d flips in %0d batches, one per crossing, %0d random bits of every bank register", cyc,
+           total_flips, batch_names.size(), bank_bits);
 
   // Failed assertions are counted per flip, not fatal
   aa_tb_error_limit(1000000);
-  foreach (flips[k]) begin
-    flip_t flip = flips[k];
-    int phase = $urandom_range(XC - 1);
-    int errors_before;
-    int asserts_before;
-    longint mismatches_before;
-    longint flip_cycle;
-    string path = aa_tb_upset_path(flip.index);
-    step_to_phase(phase);
-    errors_before = errors;
-    asserts_before = aa_tb_error_count();
-    mismatches_before = mismatches;
-    first_error_note = "";
-    flip_cycle = cyc;
-    flip_target(flip.index, flip.element, flip.bit_index);
-    wait_crossings(window);
-    if (errors != errors_before || aa_tb_error_count() != asserts_before) begin
-      string note = $sformatf("%s[%0d] bit %0d at cycle %0d phase %0d: %0d mismatches, %0d other errors, %0d assertions; first %s",
-                              path, flip.element, flip.bit_index, flip_cycle, phase, mismatches - mismatches_before,
-                              errors - errors_before - int'(mismatches - mismatches_before),
-                              aa_tb_error_count() - asserts_before, first_error_note);
-      $display("[%0d] UPSET-FAIL %s", cyc, note);
-      failed.push_back(note);
-
-      // Restart from reset with the same weights, so the next flip starts clean
-      auto_lock = 0;
-      hw_reset(8);
-      preload_banks("random_s1", "random_s2");
-      wait_locked();
-      run_crossings(12);
+  i2c_write_byte(`AA_ADDR_CLEAR, 1);
+  run_crossings(1);
+  errors_seen = errors;
+  asserts_seen = aa_tb_error_count();
+  first_error_note = "";
+  foreach (batch_names[b]) begin
+    string batch = batch_names[b];
+    flip_t list[$] = batch_flips[batch];
+    int done = 0;
+    owed_low = '{0, 0, 0};
+    owed_high = '{0, 0, 0};
+    recent_flips.delete();
+    list.shuffle();
+    $display("[%0d] batch %s: %0d flips", cyc, batch, list.size());
+    foreach (list[k]) begin
+      made_flip_t made;
+      string unit = aa_tb_upset_unit(list[k].index);
+      made.flip = list[k];
+      made.phase = $urandom_range(XC - 1);
+      make_flip(made.flip, made.phase, min_gap, made.cycle);
+      unit_flips[unit] = unit_flips.exists(unit) ? unit_flips[unit] + 1 : 1;
+      done++;
+      recent_flips.push_back(made);
+      if (recent_flips.size() > replay_window) void'(recent_flips.pop_front());
+      wait_crossings(1);
+      blame_recent_flips(replay_window, min_gap);
+      if (done % 200 == 0) begin
+        $display("[%0d] %s: %0d of %0d flips, %0d failed so far", cyc, batch, done, list.size(),
+                 flips_failed.size());
+      end
     end
-    if ((k + 1) % 100 == 0) $display("[%0d] %0d of %0d flips, %0d corrupted", cyc, k + 1, flips.size(), failed.size());
+
+    // Let the last crossings leave and the last events reach the counters
+    wait_crossings(replay_window);
+    blame_recent_flips(replay_window, min_gap);
+    check_upset_counts(batch, done, owed_low, owed_high);
+    errors_seen = errors;
+    asserts_seen = aa_tb_error_count();
   end
-  $display("[%0d] %0d of %0d flips corrupted the output or tripped a check", cyc, failed.size(), flips.size());
-  foreach (failed[k]) $display("  %s", failed[k]);
-  if (failed.size() > 0) tb_error($sformatf("%0d control flops corrupt the output when flipped", failed.size()));
+
+  // Report per unit
+  $display("[%0d] flips per unit", cyc);
+  $display("[%0d]   unit     control flops   flipped   failed", cyc);
+  for (int unit = 0; unit < aa_tb_upset_units(); unit++) begin
+    string name = aa_tb_upset_unit_name(unit);
+    $display("[%0d]   %-8s %13d %9d %8d", cyc, name, aa_tb_upset_unit_control(unit),
+             unit_flips.exists(name) ? unit_flips[name] : 0, unit_failed.exists(name) ? unit_failed[name] : 0);
+  end
+  $display("[%0d] %0d of %0d flips corrupted the output or tripped a check", cyc, flips_failed.size(), total_flips);
+  foreach (flips_failed[k]) $display("  %s", flips_failed[k]);
+  if (flips_failed.size() > 0) begin
+    tb_error($sformatf("%0d flips of control flops corrupted the output or tripped a check", flips_failed.size()));
+  end
 endtask
 
 // Relocks that move the phase next to armed swaps, with a different weight set in each bank
@@ -756,6 +973,7 @@ task automatic test_relock_bank();
   shower_count = 3;
   preload_banks("random_s1", "random_s2");
   aa_tb_error_limit(1000);
+  reader_check = 1;
   wait_locked();
   run_crossings(12);
   for (int phase = 1; phase < XC; phase++) begin
@@ -795,6 +1013,15 @@ task automatic test_relock_bank();
   relock_phase = 9;
   wait (relock_phase < 0);
   run_crossings(14);
+  check_counters();
+
+  // Every reader window of every crossing was compared with the model's bank
+  $display("[%0d] bank readers: %0d reader cycles checked, %0d of them for the first crossing after a relock, %0d wrong",
+           cyc, reader_cycles, reader_first_cycles, reader_misses);
+  if (reader_relocks == 0 || reader_first_cycles != reader_relocks * READERS * READER_SPAN) begin
+    tb_error($sformatf("%0d reader cycles of first crossings after %0d relocks were checked", reader_first_cycles,
+                       reader_relocks));
+  end
 endtask
 
 // Weight sets live with the test cases
