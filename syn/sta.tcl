@@ -4,25 +4,75 @@ foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 
-puts "sta: linking $::env(SYN_NETLIST)"
-read_verilog $::env(SYN_NETLIST)
-link_design aa_top
+puts "sta: reading $::env(SYN_ODB)"
+read_db $::env(SYN_ODB)
 read_sdc $::env(SYN_SDC)
+set_dont_use $::env(SYN_DONT_USE)
 
-# Leave out the reset trees, which fan out unbuffered to every protected copy until placement
-# buffers them, so their paths are timed after placement only.
+# Find the three reset synchronizer outputs and the trees they drive
 set reset_sources [get_cells -hierarchical *u_reset_sync*stage_reg*1*]
 if {[llength $reset_sources] != 3} {
   puts "sta: error: expected 3 reset synchronizer outputs, found [llength $reset_sources]"
   exit 1
 }
+set reset_nets {}
+foreach source $reset_sources {
+  foreach pin [get_pins -of_objects $source -filter "direction == output"] {
+    lappend reset_nets [get_nets -of_objects $pin]
+  }
+}
+if {[llength $reset_nets] != 3} {
+  puts "sta: error: expected 3 reset tree nets, found [llength $reset_nets]"
+  exit 1
+}
+
+# Leave the reset trees unbuffered and untimed, because only placement can build them sensibly
+# and their paths are timed after placement.
 set_false_path -from $reset_sources
+set_dont_touch $reset_nets
+
+# Group the registers by unit so that every unit lists its own worst paths
+set units {u_ctl u_wts u_rx u_cal u_seed u_clus u_feat u_l1 u_l23 u_exp u_out}
+foreach unit $units {
+  set unit_flops($unit) {}
+}
+foreach flop [all_registers -cells] {
+  set name [get_full_name $flop]
+  foreach unit $units {
+    if {[string match "${unit}\[./\]*" $name]} {
+      lappend unit_flops($unit) $flop
+      break
+    }
+  }
+}
+foreach unit $units {
+  if {[llength $unit_flops($unit)] == 0} {
+    puts "sta: error: no registers found in $unit"
+    exit 1
+  }
+  group_path -name $unit -to $unit_flops($unit)
+}
+
+# Time once without buffers for comparison
+set unbuffered_slack [sta::worst_slack_cmd max]
+puts "sta: unbuffered worst slack [format %.1f [expr {$unbuffered_slack * 1e12}]] ps"
+
+# Buffer and size by gain as the placement step would, without wire load
+puts "sta: buffering high-fanout nets"
+set start [clock seconds]
+repair_design -pre_placement
+puts "sta: buffering took [expr {[clock seconds] - $start}] s"
 
 # Write the summary and the worst paths in a fixed line format
 set out [open $::env(SYN_RESULT) w]
+puts $out "unbuffered_slack [format %.1f [expr {$unbuffered_slack * 1e12}]]"
 puts $out "worst_slack [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
 puts $out "tns [format %.1f [expr {[sta::total_negative_slack_cmd max] * 1e12}]]"
 puts $out "hold_slack [format %.1f [expr {[sta::worst_slack_cmd min] * 1e12}]]"
+puts $out "setup_violations [sta::endpoint_violation_count max]"
+puts $out "slew_violations [sta::max_slew_violation_count]"
+puts $out "cap_violations [sta::max_capacitance_violation_count]"
+puts $out "fanout_violations [sta::max_fanout_violation_count]"
 set ends [find_timing_paths -path_delay max -group_path_count $::env(SYN_PATHS) \
   -endpoint_path_count 1 -sort_by_slack]
 foreach end $ends {
@@ -33,6 +83,6 @@ close $out
 
 # Keep full reports of the worst paths for reading
 puts "sta: writing the full path reports"
-report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -fields {fanout cap slew} \
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} \
   > $::env(SYN_PATH_REPORT)
 puts "sta: done"

@@ -19,11 +19,13 @@ synth:
 # Time the netlist and check it, also on the results of an earlier run
 synth-report:
 	@test -f $(SYN_RESULTS)/1_2_yosys.v || { echo "synth: no netlist in $(SYN_RESULTS)"; exit 1; }
-	@echo "synth: timing the netlist at the slow corner"
+	@test -f $(SYN_RESULTS)/1_synth.odb || { echo "synth: no database in $(SYN_RESULTS)"; exit 1; }
+	@echo "synth: buffering and timing the netlist at the slow corner"
 	SYN_LIBS="$$($(SYN_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=$(CURDIR)/syn/constraint.sdc SYN_PATHS=$(SYN_PATHS) \
+	SYN_DONT_USE="$$($(SYN_ORFS) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')" \
+	SYN_ODB=$(SYN_RESULTS)/1_synth.odb SYN_SDC=$(CURDIR)/syn/constraint.sdc SYN_PATHS=$(SYN_PATHS) \
 	SYN_RESULT=$(SYN_REPORTS)/aa_timing.txt SYN_PATH_REPORT=$(SYN_REPORTS)/aa_paths.txt \
-	  sta -no_splash -exit syn/sta.tcl > $(SYN_REPORTS)/aa_sta.log 2>&1 || { tail -20 $(SYN_REPORTS)/aa_sta.log; exit 1; }
+	  openroad -no_splash -exit syn/sta.tcl > $(SYN_REPORTS)/aa_sta.log 2>&1 || { tail -20 $(SYN_REPORTS)/aa_sta.log; exit 1; }
 	@echo "synth: summary and copy count"
 	python3 syn/synth_report.py --stat $(SYN_REPORTS)/synth_stat.txt --timing $(SYN_REPORTS)/aa_timing.txt \
 	  --sta-log $(SYN_REPORTS)/aa_sta.log --rtlil $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil \

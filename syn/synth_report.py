@@ -9,6 +9,9 @@ from collections import defaultdict
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_R$")
 LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
 COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_copy([012])$")
+BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
+SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack")
+COUNTS = ("setup_violations", "slew_violations", "cap_violations", "fanout_violations")
 UNITS = ["u_ctl", "u_wts", "u_rx", "u_cal", "u_seed", "u_clus", "u_feat", "u_l1", "u_l23", "u_exp", "u_out"]
 
 
@@ -73,13 +76,15 @@ def parse_timing(path):
         fail(f"cannot read {path}: {error}")
     for line in lines:
         fields = line.split()
-        if len(fields) == 2 and fields[0] in ("worst_slack", "tns", "hold_slack"):
+        if len(fields) == 2 and fields[0] in SLACKS:
             result[fields[0]] = float(fields[1])
+        elif len(fields) == 2 and fields[0] in COUNTS and fields[1].isdigit():
+            result[fields[0]] = int(fields[1])
         elif len(fields) == 4 and fields[0] == "path":
             result["paths"].append((float(fields[1]), fields[2], fields[3]))
         else:
             fail(f"unparsed line in {path}: {line!r}")
-    for key in ("worst_slack", "tns", "hold_slack"):
+    for key in SLACKS + COUNTS:
         if key not in result:
             fail(f"{path} gives no {key}")
     if not result["paths"]:
@@ -94,14 +99,20 @@ def check_sta_log(path):
     except OSError as error:
         fail(f"cannot read {path}: {error}")
     warnings = 0
+    buffered = None
     for line in lines:
-        if line.startswith("Error") or "not found" in line or "unknown" in line.lower():
+        if line.startswith(("Error", "[ERROR")) or "not found" in line or "unknown" in line.lower():
             fail(f"timing log {path}: {line}")
-        if line.startswith("Warning"):
+        if line.startswith(("Warning", "[WARNING")):
             warnings += 1
+        match = BUFFERED.match(line)
+        if match:
+            buffered = (int(match.group(1)), int(match.group(2)))
+    if buffered is None:
+        fail(f"timing log {path} does not say how many buffers were inserted")
     if not any(line.startswith("sta: done") for line in lines):
         fail(f"timing log {path} does not end with the done line")
-    return warnings
+    return warnings, buffered
 
 
 def expected_copies(path):
@@ -187,13 +198,18 @@ def main():
     print(f"synth: area {stats['area']:.1f} um2")
 
     # Timing
-    warnings = check_sta_log(args.sta_log)
+    warnings, (buffers, nets) = check_sta_log(args.sta_log)
     timing = parse_timing(args.timing)
     print(f"synth: timing log has {warnings} warnings")
+    print(f"synth: worst setup slack before buffering {timing['unbuffered_slack']:.1f} ps")
+    print(f"synth: {buffers} buffers inserted in {nets} nets, reset trees left out, no wire load")
     print(f"synth: worst setup slack {timing['worst_slack']:.1f} ps")
     print(f"synth: WNS {min(0.0, timing['worst_slack']):.1f} ps")
     print(f"synth: TNS {timing['tns']:.1f} ps")
     print(f"synth: worst hold slack (slow corner, ideal clock) {timing['hold_slack']:.1f} ps")
+    print(f"synth: failing setup endpoints {timing['setup_violations']}")
+    print(f"synth: nets over the slew, capacitance and fanout limits {timing['slew_violations']}, "
+          f"{timing['cap_violations']}, {timing['fanout_violations']}")
     print(f"synth: worst {min(args.paths, len(timing['paths']))} setup paths")
     print(f"  {'slack ps':>9}  {'unit':<5} start -> end")
     for slack, start, end in timing["paths"][:args.paths]:
