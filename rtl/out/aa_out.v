@@ -92,7 +92,7 @@ module aa_out (
   wire [              `AA_OUT_W-1:0] word1;
   wire [              `AA_OUT_W-1:0] word2;
   wire [             NUM_COPIES-1:0] valid_copy;
-  reg                                valid_mismatch_reg;
+  wire                               valid_disagree;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
   // until the lock, so the output decodes need no lock term.
@@ -224,15 +224,20 @@ module aa_out (
   assign packed_words = fill_done ? pack_next : {`AA_OUT_W{1'b0}};
 
   // Sample the packing logic three times, then load the output copies. Each
-  // copy decodes its own enables from its own phase copy, so one glitch on an
-  // enable disturbs one copy. The copies take the voted reset, because a pulse
-  // on one reset tree would otherwise clear one copy for a whole crossing and
-  // leave a glitch on another copy undefended.
+  // copy decodes its own enables from its own vote of the phase copies, so one
+  // glitch on an enable disturbs one copy, and an upset in one phase copy
+  // disturbs none. A decode of the raw phase copy would let that upset spoil
+  // one output copy while a glitch spoils another. The copies take the voted
+  // reset, because a pulse on one reset tree would otherwise clear one copy
+  // for a whole crossing and leave a glitch on another copy undefended.
   genvar copy;
   generate
     for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
       localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
       localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
+      wire [`AA_PHASE_W-1:0] phase_own;
+      wire [`AA_PHASE_W-1:0] phase_other_a;
+      wire [`AA_PHASE_W-1:0] phase_other_b;
       wire [`AA_PHASE_W-1:0] own_phase;
       wire                   stage_load;
       wire                   word_load;
@@ -243,9 +248,16 @@ module aa_out (
       reg  [  `AA_OUT_W-1:0] stage_reg;
       reg  [  `AA_OUT_W-1:0] word_reg;
 
-      assign own_phase  = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
+      // Vote the phase copies, written around the own copy so that synthesis
+      // keeps three voters
+      assign phase_own = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
+      assign phase_other_a = phase_copy[`AA_PHASE_W*((copy+1)%NUM_COPIES)+:`AA_PHASE_W];
+      assign phase_other_b = phase_copy[`AA_PHASE_W*((copy+2)%NUM_COPIES)+:`AA_PHASE_W];
+      assign own_phase = (phase_own & (phase_other_a | phase_other_b)) |
+                         (phase_other_a & phase_other_b);
+
       assign stage_load = (own_phase == PH_STAGE);
-      assign word_load  = (own_phase == PH_OUTREG);
+      assign word_load = (own_phase == PH_OUTREG);
       assign valid_next = (own_phase == PH_OUTREG);
 
       always @(posedge clk) begin
@@ -297,12 +309,19 @@ module aa_out (
   assign m_valid = (valid_copy[0] & valid_copy[1]) | (valid_copy[1] & valid_copy[2]) |
                    (valid_copy[0] & valid_copy[2]);
 
-  // Compare the valid copies, one event per cycle of disagreement
-  always @(posedge clk) begin
-    valid_mismatch_reg <= (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
-  end
+  // Compare the valid copies in two registered levels, like a protection cell,
+  // so that every control group reports a disagreement with the same latency
+  assign valid_disagree = (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
 
-  assign out_upset = valid_mismatch_reg;
+  aa_or_tree #(
+      .WIDTH (1),
+      .FANIN (1),
+      .LEVELS(2)
+  ) u_compare (
+      .clk(clk),
+      .d  (valid_disagree),
+      .q  (out_upset)
+  );
 
   // Report the sent crossing to the counters from the voted header
   assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
