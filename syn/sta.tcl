@@ -58,6 +58,7 @@ set unbuffered_slack [sta::worst_slack_cmd max]
 puts "sta: unbuffered worst slack [format %.1f [expr {$unbuffered_slack * 1e12}]] ps"
 
 # Buffer and size by gain as the placement step would, without wire load
+# This OpenROAD takes -buffer_gain only as an alias of -pre_placement and ignores its value.
 puts "sta: buffering high-fanout nets"
 set start [clock seconds]
 repair_design -pre_placement
