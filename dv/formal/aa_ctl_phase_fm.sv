@@ -9,7 +9,18 @@ module aa_ctl_phase_fm (
     input wire [`AA_BC_W-1:0] bc0_preset,
     input wire [`AA_BC_W-1:0] orbit_last,
     input wire tag_crossing,
-    input wire tag_relock
+    input wire tag_relock,
+    input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
+    input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
+    input wire [`AA_NUM_CLUS-1:0] exp_valid,
+    input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
+    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [`AA_NUM_CLUS-1:0] sb_link_err,
+    input wire [`AA_BC_W-1:0] sb_bc,
+    input wire [`AA_XST_W-1:0] sb_status,
+    input wire [`AA_QUAL_W-1:0] out_qthr,
+    input wire out_bank
 );
 
   localparam integer CYCLES = `AA_CYCLES;
@@ -27,6 +38,7 @@ module aa_ctl_phase_fm (
   end
 
   wire [`AA_PHASE_W-1:0] phase;
+  wire [3*`AA_PHASE_W-1:0] phase_copy;
   wire locked;
   wire bc_synced;
   wire fill_done;
@@ -39,7 +51,7 @@ module aa_ctl_phase_fm (
   wire evt_strobe;
   wire evt_fcmd;
   wire evt_resync;
-  wire [4:0] upset;
+  wire [5:0] upset;
 
   aa_ctl_phase u_phase (
       .clk              (clk),
@@ -49,6 +61,7 @@ module aa_ctl_phase_fm (
       .bc0_preset       (bc0_preset),
       .orbit_last       (orbit_last),
       .phase            (phase),
+      .phase_copy       (phase_copy),
       .locked           (locked),
       .bc_synced        (bc_synced),
       .fill_done        (fill_done),
@@ -64,7 +77,7 @@ module aa_ctl_phase_fm (
       .upset            (upset)
   );
 
-  // Output slot decode of the packer, with every data input zero
+  // Output slot decode of the packer, with free results, sideband and constants
   wire [`AA_OUT_W-1:0] m_data;
   wire m_valid;
   wire out_evt_valid;
@@ -76,20 +89,20 @@ module aa_ctl_phase_fm (
       .clk             (clk),
       .rst_tree        (in_reset ? 3'b111 : 3'b000),
       .phase           (phase),
-      .phase_copy      ({3{phase}}),
+      .phase_copy      (phase_copy),
       .locked          (locked),
       .fill_done       (fill_done),
-      .exp_energy      ({(`AA_NUM_CLUS * `AA_EOUT_W) {1'b0}}),
-      .exp_quality     ({(`AA_NUM_CLUS * `AA_QUAL_W) {1'b0}}),
-      .exp_valid       ({`AA_NUM_CLUS{1'b0}}),
-      .exp_flags       ({(`AA_NUM_CLUS * `AA_FLAG_W) {1'b0}}),
-      .sb_u            ({(`AA_NUM_CLUS * `AA_CENTROID_W) {1'b0}}),
-      .sb_v            ({(`AA_NUM_CLUS * `AA_CENTROID_W) {1'b0}}),
-      .sb_link_err     ({`AA_NUM_CLUS{1'b0}}),
-      .sb_bc           ({`AA_BC_W{1'b0}}),
-      .sb_status       ({`AA_XST_W{1'b0}}),
-      .out_qthr        ({`AA_QUAL_W{1'b0}}),
-      .out_bank        (1'b0),
+      .exp_energy      (exp_energy),
+      .exp_quality     (exp_quality),
+      .exp_valid       (exp_valid),
+      .exp_flags       (exp_flags),
+      .sb_u            (sb_u),
+      .sb_v            (sb_v),
+      .sb_link_err     (sb_link_err),
+      .sb_bc           (sb_bc),
+      .sb_status       (sb_status),
+      .out_qthr        (out_qthr),
+      .out_bank        (out_bank),
       .m_data          (m_data),
       .m_valid         (m_valid),
       .out_evt_valid   (out_evt_valid),
@@ -186,11 +199,16 @@ module aa_ctl_phase_fm (
     end
   end
 
-  // Slot decode of the reference: the words of the cycle after phase 13
+  // Slot decode of the reference: the words of the cycle after phase 13, which carry the
+  // crossing started ten crossings before. That crossing is valid when the fill was full.
   reg ref_slot;
+  reg ref_slot_valid;
+  reg [`AA_OUT_W-1:0] last_data;
 
   always @(posedge clk) begin
-    ref_slot <= !in_reset && ref_locked && (ref_phase == CYCLES - 1);
+    ref_slot       <= !in_reset && ref_locked && (ref_phase == CYCLES - 1);
+    ref_slot_valid <= (ref_fill == 4'd10);
+    last_data      <= m_data;
   end
 
   always @(*) begin
@@ -199,6 +217,23 @@ module aa_ctl_phase_fm (
       // appear exactly in the cycle after phase 13
       assert (phase == ref_phase);
       assert (m_valid == ref_slot);
+
+      // Words change only when new ones are flagged, and stay zero until the lock
+      if (!m_valid) begin
+        assert (m_data == last_data);
+      end
+      if (!ref_locked) begin
+        assert (m_data == {`AA_OUT_W{1'b0}});
+      end
+
+      // A slot is sent valid exactly when its crossing started after the last lock or
+      // relock, and otherwise carries four zero words
+      if (m_valid) begin
+        assert (m_data[`AA_HDR_VALID] == ref_slot_valid);
+        if (!ref_slot_valid) begin
+          assert (m_data == {`AA_OUT_W{1'b0}});
+        end
+      end
 
       // A crossing leaves exactly 140 cycles after its strobe, and is sent
       if (tag_slot) begin
@@ -209,7 +244,7 @@ module aa_ctl_phase_fm (
       // The nine slots after a lock or relock are zero words, the tenth is sent
       if (flush_slot && (flush_crossings < 4'd10)) begin
         assert (m_valid);
-        assert (!m_data[`AA_HDR_VALID]);
+        assert (m_data == {`AA_OUT_W{1'b0}});
       end
       if (flush_slot && (flush_crossings == 4'd10)) begin
         assert (m_valid);
