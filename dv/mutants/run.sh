@@ -54,6 +54,12 @@ run_baseline() {
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local dir=$work/$id outcomes="" outcome="" test start
+
+  # Wait for the bench's baseline, whose objects the row's build can then reuse
+  while ! grep -q "^${tests%%,*}"$'\t' "$baseline"; do
+    sleep 5
+  done
+
   start=$(date +%s)
   copy_tree "$dir"
   if [ "$line" = gone ]; then
@@ -93,6 +99,15 @@ export -f copy_tree run_test run_baseline run_row run_job
 
 # Snapshot the committed tree once, so every row of this run sees the same files
 mkdir -p "$work"
+
+# Share compiled objects between the copies, because a row changes only a few generated files
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/$work/ccache CCACHE_BASEDIR=$root/$work
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  echo "mutants: compiling through ccache in $CCACHE_DIR"
+else
+  echo "mutants: ccache not found, every copy compiles in full"
+fi
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
@@ -126,11 +141,11 @@ while IFS= read -r -d '' id && IFS= read -r -d '' file && IFS= read -r -d '' lin
 done <"$tree.rows"
 [ ${#selected[@]} != 0 ] || { echo "mutants: FAIL, no row selected"; exit 1; }
 
-# Queue each bench's baseline ahead of its rows, benches with the most rows first
+# Queue every baseline first, benches with the most rows first, then the rows of the other benches
 for ((i = 0; i < ${#selected[@]}; i += 6)); do
   echo "${selected[i + 5]%%,*}"
 done | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $2 }' >"$tree.order"
-touch "$tree.queued"
+: >"$tree.queued"
 : >"$tree.jobs"
 while read -r first; do
   for ((i = 0; i < ${#selected[@]}; i += 6)); do
@@ -140,9 +155,14 @@ while read -r first; do
       printf "base\0%s\0\0\0\0\0\0" "$test" >>"$tree.jobs"
       echo "$test" >>"$tree.queued"
     done
-    printf "row\0%s\0%s\0%s\0%s\0%s\0%s\0" "${selected[@]:i:6}" >>"$tree.jobs"
   done
 done <"$tree.order"
+tac "$tree.order" | while read -r first; do
+  for ((i = 0; i < ${#selected[@]}; i += 6)); do
+    [ "${selected[i + 5]%%,*}" = "$first" ] || continue
+    printf "row\0%s\0%s\0%s\0%s\0%s\0%s\0" "${selected[@]:i:6}" >>"$tree.jobs"
+  done
+done
 
 # Run the baselines and the rows side by side
 mkdir -p "$work/baseline"
