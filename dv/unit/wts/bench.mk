@@ -6,7 +6,7 @@ WTS_BUILD := $(BUILD)/wts
 WTS_FLAGS := --expand-limit 16
 WTS_SOURCES := rtl/common/aa_tmr_copy.v rtl/common/aa_tmr_reg.v rtl/common/aa_or_tree.v \
                -f rtl/wts/aa_wts.f dv/bind/aa_wts_chk.sv dv/bind/aa_wts_backdoor.sv \
-               dv/unit/wts/tb_wts.sv
+               dv/unit/wts/aa_wts_ref.sv dv/unit/wts/tb_wts.sv
 
 .PHONY: run-wts
 

@@ -1,0 +1,266 @@
+// Banked store reference
+package aa_wts_ref_pkg;
+
+  localparam int BANK_SIZE = 'h2000;
+  localparam int HOLD_LANES = 5;
+  localparam int BLOCK_CROSSINGS = 10;
+  localparam int NUM_CELLS = 48;
+  localparam int GAIN_ONE = 2048;
+
+  // One constant of the bank space table
+  typedef struct {
+    int start;
+    int bytes;
+    int width;
+  } field_t;
+
+  // Constant groups of the bank space table: base, stride, count, field offset, bytes, width
+  typedef struct {
+    int base;
+    int stride;
+    int count;
+    int bytes;
+    int width;
+  } group_t;
+
+  localparam int GROUPS = 21;
+
+  // Group indices
+  localparam int G_GAIN = 0;
+  localparam int G_THR = 1;
+  localparam int G_SEED_THR = 2;
+  localparam int G_NBR = 3;
+  localparam int G_FEAT_OFFSET = 4;
+  localparam int G_FEAT_SCALE = 5;
+  localparam int G_FEAT_SHIFT = 6;
+  localparam int G_L1W = 7;
+  localparam int G_L1_BIAS = 8;
+  localparam int G_L1_MULT = 9;
+  localparam int G_L1_SHIFT = 10;
+  localparam int G_L2W = 11;
+  localparam int G_L2_BIAS = 12;
+  localparam int G_L2_MULT = 13;
+  localparam int G_L2_SHIFT = 14;
+  localparam int G_HW = 15;
+  localparam int G_HEAD_BIAS = 16;
+  localparam int G_HEAD_MULT = 17;
+  localparam int G_HEAD_SHIFT = 18;
+  localparam int G_QTHR = 19;
+  localparam int G_ESHIFT = 20;
+
+  function automatic group_t group(int index);
+    case (index)
+      G_GAIN:        return '{'h0000, 2, 48, 2, 12};
+      G_THR:         return '{'h0060, 3, 48, 3, 18};
+      G_SEED_THR:    return '{'h00F0, 3, 1, 3, 18};
+      G_NBR:         return '{'h0100, 6, 48, 6, 48};
+      G_FEAT_OFFSET: return '{'h0220, 5, 24, 2, 16};
+      G_FEAT_SCALE:  return '{'h0222, 5, 24, 2, 12};
+      G_FEAT_SHIFT:  return '{'h0224, 5, 24, 1, 5};
+      G_L1W:         return '{'h0300, 1, 768, 1, 8};
+      G_L1_BIAS:     return '{'h0600, 5, 32, 2, 16};
+      G_L1_MULT:     return '{'h0602, 5, 32, 2, 12};
+      G_L1_SHIFT:    return '{'h0604, 5, 32, 1, 5};
+      G_L2W:         return '{'h0700, 1, 512, 1, 8};
+      G_L2_BIAS:     return '{'h0900, 5, 16, 2, 16};
+      G_L2_MULT:     return '{'h0902, 5, 16, 2, 12};
+      G_L2_SHIFT:    return '{'h0904, 5, 16, 1, 5};
+      G_HW:          return '{'h0980, 1, 32, 1, 8};
+      G_HEAD_BIAS:   return '{'h09A0, 5, 2, 2, 16};
+      G_HEAD_MULT:   return '{'h09A2, 5, 2, 2, 12};
+      G_HEAD_SHIFT:  return '{'h09A4, 5, 2, 1, 5};
+      G_QTHR:        return '{'h09B0, 2, 1, 2, 10};
+      default:       return '{'h09B2, 1, 1, 1, 4};
+    endcase
+  endfunction
+
+  // Find the constant that holds a bank offset
+  function automatic bit locate(int offset, output int group_index, output int index);
+    group_index = -1;
+    index = -1;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_t entry = group(g);
+      int relative = offset - entry.base;
+      if (relative < 0 || relative >= entry.stride * entry.count) continue;
+      if (relative % entry.stride >= entry.bytes) continue;
+      group_index = g;
+      index = relative / entry.stride;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Grid coordinates of a cell, row by row
+  function automatic void cell_position(int cell_index, output int u, output int v);
+    int first = 0;
+    for (int row = 0; row < 8; row++) begin
+      int low = (row > 4) ? row - 4 : 0;
+      int high = (row + 3 < 7) ? row + 3 : 7;
+      int cells = high - low + 1;
+      if (cell_index < first + cells) begin
+        u = low + cell_index - first;
+        v = row;
+        return;
+      end
+      first += cells;
+    end
+    u = -1;
+    v = -1;
+  endfunction
+
+  function automatic int cell_at(int u, int v);
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      int cu;
+      int cv;
+      cell_position(cell_index, cu, cv);
+      if (cu == u && cv == v) return cell_index;
+    end
+    return -1;
+  endfunction
+
+  // Default neighbor row: the six hexagonal neighbors that exist
+  function automatic bit [47:0] hex_row(int cell_index);
+    bit [47:0] row;
+    int u;
+    int v;
+    int du[6] = '{1, -1, 0, 0, 1, -1};
+    int dv[6] = '{0, 0, 1, -1, 1, -1};
+    row = '0;
+    cell_position(cell_index, u, v);
+    for (int k = 0; k < 6; k++) begin
+      int other = cell_at(u + du[k], v + dv[k]);
+      if (other >= 0) row[other] = 1'b1;
+    end
+    return row;
+  endfunction
+
+  class aa_wts_ref;
+
+    // Committed constants, one entry per constant of every group
+    bit [47:0] value[2][GROUPS][$];
+    bit [7:0] hold[HOLD_LANES];
+
+    // Swap state
+    bit active_bank;
+    bit armed;
+    int block_left;
+
+    // Bank of every crossing started, and its start cycle
+    bit crossing_bank[$];
+    longint crossing_start[$];
+
+    // Events of the last call
+    bit swapped;
+    bit unarmed_swap;
+    bit refused;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          group_t entry = group(g);
+          value[bank][g].delete();
+          for (int index = 0; index < entry.count; index++) begin
+            if (g == G_GAIN) value[bank][g].push_back(48'(GAIN_ONE));
+            else if (g == G_NBR) value[bank][g].push_back(hex_row(index));
+            else value[bank][g].push_back('0);
+          end
+        end
+      end
+      foreach (hold[lane]) hold[lane] = 8'h00;
+      active_bank = 1'b0;
+      armed = 1'b0;
+      block_left = 0;
+      crossing_bank.delete();
+      crossing_start.delete();
+      swapped = 1'b0;
+      unarmed_swap = 1'b0;
+      refused = 1'b0;
+    endfunction
+
+    // Blocked level; in the cycle that sees a crossing start, that start already counts
+    function bit blocked(bit starting = 1'b0);
+      return armed || block_left > int'(starting);
+    endfunction
+
+    function bit [47:0] get(bit bank, int group_index, int index);
+      return value[bank][group_index][index];
+    endfunction
+
+    // Backdoor load of a whole constant, as the testbench writes the copies
+    function void set(bit bank, int group_index, int index, bit [47:0] data);
+      group_t entry = group(group_index);
+      value[bank][group_index][index] = data & ((48'd1 << entry.width) - 48'd1);
+    endfunction
+
+    // One bank-space byte; returns the acknowledge
+    function bit write(bit bank, int offset, bit [7:0] data, bit starting = 1'b0);
+      int group_index;
+      int index;
+      refused = 1'b0;
+      if (bank == active_bank || blocked(starting)) begin
+        refused = 1'b1;
+        return 1'b0;
+      end
+      if (locate(offset, group_index, index)) begin
+        group_t entry = group(group_index);
+        int position = (offset - entry.base) % entry.stride;
+        if (position < entry.bytes - 1) begin
+          hold[position] = data;
+        end else begin
+          bit [47:0] assembled = '0;
+          for (int lane = 0; lane < position; lane++) assembled[8*lane+:8] = hold[lane];
+          assembled[8*position+:8] = data;
+          set(bank, group_index, index, assembled);
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Committed byte of either bank
+    function bit [7:0] read(bit bank, int offset);
+      int group_index;
+      int index;
+      if (!locate(offset, group_index, index)) return 8'h00;
+      begin
+        group_t entry = group(group_index);
+        int position = (offset - entry.base) % entry.stride;
+        bit [47:0] stored = value[bank][group_index][index];
+        return stored[8*position+:8];
+      end
+    endfunction
+
+    // CTRL.ARM writes
+    function void arm_set();
+      armed = 1'b1;
+    endfunction
+
+    function void arm_clear();
+      armed = 1'b0;
+    endfunction
+
+    // A crossing starts, with or without a bank-swap command
+    function void start(longint cycle, bit swap_command);
+      swapped = 1'b0;
+      unarmed_swap = 1'b0;
+      if (block_left > 0) block_left--;
+      if (swap_command) begin
+        if (armed) begin
+          active_bank = !active_bank;
+          armed = 1'b0;
+          block_left = BLOCK_CROSSINGS;
+          swapped = 1'b1;
+        end else begin
+          unarmed_swap = 1'b1;
+        end
+      end
+      crossing_bank.push_back(active_bank);
+      crossing_start.push_back(cycle);
+    endfunction
+
+  endclass
+
+endpackage
