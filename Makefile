@@ -58,9 +58,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build clean"
 
 # Self-checking unit and top-level tests
-# Unit benches and the top-level build first, then the top-level runs
+# The top-level build and the unit benches first, then the top-level runs
 test:
-	dv/scripts/run_tests.sh $(UNIT_TESTS) $(if $(TOP_TESTS),top_build -- $(TOP_TESTS))
+	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build) $(UNIT_TESTS) $(if $(TOP_TESTS),-- $(TOP_TESTS))
 
 run-top_build: $(if $(TOP_TESTS),top-build)
 
