@@ -317,9 +317,12 @@ folder, so it was run again alone with the same binary, and the data of all
 tests was then judged by ``dv/coverage/coverage_report.py`` with the options
 of ``make coverage`` except the age check, which the later merge fails. Every
 check of the target passed: all lines, all branches but one, every cover
-point, and every ``top`` point from a top-level test. The four tests listed in ``dv/known_failing.txt`` (``top_campaign``,
-``top_upset_flops``, ``top_relock_bank`` and ``top_glitch_valid``) stopped with
-``$fatal`` and left no data, so their stimulus is not in the figures.
+point, and every ``top`` point from a top-level test. The four tests then
+listed as failing (``top_campaign``, ``top_upset_flops``, ``top_relock_bank``
+and ``top_glitch_valid``) stopped with ``$fatal`` and left no data, so their
+stimulus is not in the figures. Since then ``top_upset_flops`` passes, so
+``make coverage`` needs its data and fails on these figures until the list is
+run again.
 
 ========  ==============  ======  ===============  ======
 Unit      Lines           %       Branches         %
