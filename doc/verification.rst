@@ -320,9 +320,9 @@ check of the target passed: all lines, all branches but one, every cover
 point, and every ``top`` point from a top-level test. The four tests then
 listed as failing (``top_campaign``, ``top_upset_flops``, ``top_relock_bank``
 and ``top_glitch_valid``) stopped with ``$fatal`` and left no data, so their
-stimulus is not in the figures. Since then ``top_upset_flops`` has left that list, so
-``make coverage`` needs its data and fails on these figures until the list is
-run again.
+stimulus is not in the figures. Since then ``top_upset_flops`` has left that
+list, so ``make coverage`` needs its data and fails on these figures until the
+list is run again.
 
 ========  ==============  ======  ===============  ======
 Unit      Lines           %       Branches         %
