@@ -56,8 +56,9 @@ registers and their vote, so they change only just after a rising edge.
 Reset
 ^^^^^
 
-``rst`` passes through three reset synchronizers of two flip-flops each, which
-drive three reset trees. The block is in reset in every cycle that follows the
+``rst`` passes through three reset synchronizers, which drive three reset
+trees. Each synchronizer samples ``rst`` in two chains of two flip-flops and
+asserts its tree only while both chains are set. The block is in reset in every cycle that follows the
 second rising edge of ``clk`` at which ``rst`` is sampled high, until the second
 rising edge at which it is sampled low. Inputs sampled in a cycle in reset are
 ignored. Inputs sampled in the first cycle after reset are taken normally, so a
@@ -692,10 +693,12 @@ The three copies of the phase register are also brought out one by one
 decode per-copy enables from its own vote.
 
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
-register, so an upset in one reset synchronizer resets one copy, which the other
-two outvote. The reset synchronizers are not compared with each other. Their
-upset is counted through the copies it resets, once in every cycle that the
-copies disagree.
+register. A single upset in a synchronizer stage never asserts a tree, because
+the other chain of the same synchronizer stays clear, so it resets nothing and is
+not counted. Without the second chain, such a pulse would reset copy *k* two
+cycles later, in the next crossing, where an allowed upset of another copy of the
+same bit would leave two copies wrong. The reset synchronizers are not compared
+with each other.
 
 Exceptions
 ^^^^^^^^^^
@@ -718,7 +721,8 @@ Three kinds of control flop are held once or are not compared.
        every edge, so an upset there is outvoted and gone after one cycle, but it
        is not counted.
    * - reset synchronizers
-     - One per reset tree, as described above.
+     - One per reset tree, each of two chains that must both be set, as
+       described above. An upset there is masked and not counted.
 
 Concurrent requests
 -------------------

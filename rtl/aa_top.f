@@ -2,6 +2,7 @@
 rtl/common/aa_tmr_copy.v
 rtl/common/aa_tmr_reg.v
 rtl/common/aa_sync.v
+rtl/common/aa_reset_chain.v
 rtl/common/aa_reset_sync.v
 rtl/common/aa_delay.v
 rtl/common/aa_or_tree.v

@@ -773,16 +773,9 @@ function automatic void owe_events(flip_t flip);
       owed_high[group]++;
     end
     FLIP_EVENT: owed_high[group]++;
-    FLIP_SYNC: begin
-      // One copy of every group is reset for one cycle. The banks and the
-      // lock state always differ from their reset values here, the register
-      // file may not.
-      owed_low[GROUP_WTS]++;
-      owed_high[GROUP_WTS]++;
-      owed_high[GROUP_REG]++;
-      owed_low[GROUP_CTL]++;
-      owed_high[GROUP_CTL]++;
-    end
+    // A tree is asserted only while both of its synchronizer chains are set,
+    // so one flipped stage resets nothing and owes no event.
+    FLIP_SYNC: ;
     default: ;
   endcase
 endfunction

@@ -8,14 +8,24 @@ module aa_reset_sync (
     output wire rst_out
 );
 
-  // The stages carry no reset of their own: they are the reset, and a
-  // held rst_in flushes them within two edges.
-  (* keep *) reg [1:0] stage_reg;
+  localparam integer CHAINS = 2;
 
-  always @(posedge clk) begin
-    stage_reg <= {stage_reg[0], rst_in};
-  end
+  wire [CHAINS-1:0] chain_reset;
 
-  assign rst_out = stage_reg[1];
+  // Sample the pin in two separate chains
+  genvar chain;
+  generate
+    for (chain = 0; chain < CHAINS; chain = chain + 1) begin : g_chain
+      aa_reset_chain u_chain (
+          .clk    (clk),
+          .rst_in (rst_in),
+          .rst_out(chain_reset[chain])
+      );
+    end
+  endgenerate
+
+  // Assert the tree only while both chains are set, so that an upset in one
+  // stage never resets a copy. A real reset sets both in the same edge.
+  assign rst_out = &chain_reset;
 
 endmodule
