@@ -262,6 +262,7 @@ endtask
 task automatic test_swaps();
   bit [7:0] data[$];
   payload_mode = PAY_SHOWER;
+  reader_check = 1;
   wait_locked();
   write_constant(`AA_BANK_B_BASE + `AA_OFS_ESHIFT, 1, 1);
   write_constant(`AA_BANK_B_BASE + `AA_OFS_GAIN, 2, 12'hC00);
@@ -304,6 +305,7 @@ endtask
 task automatic test_resets();
   bit [7:0] data[$];
   payload_mode = PAY_SHOWER;
+  reader_check = 1;
   wait_locked();
   run_crossings(30);
   $display("[%0d] hardware reset in traffic, strobe and I2C start in the first cycle after", cyc);
@@ -336,6 +338,7 @@ endtask
 task automatic test_strobe();
   int value;
   payload_mode = PAY_SHOWER;
+  reader_check = 1;
   wait_locked();
   run_crossings(20);
   $display("[%0d] strobes at wrong phases", cyc);
@@ -787,10 +790,12 @@ function automatic void owe_events(flip_t flip);
   endcase
 endfunction
 
-// Flip at a phase, keeping flips at least min_gap cycles apart so an
-// event-path flip never meets the event of the flip before
+// Flip at a phase of the next crossing. A flip closer than min_gap cycles to
+// the one before waits one more crossing, so an event-path flip never meets
+// the event of the flip before.
 task automatic make_flip(flip_t flip, int phase, int min_gap, output longint flip_cycle);
-  step_to_phase(phase);
+  step_to_phase(0);
+  if (phase != 0) step_to_phase(phase);
   if (cyc - upset_last_cycle < min_gap) step_to_phase(phase);
   flip_cycle = cyc;
   flip_target(flip.index, flip.element, flip.bit_index);
@@ -874,7 +879,7 @@ endtask
 task automatic test_upset_flops();
   flip_t batch_flips[string][$];
   string batch_names[$];
-  int bank_bits = 1;
+  int bank_bits = 8;
   int total_flips = 0;
   int min_gap = 8;
   int replay_window = LATENCY / XC + 2;
@@ -887,14 +892,15 @@ task automatic test_upset_flops();
   if (!upset_load()) return;
   if (aa_tb_upset_status() != "ok") tb_error($sformatf("upset scan: %s", aa_tb_upset_status()));
 
-  // Every bit outside the banks, and bank_bits random bits of every bank register
+  // Every bit outside the banks, and bank_bits random bits of every bank
+  // register (+bank_bits=0 flips every bank bit, about 100,000 crossings)
   for (int index = 0; index < upset_targets; index++) begin
     string path = aa_tb_upset_path(index);
     string batch = flip_class_name(target_class(index));
     int width = aa_tb_upset_width(index);
     int depth = aa_tb_upset_depth(index);
     if (!batch_flips.exists(batch)) batch_names.push_back(batch);
-    if (path_has(path, "u_wts.u_store.") && bank_bits < width * depth) begin
+    if (path_has(path, "u_wts.u_store.") && bank_bits > 0 && bank_bits < width * depth) begin
       for (int k = 0; k < bank_bits; k++) begin
         batch_flips[batch].push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
       end
@@ -907,8 +913,13 @@ task automatic test_upset_flops();
     end
   end
   foreach (batch_names[k]) total_flips += batch_flips[batch_names[k]].size();
-  $display("[%0d] %0d flips in %0d batches, one per crossing, %0d random bits of every bank register", cyc,
-           total_flips, batch_names.size(), bank_bits);
+  if (bank_bits > 0) begin
+    $display("[%0d] %0d flips in %0d batches, one per crossing, %0d random bits of every bank register", cyc,
+             total_flips, batch_names.size(), bank_bits);
+  end else begin
+    $display("[%0d] %0d flips in %0d batches, one per crossing, every bank bit", cyc, total_flips,
+             batch_names.size());
+  end
 
   // Failed assertions are counted per flip, not fatal
   aa_tb_error_limit(1000000);
@@ -936,7 +947,6 @@ task automatic test_upset_flops();
       done++;
       recent_flips.push_back(made);
       if (recent_flips.size() > replay_window) void'(recent_flips.pop_front());
-      wait_crossings(1);
       blame_recent_flips(replay_window, min_gap);
       if (done % 200 == 0) begin
         $display("[%0d] %s: %0d of %0d flips, %0d failed so far", cyc, batch, done, list.size(),
