@@ -9,18 +9,13 @@ read_db $::env(SYN_ODB)
 read_sdc $::env(SYN_SDC)
 set_dont_use $::env(SYN_DONT_USE)
 
-# Find the three reset synchronizer outputs and the trees they drive
-set reset_sources [get_cells -hierarchical *u_reset_sync*stage_reg*1*]
-if {[llength $reset_sources] != 3} {
-  puts "sta: error: expected 3 reset synchronizer outputs, found [llength $reset_sources]"
+# Find the two chain outputs of each of the three reset synchronizers and the trees they drive
+set reset_sources [get_cells -hierarchical *u_reset_sync*u_chain*stage_reg*1*]
+if {[llength $reset_sources] != 6} {
+  puts "sta: error: expected 6 reset synchronizer chain outputs, found [llength $reset_sources]"
   exit 1
 }
-set reset_nets {}
-foreach source $reset_sources {
-  foreach pin [get_pins -of_objects $source -filter "direction == output"] {
-    lappend reset_nets [get_nets -of_objects $pin]
-  }
-}
+set reset_nets [get_nets rst_tree*]
 if {[llength $reset_nets] != 3} {
   puts "sta: error: expected 3 reset tree nets, found [llength $reset_nets]"
   exit 1
