@@ -12,8 +12,10 @@ module aa_out_prop (
     input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
     input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
     input logic [`AA_NUM_CLUS-1:0] sb_link_err,
-    input logic [`AA_XST_W-1:0] sb_status,
+    input logic [`AA_BC_W-1:0] sb_bc,
+    input logic [`AA_XST_SEED_OVF:0] sb_status,
     input logic [`AA_QUAL_W-1:0] out_qthr,
+    input logic out_bank,
     input logic [`AA_OUT_W-1:0] m_data,
     input logic m_valid
 );
@@ -32,8 +34,17 @@ module aa_out_prop (
   int countdown;
   logic check;
   logic [CLUS-1:0][WORD_W-1:0] expect_word;
+  logic [CLUS-1:0][EOUT_W-1:0] energy;
   logic [CLUS-1:0] keep;
+  logic [CLUS-1:0] valid;
+  logic [CLUS-1:0] layer_sat;
+  logic [CLUS-1:0] exp_clamp;
+  logic [`AA_BC_W-1:0] bc;
+  logic [`AA_XST_SEED_OVF:0] status;
+  logic bank;
   logic [1:0] kept;
+  logic [WORD_W-1:0] expect_header;
+  logic [CLUS:1][WORD_W-1:0] expect_slot;
 
   initial begin
     regular   = 0;
@@ -53,11 +64,20 @@ module aa_out_prop (
     countdown <= (countdown > 0) ? countdown - 1 : 0;
     if (phase == SAMPLE_PHASE) begin
       countdown <= SLOT_DELAY;
+      bc <= sb_bc;
+      status <= sb_status;
+      bank <= out_bank;
       for (int c = 0; c < CLUS; c++) begin
         logic [`AA_FLAG_W-1:0] flag;
         flag = exp_flags[`AA_FLAG_W*c+:`AA_FLAG_W];
+        valid[c] <= exp_valid[c];
+        energy[c] <= exp_energy[EOUT_W*c+:EOUT_W];
         keep[c] <= exp_valid[c] &&
             ($signed(exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W]) >= $signed(out_qthr));
+        layer_sat[c] <= exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
+                                         flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
+                                         flag[`AA_FLAG_OUT_SAT]);
+        exp_clamp[c] <= exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP];
         expect_word[c] <= {
           exp_energy[EOUT_W*c+:EOUT_W],
           sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
@@ -73,8 +93,37 @@ module aa_out_prop (
     end
   end
 
+  // Header and reference order: a kept cluster goes behind every kept cluster of higher
+  // energy, and behind those of equal energy and lower rank
   always_comb begin
     kept = 2'(keep[0]) + 2'(keep[1]) + 2'(keep[2]);
+    expect_header = {
+      bc,
+      1'b1,
+      bank,
+      kept,
+      status[`AA_XST_LINK_ERR],
+      status[`AA_XST_MISALIGNED],
+      status[`AA_XST_CELL_SAT],
+      status[`AA_XST_SEED_OVF],
+      |layer_sat,
+      |exp_clamp,
+      |(valid & ~keep),
+      status[`AA_XST_TEST_PATTERN],
+      status[`AA_XST_BC0],
+      7'd0
+    };
+    expect_slot = '0;
+    for (int c = 0; c < CLUS; c++) begin
+      int place;
+      place = 1;
+      for (int d = 0; d < CLUS; d++) begin
+        if (keep[d] && ((energy[d] > energy[c]) || ((energy[d] == energy[c]) && (d < c)))) begin
+          place++;
+        end
+      end
+      if (keep[c]) expect_slot[place] = expect_word[c];
+    end
   end
 
   // Check a sent crossing whose slot follows a regular phase since its sample
@@ -123,6 +172,11 @@ module aa_out_prop (
       ((kept < 2) || (sent[1][WORD_W-1-:EOUT_W] >= sent[2][WORD_W-1-:EOUT_W])) &&
       ((kept < 3) || (sent[2][WORD_W-1-:EOUT_W] >= sent[3][WORD_W-1-:EOUT_W])));
 
+  // The header and the cluster words are exactly those of the reference order
+  p_words :
+  assert property (@(posedge clk) check |->
+      (m_data[WORD_W-1:0] == expect_header) && (m_data[`AA_OUT_W-1:WORD_W] == expect_slot));
+
 endmodule
 
 bind aa_out aa_out_prop u_out_prop (
@@ -136,8 +190,10 @@ bind aa_out aa_out_prop u_out_prop (
     .sb_u       (sb_u),
     .sb_v       (sb_v),
     .sb_link_err(sb_link_err),
-    .sb_status  (sb_status),
+    .sb_bc      (sb_bc),
+    .sb_status  (sb_status[`AA_XST_SEED_OVF:0]),
     .out_qthr   (out_qthr),
+    .out_bank   (out_bank),
     .m_data     (m_data),
     .m_valid    (m_valid)
 );

@@ -2,7 +2,7 @@
 module aa_tmr_reg_prop #(
     parameter int WIDTH = 1,
     parameter int WE_W = 1,
-    parameter int LAG = 8
+    parameter int LAG = 2
 ) (
     input logic             clk,
     input logic [      2:0] rst_tree,
@@ -38,8 +38,8 @@ module aa_tmr_reg_prop #(
   assign disagree = (copy0 != copy1) || (copy1 != copy2);
   assign written = |we;
 
-  // Count disagreeing cycles against correction events, which may trail them by up to
-  // LAG cycles. A disagreement in a cycle with a write may go uncounted, so it is owed
+  // Count disagreeing cycles against correction events, which trail them by the LAG
+  // register levels of the copy comparison. A disagreement in a cycle with a write may go uncounted, so it is owed
   // only optionally. Counting starts LAG quiet cycles after a reset, so that no event
   // of a disagreement from before the reset is still in flight.
   always @(posedge clk) begin

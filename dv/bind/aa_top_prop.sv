@@ -18,11 +18,13 @@ module aa_top_prop (
   logic [1:0] rst_stage;
   logic in_reset;
   logic reset_seen;
+  logic after_reset;
 
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     rst_stage <= {rst_stage[0], rst};
+    after_reset <= in_reset;
     if (in_reset) reset_seen <= 1'b1;
   end
 
@@ -55,6 +57,28 @@ module aa_top_prop (
       ref_phase <= (ref_phase == `AA_PHASE_W'(CYCLES - 1)) ? '0 : ref_phase + 1'b1;
     end
     ref_slot <= !in_reset && ref_locked && (ref_phase == `AA_PHASE_W'(CYCLES - 1));
+  end
+
+  // Reference fill, counting crossing starts since the last lock or relock up to ten. The
+  // slot after phase 13 carries the crossing started ten crossings before, which is valid
+  // exactly when the fill was full.
+  logic ref_restart;
+  logic [3:0] ref_fill;
+  logic ref_slot_valid;
+  logic [`AA_OUT_W-1:0] last_data;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      ref_restart <= 1'b0;
+      ref_fill    <= '0;
+    end else begin
+      ref_restart <= lock || relock;
+      if (ref_locked && (ref_phase == `AA_PHASE_W'(1))) begin
+        ref_fill <= ref_restart ? 4'd1 : (ref_fill == 4'd10) ? ref_fill : ref_fill + 4'd1;
+      end
+    end
+    ref_slot_valid <= (ref_fill == 4'd10);
+    last_data <= m_data;
   end
 
   // Crossings taken in the last 140 cycles, dropped by a relock, and cycles since the
@@ -92,6 +116,18 @@ module aa_top_prop (
   assert property (@(posedge clk) disable iff (!reset_seen || in_reset)
       (since_lock % CYCLES == 0) && (since_lock > 0) && (since_lock < LATENCY) |->
       m_valid && (m_data == '0));
+
+  // A slot is sent valid exactly when its crossing started after the last lock or relock,
+  // and otherwise carries four zero words
+  p_fill :
+  assert property (@(posedge clk) disable iff (!reset_seen || in_reset)
+      m_valid |-> (m_data[`AA_HDR_VALID] == ref_slot_valid) &&
+                  (ref_slot_valid || (m_data == '0)));
+
+  // The words change only when new ones are flagged, and stay zero until the lock
+  p_hold :
+  assert property (@(posedge clk) disable iff (!reset_seen || in_reset || after_reset)
+      (!m_valid -> (m_data == last_data)) && (!ref_locked -> (m_data == '0)));
 
 endmodule
 

@@ -11,14 +11,12 @@ module aa_wts_swap_prop (
     input logic arm_clr,
     input logic armed,
     input logic active_bank,
+    input logic blocked,
     input logic [`AA_WTS_READERS-1:0] reader_bank
 );
 
   localparam int READERS = `AA_WTS_READERS;
   localparam int HIST = `AA_BANK_HIST;
-
-  // Wait until every crossing in flight started after the last relock
-  localparam int SETTLE = HIST * `AA_CYCLES + `AA_CYCLES;
 
   function automatic int window(input int reader);
     case (reader)
@@ -49,32 +47,44 @@ module aa_wts_swap_prop (
   logic voted_reset;
   logic reset_seen;
   logic [`AA_PHASE_W-1:0] last_phase;
-  int regular;
+  logic start;
+  logic jump;
+  int since_reg;
+  int since_relock;
   logic ref_armed;
   logic ref_active;
   logic [HIST-1:0] ref_history;
   logic execute;
   logic [READERS-1:0] expect_bank;
+  logic [READERS-1:0] checked;
+  logic [HIST-1:0] other_bank;
+  logic in_use;
 
   initial begin
-    regular = 0;
+    since_reg = 0;
     reset_seen = 1'b0;
   end
 
   assign voted_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
                        (rst_tree[0] & rst_tree[2]);
-  assign execute = xs_cmd_swap && (phase == `AA_SWAP_PHASE) && ref_armed;
+  assign start = (phase == `AA_SWAP_PHASE);
+  assign execute = xs_cmd_swap && start && ref_armed;
+
+  // Count the crossings started since the lock or the last relock that moved the phase.
+  // A phase that does not follow the last one marks a relock in the cycle after its
+  // strobe, and a phase held at 0 marks the wait for the lock.
+  assign jump = voted_reset ||
+                (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 : last_phase + 1'b1));
+  assign since_relock = jump ? 0 : since_reg;
+
+  always @(posedge clk) begin
+    last_phase <= phase;
+    since_reg  <= (since_relock < HIST) ? since_relock + int'(start) : since_relock;
+  end
 
   // Reference arming, active bank and bank of every crossing in flight. The command
   // sees the armed state before a write in the same cycle.
   always @(posedge clk) begin
-    last_phase <= phase;
-    if (voted_reset ||
-        (phase != ((last_phase == `AA_PHASE_W'(`AA_CYCLES - 1)) ? '0 : last_phase + 1'b1))) begin
-      regular <= 0;
-    end else if (regular < SETTLE) begin
-      regular <= regular + 1;
-    end
     if (voted_reset) begin
       reset_seen  <= 1'b1;
       ref_armed   <= 1'b0;
@@ -87,11 +97,19 @@ module aa_wts_swap_prop (
     end
   end
 
+  // Check the readers that serve a crossing started since the last relock. Crossings
+  // started before it are flushed, so their readers are free.
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       expect_bank[r] = ref_history[served_age(r, int'(phase))];
+      checked[r] = served_age(r, int'(phase)) < since_relock;
     end
   end
+
+  // A crossing in flight still reads the bank of each history entry, except the oldest
+  // one in a start cycle
+  assign other_bank = ref_history ^ {HIST{ref_active}};
+  assign in_use = (|other_bank[HIST-2:0]) || (other_bank[HIST-1] && !start);
 
   // An armed swap takes effect at its commanded crossing and disarms
   p_swap :
@@ -100,8 +118,13 @@ module aa_wts_swap_prop (
 
   // Every reader serving one crossing uses that crossing's bank
   p_readers :
-  assert property (@(posedge clk) disable iff (voted_reset || !reset_seen || regular < SETTLE)
-      reader_bank == expect_bank);
+  assert property (@(posedge clk) disable iff (voted_reset || !reset_seen)
+      ((reader_bank ^ expect_bank) & checked) == '0);
+
+  // Writes stay blocked while armed and while a crossing in flight reads the other bank
+  p_blocked :
+  assert property (@(posedge clk) disable iff (voted_reset || !reset_seen)
+      (ref_armed || in_use) |-> blocked);
 
 endmodule
 
@@ -114,5 +137,6 @@ bind aa_wts_swap aa_wts_swap_prop u_swap_prop (
     .arm_clr    (arm_clr),
     .armed      (armed),
     .active_bank(active_bank),
+    .blocked    (blocked),
     .reader_bank(reader_bank)
 );
