@@ -3,19 +3,19 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 work=${FORMAL_WORK:-build/formal}
-parallel=${FORMAL_PARALLEL:-2}
+parallel=${FORMAL_PARALLEL:-3}
 limit=${FORMAL_LIMIT:-1200}
 
-# Jobs as file and task, one per line
-jobs="aa_tmr_reg.sby word
-aa_tmr_reg.sby bits
-aa_clus.sby owner
-aa_clus.sby balance
+# Jobs as file and task, one per line, the longest first
+jobs="aa_ctl_phase.sby -
 aa_clus.sby ring1
 aa_clus.sby ring2
-aa_out.sby -
+aa_clus.sby balance
+aa_clus.sby owner
 aa_wts_swap.sby -
-aa_ctl_phase.sby -"
+aa_out.sby -
+aa_tmr_reg.sby word
+aa_tmr_reg.sby bits"
 
 # Run one job and print its result line with the engine and the depth or proof mode
 run_job() {
