@@ -384,92 +384,144 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
-two at a time, and prints one line per job. Each job has a time-out, and the
-target fails unless every job passes: a failed, unknown, timed-out or broken
-proof fails it. A proof harness instantiates the unit, drives its inputs
-freely, models its neighbours only as far as the specification promises, and
-states each property as an immediate assertion. Upsets are modelled by the
-proof script, which rewires the copies of aa_tmr_reg so that the harness sees
-each copy as its register output exclusive-ORed with a free flip input. The RTL
-has no port or hook for this.
+two at a time, and prints one line per job with its engine, its depth or
+``unbounded``, its result and its wall-clock time. Each job has a time-out,
+and the target fails unless every job passes: a failed, unknown, timed-out or
+broken proof fails it. A proof harness instantiates the unit, drives its inputs
+freely, models its neighbours only as far as this specification promises, and
+states each property as an immediate assertion against a reference written in
+the harness. Upsets are modelled by the proof script, which rewires the copies
+of aa_tmr_reg so that the harness sees each copy as its register output
+exclusive-ORed with a free flip input. The RTL has no port or hook for this.
 
 A bounded proof states its depth. Where a harness runs one crossing from reset,
-the depth covers the whole crossing, and the unit carries nothing from one
-crossing to the next that the harness leaves out, so the bound costs nothing.
+the depth covers the whole crossing, every input is free outside the window in
+which the specification promises it, and the unit carries nothing from one
+crossing to the next that the harness leaves out.
 
-====================================================================  ============  ============  =================  ======  ========
-Property                                                              Unit          Engine        Depth              Result  Time
-====================================================================  ============  ============  =================  ======  ========
-no cell in two clusters, seed owns its cell, empty slots own nothing  aa_clus       smtbmc yices  bounded, depth 11  pass    33 s
-cluster sums plus unclustered energy equal the total                  aa_clus       smtbmc yices  bounded, depth 11  pass    26 s
-kept clusters first, in non-increasing energy, none lost or doubled   aa_out        smtbmc yices  bounded, depth 28  pass    6 s
-single upset outvoted, repaired in one cycle, counted once            aa_tmr_reg    abc pdr       unbounded          pass    4 s, 4 s
-every reader uses its crossing's bank, swap at its crossing           aa_wts_swap   abc pdr       unbounded          pass    20 s
-slot 140 cycles after the strobe, flush of nine slots                 aa_ctl_phase  abc pdr       unbounded          pass    80 s
-====================================================================  ============  ============  =================  ======  ========
+=========================================================================  ============  ============  =================  ======  ============
+Property                                                                   Unit          Engine        Depth              Result  Time
+=========================================================================  ============  ============  =================  ======  ============
+single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    4 s, 3 s
+no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    60 s
+cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    137 s
+ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    629 s, 301 s
+header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    17 s
+every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    66 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    1056 s
+=========================================================================  ============  ============  =================  ======  ============
 
-The times are wall-clock times of one ``make formal`` run on a shared machine
-under heavy load, which took 1 minute 57 seconds in all. The aa_tmr_reg times are for one
-write enable and for one enable per bit.
+The times are wall-clock times of one ``make formal`` run with three jobs at a
+time, on a machine shared with other builds at a load average of about 24 on
+eight cores. That run took 17 minutes 37 seconds, so the budget of about five
+minutes was not met under that load. The crossing slot proof needed about 230
+seconds in a separate run at a load average of about 12. The aa_tmr_reg times
+are for one write enable and for one enable per bit, and the ring times are for
+ring 1 and ring 2.
 
-The harnesses restrict the free input space as follows:
+What each job drives and checks:
 
-* Upsets are injected in the aa_tmr_reg proof only. The other harnesses run
-  without upsets.
 * aa_tmr_reg is proved at three bits, with one write enable for the whole
   register and with one per bit. At most one copy is upset per cycle, by a flip
   of any of its bits or a pulse on its own reset tree, and no flip falls into
-  the cycle after a reset pulse, because that copy is still wrong then. A
-  correction event may trail its disagreement by up to eight cycles.
+  the cycle after a reset pulse, because that copy is still wrong then. The
+  voted output must equal a reference register in every cycle, at most one
+  copy may differ from it and only in the cycle after its upset, and
+  ``mismatch`` must be high exactly two cycles after every cycle in which the
+  copies disagree (the two register levels of the copy comparison), so each
+  disagreeing cycle is counted once.
 * aa_clus gets the seeds as aa_seed sends them: valid slots first, distinct
-  cells below 48, held through the neighbor table window. The neighbor table,
-  the 18-bit energies and the crossing total are free. The harness runs one
-  crossing from reset, and aa_clus keeps nothing from one crossing to the next.
-  That each cluster sum is exactly the energy of its own cells, and the
-  unclustered energy exactly that of the cells in no cluster, is not proved:
-  the solver did not finish it in ten minutes with a free table and energies
-  cut to 1, 2 or 3 bits, nor in eleven minutes with the default table and
-  18-bit energies. These two checks run in simulation only.
-* aa_out runs one crossing from reset with its inputs held, the fill counter
-  free and the phase lock held.
-* The bank history of aa_wts is proved on aa_wts_swap with a free-running
-  phase, so no relock falls into the proof. Swap commands arrive only in the
-  swap phase, as aa_ctl sends them, and arm and disarm writes at any cycle but
-  never together.
-* The crossing slot is proved on aa_ctl_phase with the output slot decode of
-  aa_out, whose data inputs are zero. Strobes, fast-command words, the BC0
-  preset and the orbit length are free, and hardware reset acts only at the
-  start. The proof checks the header valid bit of each slot. That the other
-  words of a flushed slot are zero is checked in simulation only.
+  cells. Seeds, energies, saturation bits, link-error bits and the neighbor
+  table hold their value through the neighbor table window (cycles 28 to 41)
+  and are free before it. The ownership job uses the full grid of 48 cells
+  and a free table. It proves that no cell belongs to two clusters, that a
+  valid slot owns its seed in ring 0 and that an empty slot owns nothing.
+* The sum jobs of aa_clus run on a reduced grid of twelve cells (0, 7, 8, 15,
+  16, 23, 24, 31, 32, 39, 40 and 47, the first and last cell of every run of
+  eight that the unit adds in one group). Only these cells carry energy, seeds
+  and neighbor table entries. Their energies are full 18-bit values, and the
+  crossing total is the sum of the cell energies as aa_cal sends it. The
+  ``balance`` job proves that the cluster sums plus the unclustered energy equal
+  the crossing total, that every cluster sum is the sum of its three ring sums
+  and that the ring 0 sum is the energy of the seed cell. The ``ring1`` and
+  ``ring2`` jobs prove that every ring 1 and ring 2 sum is exactly the energy of
+  the cells with that ring label. That the unclustered energy is exactly the
+  energy of the cells in no cluster is not an assertion of its own, because the
+  solver did not finish it within four minutes even on four cells. It follows from
+  the proved sums, the disjoint ownership of the ``owner`` job and the total. On
+  the full grid of 48 cells the ring sums did not finish within three minutes, so
+  the exact sums are proved on the reduced grid only, and the aa_clus checker
+  checks them on every crossing of the top-level tests.
+* aa_out runs crossing *n* from reset at cycle 115 to cycle 153. The cluster
+  results, sideband, quality threshold, bank and fill state hold the crossing's
+  values only inside their windows of the internal schedule and are free
+  everywhere else. The proof compares the whole header with one formed from the
+  field tables, and words 1 to 3 with a reference order in which a kept cluster
+  goes behind every kept cluster of higher energy and behind those of equal
+  energy and lower rank. It also checks on their own that the kept clusters come
+  first, that no kept cluster is lost or duplicated, that energies never rise
+  along the words, that an incomplete fill sends four zero words, and that the
+  words are held with ``m_valid`` low through cycle 153.
+* The bank history is proved on aa_wts_swap with the phase as aa_ctl drives it:
+  the lock and relocks may move the phase to 1 in any cycle, a swap command
+  comes in the cycle after a taken strobe, and arm and disarm writes come at any
+  cycle but never together. Every reader must carry the bank of the crossing
+  that its window serves, for every crossing started at or after the last lock
+  or relock. Readers that serve a crossing started before a relock are not
+  checked, because that crossing is flushed. The armed state and active bank
+  must follow a reference in which the command sees the armed state before a
+  write in the same cycle, and bank writes must be blocked while a swap is
+  armed and while a crossing in flight still reads the inactive bank.
+* The crossing slot is proved on aa_ctl_phase together with aa_out, which
+  decodes its output enables from the phase copies. Strobes, fast-command words,
+  ``BC0_PRESET``, ``ORBIT_LAST``, the cluster results, the sideband, the quality
+  threshold and the bank are free in every cycle, and hardware reset acts only at
+  the start. No other register reaches the phase, the fill counter or the
+  output slot decode. The proof checks that the phase follows a reference that
+  examines each strobe as the specification does, that ``m_valid`` is high
+  exactly in the cycle after phase 13, that a crossing taken at a strobe leaves
+  exactly 140 cycles later with its header valid unless a relock came in
+  between, that the nine slots after a lock or relock carry four zero words
+  with ``m_valid`` high and the tenth is sent, that every slot is valid exactly
+  when the fill was complete, so the slot of a relock at old phase 13 is sent
+  as before, that a resync at phase 0 flushes nothing, and that ``m_data``
+  changes only with ``m_valid`` and is zero until the lock.
+
+Upsets are injected in the aa_tmr_reg proof only. The other harnesses run
+without upsets and with hardware reset at the start only.
 
 Every property is also a concurrent assertion in a checker bound into the
 top-level build, so every top-level test runs it:
 
-================================================  ===============================
-Property                                          Checker
-================================================  ===============================
-vote, repair within one cycle, one event each     ``dv/bind/aa_tmr_reg_prop.sv``
-ownership, balance, sums against the ring labels  ``dv/bind/aa_clus_prop.sv``
-order, kept clusters first, none lost or doubled  ``dv/bind/aa_out_prop.sv``
-bank of every reader, swap at its crossing        ``dv/bind/aa_wts_swap_prop.sv``
-phase, slot 140 cycles after the strobe, flush    ``dv/bind/aa_top_prop.sv``
-================================================  ===============================
+=========================================================================  ===============================
+Property                                                                   Checker
+=========================================================================  ===============================
+vote, repair within one cycle, one event each within two cycles            ``dv/bind/aa_tmr_reg_prop.sv``
+ownership, balance, sums against the ring labels                           ``dv/bind/aa_clus_prop.sv``
+header, reference order, kept clusters first, none lost or doubled         ``dv/bind/aa_out_prop.sv``
+bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
+phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
+=========================================================================  ===============================
 
-The checkers disable themselves around a relock for as long as crossings that
-started before it are in flight, because the specification flushes those
-crossings. The aa_tmr_reg checker does not require an event for a disagreement
-in a cycle with a write, because the specification leaves that count open. The
+The aa_clus and aa_out checkers disable themselves after a phase jump for as
+long as crossings that started before it are in flight, because the
+specification flushes those crossings. The bank checker instead checks every
+reader whose crossing started after the last phase jump, as the proof does.
+The aa_tmr_reg checker does not require an event for a disagreement in a cycle
+with a write, because the specification leaves that count open, and it accepts
+one extra event when the testbench upsets the comparison path itself. The
 crossing slot checker works from the ports of aa_top and its own model of the
 reset synchronizers, so a synchronizer upset does not reach it. The aa_clus
 checker takes the crossing total as the sum of the cell energies, as aa_cal
 sends it, so a bench that drives another total fails it.
 
-The checkers were linted with Verilator against aa_top and against their own
-units. The aa_clus checker ran in a build of the aa_clus unit bench over its
-810 crossings without a failure. After the last crossing that bench drives
-energies that do not add up to its total, which fails ``p_unclustered``, so the
-checker is not part of that bench's file list. The top-level tests have not
-yet been run with the checkers, because the top-level build did not finish on
-the loaded machine.
-
-``make formal`` costs CI about two minutes with two jobs at a time.
+The checkers as listed were run in one top-level build with the tests
+``top_strobe``, ``top_swaps``, ``top_resets``, ``top_showers``,
+``top_glitch_pack``, ``top_glitch_enable``, ``top_bank_i2c``,
+``top_counters``, ``top_glitch_valid``, ``top_upset_flops``,
+``top_relock_bank`` and ``top_campaign``. None of them fired. The first eight
+tests passed. The last four failed for their listed reasons, on other checkers,
+the scoreboard or the upset counts. ``top_upset_flops`` flipped each of the 644
+control registers of the upset scan once, and ``top_campaign`` ran 3,000
+crossings with one upset and one glitch each. ``top_relock_bank`` relocks from
+every old phase, so the bank and slot checkers saw every relock case there.
