@@ -30,9 +30,11 @@ TOP_TESTS  :=
 all: lint elab test
 
 # Everything CI runs, lint, elaboration and proofs side by side, then the tests
+# with coverage on, and the judgement of their coverage data
 ci:
 	$(MAKE) -j 6 lint elab formal
-	TEST_PARALLEL=6 JOBS=4 $(MAKE) test
+	TEST_PARALLEL=6 JOBS=4 $(MAKE) test COVERAGE=1
+	$(MAKE) coverage
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -56,9 +58,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build clean"
 
 # Self-checking unit and top-level tests
-# Unit benches and the top-level build first, then the top-level runs
+# The top-level build and the unit benches first, then the top-level runs
 test:
-	dv/scripts/run_tests.sh $(UNIT_TESTS) $(if $(TOP_TESTS),top_build -- $(TOP_TESTS))
+	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build) $(UNIT_TESTS) $(if $(TOP_TESTS),-- $(TOP_TESTS))
 
 run-top_build: $(if $(TOP_TESTS),top-build)
 
