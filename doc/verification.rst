@@ -609,3 +609,5 @@ the scoreboard or the upset counts. ``top_upset_flops`` flipped each of the 644
 control registers of the upset scan once, and ``top_campaign`` ran 3,000
 crossings with one upset and one glitch each. ``top_relock_bank`` relocks from
 every old phase, so the bank and slot checkers saw every relock case there.
+After the merge of the per-copy phase vote in aa_out, ``top_relock_bank`` was
+run again on a new build and passed with no checker firing.
