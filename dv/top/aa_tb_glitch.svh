@@ -103,6 +103,10 @@ task automatic test_glitch_valid();
   for (int target = 0; target < copies; target++) begin
     string path = aa_tb_upset_path(target);
     if (!path_has(path, "u_out.")) continue;
+
+    // Start every target from a quiet comparison path, because a flip of a
+    // comparison stage that still carries the previous target's event drops it
+    run_crossings(1);
     for (int cycle = 0; cycle < XC; cycle++) begin
       for (int bit_index = 0; bit_index < aa_tb_upset_width(target); bit_index++) begin
         wait_crossing_cycle(cycle);
