@@ -14,8 +14,11 @@ begin=$(date +%s)
 copy_tree() {
   rm -rf "$1"
 
-  # Create the feature bench folder, because Verilator makes only the last level of its --Mdir
-  mkdir -p "$1/build/feat"
+  # Create a build folder per bench, because Verilator makes only the last level of its --Mdir
+  mkdir -p "$1"
+  for bench in "$tree"/dv/unit/*/; do
+    mkdir -p "$1/build/$(basename "$bench")"
+  done
   (cd "$tree" && tar -cf - .) | tar -xf - -C "$1"
 }
 
