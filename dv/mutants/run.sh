@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Run the mutant table, each row on its own copy of the tree
 set -uo pipefail
+
+# Read the whole script before running it, so that editing it cannot disturb a run
+{
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
@@ -222,3 +225,5 @@ if [ "$open" != 0 ]; then
   exit 1
 fi
 echo "mutants: PASS"
+exit
+}
