@@ -61,7 +61,8 @@ for id in $ids; do
   done
   cp "$miter" "$dir/"
 
-  # Flatten the miter into an AIGER file with one property per port comparison
+  # Flatten the miter into an AIGER file with one property per port comparison, both sides
+  # starting from the same state with every register at zero
   cat >"$dir/miter.ys" <<EOF
 read -incdir gold/rtl/common
 read -incdir gold/$unit
@@ -78,7 +79,7 @@ techmap
 opt -keepdc -fast
 dffunmap
 aigmap
-setundef -zero
+setundef -zero -init
 write_aiger -I -B -zinit miter.aig
 EOF
   echo "equiv: $id writing the miter"
