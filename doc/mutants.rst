@@ -138,7 +138,42 @@ RESULTS_PLACEHOLDER
 Survivors
 ---------
 
-SURVIVORS_PLACEHOLDER
+Two rows survive their benches.
+
+m04 fills the vacated low bit of the I2C read shift register with one instead
+of zero. A read byte is shifted at most seven times before it is reloaded, so
+the filled bits never reach bit 7, which drives SDA, and every write shifts in
+all eight bits again before it commits. The same register drives ``reg_wdata``
+and ``wts_wdata``, so the mutant changes those ports in read cycles, and the
+two modules are not equal at every port in every cycle. The register file takes
+``reg_wdata`` only with ``reg_wr``, and aa_wts uses its captured write data only
+for a request with its write bit set. The miter ``m04_miter.sv`` therefore
+compares every other port of aa_ctl_i2c in every cycle, and the two write data
+ports whenever ``reg_wr``, or ``wts_req`` with ``wts_we``, is asserted, after
+four cycles of reset. The pin filter is replaced on both sides by the stand-in
+``m04_aa_ctl_filter.v``, which takes every pin change at once. It can produce
+every level and edge sequence of the real filter and faster ones, so a proof
+with it also holds for the real filter. ``dv/mutants/equiv.sh m04`` proves the
+miter in under a minute, so m04 is recorded as equivalent. With the real filter
+a ``pdr`` run of the same miter reached frame 518 after 330 seconds without a
+decision and was stopped.
+
+m30 puts all ones instead of zero on the energy that enters the reciprocal
+divider in the phases in which no cluster enters it. The divider and the ratio,
+shape and standardization stages behind it are pipelines without enables or
+feedback, and their results are captured only in the cycles that carry a
+cluster, so the value never reaches a port while the phase counts by one. A
+relock that moves the phase can capture a stage that carries the idle value,
+but the output words of the crossings in flight are then flushed by the fill
+counter. The miter ``m30_miter.sv`` drives the phase of both sides from its own
+counter and compares every port of aa_feat in every cycle. Its one run wrote
+an AIGER file of about 26,000 registers and 485,000 gates after 28 minutes of
+Yosys on the loaded machine, and ABC found a difference in the first frame,
+because that run gave every register of the two sides its own free initial
+value. The flow now starts both sides from zero, as in the m04 proof, but the
+m30 miter has not been run again, so m30 stays waived with the argument above.
+These two rows are the only ones that survive, so no waiver is left for a
+further survivor.
 
 Running in CI
 -------------
