@@ -317,9 +317,12 @@ folder, so it was run again alone with the same binary, and the data of all
 tests was then judged by ``dv/coverage/coverage_report.py`` with the options
 of ``make coverage`` except the age check, which the later merge fails. Every
 check of the target passed: all lines, all branches but one, every cover
-point, and every ``top`` point from a top-level test. The four tests listed in ``dv/known_failing.txt`` (``top_campaign``,
-``top_upset_flops``, ``top_relock_bank`` and ``top_glitch_valid``) stopped with
-``$fatal`` and left no data, so their stimulus is not in the figures.
+point, and every ``top`` point from a top-level test. The four tests then
+listed as failing (``top_campaign``, ``top_upset_flops``, ``top_relock_bank``
+and ``top_glitch_valid``) stopped with ``$fatal`` and left no data, so their
+stimulus is not in the figures. Since then ``top_upset_flops`` has left that
+list, so ``make coverage`` needs its data and fails on these figures until the
+list is run again.
 
 ========  ==============  ======  ===============  ======
 Unit      Lines           %       Branches         %
@@ -386,7 +389,10 @@ setup function (11,508 points for the top level), and gcc took about 21
 minutes to optimize the object that holds it, against about 2.5 minutes for
 the same object of a plain build. Instrumented builds therefore build their
 one-time setup code without optimization, while the simulation code keeps
-``-O2``. The instrumented figures below were measured before that change.
+``-O2``. The instrumented figures below were measured before that change. A
+later instrumented build with the setup code unoptimized compiled its two
+setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
+carried a load average of about 25 against about 12 during the first build.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
