@@ -133,7 +133,62 @@ Yosys error fails the target.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+The table gives, for every row, its line in the current design, the result of
+its last run on it and the wall-clock time of that run, which includes the
+build of the bench. The rows ran in two runs, because a whole-table run at four
+rows at a time was stopped after its control baseline hit the 900-second limit
+at a load average of 25. Its finished rows (m16, m18, m19, m21, m23, m24, m26,
+m28 and m29) are given, and the other 21 rows ran again at two at a time with
+``MUTANT_LIMIT=2400``. Every listed bench passed its baseline in the run of its
+rows.
+
+Rows m03, m13 and m14 left the table because their lines in
+``aa_ctl_phase.v`` are gone: the fast-command word is now decoded into a
+triplicated decision register, and the ``command_valid`` terms of m03 and m14
+no longer exist. The strobe term of m13 survives in changed form
+(``s_strobe && at_start``), but its old text and its anchor are both gone.
+m31, m32 and m33 replace them, drawn from the control pool with the seed
+``aachen-mlp-2``. The old text of m11 (``.we (1'b1),``) occurs once in
+``aa_ctl_phase.v``, at the write enable of the decision register, so m11 now
+disables that register's writes.
+
+===  =======  ==================  ====================  ===============  ====================  ====
+Row  Pool     Line                Fault                 Tests            Result                Time
+===  =======  ==================  ====================  ===============  ====================  ====
+m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         311s
+m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         304s
+m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, line gone
+m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  297s
+m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         101s
+m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         98s
+m07  control  aa_ctl.v:208        ``1'b0`` to ``1'b1``  ctl              killed by ctl         165s
+m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         347s
+m09  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         228s
+m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         233s
+m11  control  aa_ctl_phase.v:105  ``1'b1`` to ``1'b0``  ctl              killed by ctl         251s
+m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         242s
+m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
+m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
+m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         154s
+m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        109s
+m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        20s
+m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     48s
+m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        113s
+m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        20s
+m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        28s
+m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        38s
+m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        33s
+m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        136s
+m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        18s
+m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  84s
+m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        20s
+m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     45s
+m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         78s
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      35s
+m31  control  aa_out.v:144        ``&&`` to ``||``      ctl              killed by ctl         117s
+m32  control  aa_ctl_regs.v:132   ``&&`` to ``||``      ctl              killed by ctl         117s
+m33  control  aa_ctl_regs.v:92    ``==`` to ``!=``      ctl              killed by ctl         119s
+===  =======  ==================  ====================  ===============  ====================  ====
 
 Survivors
 ---------
@@ -159,23 +214,48 @@ a ``pdr`` run of the same miter reached frame 518 after 330 seconds without a
 decision and was stopped.
 
 m30 puts all ones instead of zero on the energy that enters the reciprocal
-divider in the phases in which no cluster enters it. The divider and the ratio,
-shape and standardization stages behind it are pipelines without enables or
-feedback, and their results are captured only in the cycles that carry a
-cluster, so the value never reaches a port while the phase counts by one. A
-relock that moves the phase can capture a stage that carries the idle value,
-but the output words of the crossings in flight are then flushed by the fill
-counter. The miter ``m30_miter.sv`` drives the phase of both sides from its own
-counter and compares every port of aa_feat in every cycle. Its one run wrote
-an AIGER file of about 26,000 registers and 485,000 gates after 28 minutes of
-Yosys on the loaded machine, and ABC found a difference in the first frame,
-because that run gave every register of the two sides its own free initial
-value. The flow now starts both sides from zero, as in the m04 proof, but the
-m30 miter has not been run again, so m30 stays waived with the argument above.
-These two rows are the only ones that survive, so no waiver is left for a
-further survivor.
+divider in the phases in which no cluster enters it. The divider is a pipeline
+without enables or feedback, and the results behind it are taken only by
+phase-decoded loads (the slot registers when ``slot_cluster`` names the
+cluster, the output registers at ``output_load``), which fall in the cycles
+that carry a cluster while the phase counts by one. A relock that moves the
+phase can load a stage that carries the idle value, but the output words of
+the crossings in flight are then flushed by the fill counter. The miter
+``m30_miter.sv`` drives the phase of both sides from its own counter and
+compares every port of aa_feat in every cycle. Its one run wrote an AIGER file
+of about 26,000 registers and 485,000 gates after 28 minutes of Yosys on the
+loaded machine, and ABC found a difference in the first frame, because that
+run gave every register of the two sides its own free initial value. The flow
+now starts both sides from zero, as in the m04 proof, but the m30 miter has
+not been run again, so m30 stays waived with the argument above. It is the
+only waived row, so one waiver is left for a further survivor.
 
 Running in CI
 -------------
 
-CI_PLACEHOLDER
+``make mutants`` runs with the defaults above. Most of its time goes into
+building the control bench, which generates about 10 MB of C++ in 31 files and
+is built once for its baseline and once for each of its thirteen rows. A
+mutant changes only two to six of those files, so the runner compiles the
+copies through ccache when it is installed, and a row whose mutant leaves the
+generated headers unchanged then rebuilds in under two minutes instead of
+about five. The store bench is the next largest.
+
+No run of the whole table has been timed on an otherwise idle machine. The
+figures below were taken with ``make mutants`` settings on 8 cores that were
+shared with other builds, at load averages of 8 to 30. The first run used the
+control bench as it was before its rewrite against its specification
+reference, and no ccache.
+
+==============================  ========  ========  ===========
+Run                             At once   ccache    Wall clock
+==============================  ========  ========  ===========
+all 30 rows and 8 baselines     4         no        39 minutes
+21 rows and 4 baselines         2         yes       31 minutes
+==============================  ========  ========  ===========
+
+In the first run the control rows took 218 to 424 seconds each and the store
+rows 758 to 798 seconds, against 34 to 242 seconds for the data-pool rows. In
+the second the control rows took 98 to 311 seconds. The whole table is
+therefore well above the ten minutes that CI allows for it, and it will stay
+above as long as every control row builds the control bench in full.
