@@ -73,13 +73,15 @@ Running
 -------
 
 You run every live row with ``make mutants``. The runner copies the committed
-tree (``git archive HEAD``) into ``build/mutants`` and queues, for every bench
-that a row names, one run of the bench without a mutant (its baseline) and then
-the rows. Benches with the most rows go first, because their builds are the
-longest. Each row is applied to its own copy in ``build/mutants/<id>``, and its
-tests run in order until one does not pass. Baselines and rows share the
-``MUTANT_PARALLEL`` slots. The runner prints one line per run, one result line
-per row and a summary.
+tree (``git archive HEAD``) into ``build/mutants``. It first queues one run of
+every named bench without a mutant (its baseline), the benches with the most
+rows first, and then the rows, the benches with the fewest rows first. Each
+row is applied to its own copy in ``build/mutants/<id>``, waits for its bench's
+baseline, and runs its tests in order until one does not pass. Baselines and
+rows share the ``MUTANT_PARALLEL`` slots. When ``ccache`` is on the path, every
+copy compiles through one cache in ``build/mutants/ccache``, which the
+baselines fill. The runner prints one line per run, one result line per row and
+a summary.
 
 =====================  =======  ===============================================
 Variable               Default  Effect
