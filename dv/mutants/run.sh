@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Run the mutant table, each row on its own copy of the tree
 set -uo pipefail
+
+# Read the whole script before running it, so that editing it cannot disturb a run
+{
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
@@ -14,8 +17,11 @@ begin=$(date +%s)
 copy_tree() {
   rm -rf "$1"
 
-  # Create the feature bench folder, because Verilator makes only the last level of its --Mdir
-  mkdir -p "$1/build/feat"
+  # Create a build folder per bench, because Verilator makes only the last level of its --Mdir
+  mkdir -p "$1"
+  for bench in "$tree"/dv/unit/*/; do
+    mkdir -p "$1/build/$(basename "$bench")"
+  done
   (cd "$tree" && tar -cf - .) | tar -xf - -C "$1"
 }
 
@@ -219,3 +225,5 @@ if [ "$open" != 0 ]; then
   exit 1
 fi
 echo "mutants: PASS"
+exit
+}
