@@ -30,11 +30,12 @@ TOP_TESTS  :=
 all: lint elab test
 
 # Everything CI runs, lint, elaboration and proofs side by side, then the tests
-# with coverage on, and the judgement of their coverage data
+# with coverage on, the judgement of their coverage data and the mutant table
 ci:
 	$(MAKE) -j 6 lint elab formal
 	TEST_PARALLEL=6 JOBS=4 $(MAKE) test COVERAGE=1
 	$(MAKE) coverage
+	MUTANT_PARALLEL=4 MUTANT_JOBS=2 $(MAKE) mutants
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -18,6 +18,7 @@ run-exp:
 
 run-exp_no_exp:
 	@echo "exp_no_exp: building the AA_NO_EXP build in $(EXP_DIR)/no_exp"
+	@mkdir -p $(EXP_DIR)
 	$(VERILATOR) $(VSIM_FLAGS) +define+AA_NO_EXP --top-module tb_exp -Mdir $(EXP_DIR)/no_exp -o tb_exp $(EXP_SRC)
 	@echo "exp_no_exp: running"
 	$(EXP_DIR)/no_exp/tb_exp $(VSIM_RUN)
