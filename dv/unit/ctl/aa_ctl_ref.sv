@@ -130,8 +130,8 @@ package aa_ctl_ref_pkg;
 
   typedef struct {
     bit [127:0] words;
-    bit [1:0] crossing_flags;
-    bit [13:0] cluster_counts;
+    bit [1:0]   crossing_flags;
+    bit [13:0]  cluster_counts;
   } pack_out_t;
 
   function automatic bit layer_saturated(bit [5:0] flags);
@@ -148,8 +148,14 @@ package aa_ctl_ref_pkg;
     bit clamp_any;
     bit cut_any;
     bit [31:0] header;
-    int event_flag[6] = '{FLAG_FEAT_SAT, FLAG_L1_SAT, FLAG_L2_SAT, FLAG_HEAD_SAT, FLAG_OUT_SAT,
-                          FLAG_EXP_CLAMP};
+    int event_flag[6] = '{
+        FLAG_FEAT_SAT,
+        FLAG_L1_SAT,
+        FLAG_L2_SAT,
+        FLAG_HEAD_SAT,
+        FLAG_OUT_SAT,
+        FLAG_EXP_CLAMP
+    };
 
     result = '{default: '0};
     kept = 0;
@@ -162,8 +168,9 @@ package aa_ctl_ref_pkg;
       if (!x.valid[slot]) continue;
       layer_any |= layer_saturated(x.flags[slot]);
       clamp_any |= x.flags[slot][FLAG_EXP_CLAMP];
-      for (int kind = 0; kind < 6; kind++)
+      for (int kind = 0; kind < 6; kind++) begin
         result.cluster_counts[2*kind+:2] += 2'(x.flags[slot][event_flag[kind]]);
+      end
       if (x.quality[slot] >= x.qthr) begin
         slot_of_word[kept] = slot;
         kept++;
@@ -180,7 +187,7 @@ package aa_ctl_ref_pkg;
         int second = slot_of_word[word+1];
         if (x.energy[second] > x.energy[first] ||
             (x.energy[second] == x.energy[first] && second < first)) begin
-          slot_of_word[word] = second;
+          slot_of_word[word]   = second;
           slot_of_word[word+1] = first;
         end
       end
@@ -265,11 +272,11 @@ package aa_ctl_ref_pkg;
       first_crossing = 1'b1;
       tp_enable = 1'b0;
       foreach (link_delay[link]) link_delay[link] = 3'd0;
-      link_mask = '0;
+      link_mask  = '0;
       bc0_preset = '0;
       orbit_last = 12'(ORBIT_LAST_RESET);
-      tp_links = '0;
-      tp_cells = '0;
+      tp_links   = '0;
+      tp_cells   = '0;
       foreach (hold[lane]) hold[lane] = 8'h00;
       link_err_sticky = '0;
       write_refused = 1'b0;
@@ -342,7 +349,7 @@ package aa_ctl_ref_pkg;
 
       if (!locked) begin
         if (strobe) begin
-          locked = 1'b1;
+          locked  = 1'b1;
           d.start = 1'b1;
           d.moved = 1'b1;
           take_word(d, word);
@@ -363,9 +370,9 @@ package aa_ctl_ref_pkg;
         end
         start_crossing(d.bc0);
       end else if (strobe && fcmd_word_valid(word) && word[FCMD_BIT_RESYNC]) begin
-        d.start = 1'b1;
+        d.start  = 1'b1;
         d.relock = 1'b1;
-        d.moved = 1'b1;
+        d.moved  = 1'b1;
         take_word(d, word);
         start_crossing(d.bc0);
         fill_age = 1;
@@ -406,8 +413,9 @@ package aa_ctl_ref_pkg;
     function void out_event(bit [1:0] crossing_flags, bit [13:0] cluster_counts);
       if (crossing_flags[0]) count(CNT_CELL_SAT);
       if (crossing_flags[1]) count(CNT_SEED_OVF);
-      for (int kind = 0; kind < 7; kind++)
+      for (int kind = 0; kind < 7; kind++) begin
         count_by(CNT_FEAT_SAT + kind, int'(cluster_counts[2*kind+:2]));
+      end
     endfunction
 
     // One correction event of a group (0 weights, 1 registers, 2 control)
@@ -418,7 +426,7 @@ package aa_ctl_ref_pkg;
     // Control-space write; returns the acknowledge
     function bit write(int addr, bit [7:0] data);
       int first;
-      arm_set = 1'b0;
+      arm_set   = 1'b0;
       arm_clear = 1'b0;
       addr &= 'hFFFF;
       if (addr >= CONTROL_END) return 1'b1;
@@ -445,7 +453,7 @@ package aa_ctl_ref_pkg;
       end
 
       if (addr == ADDR_CTRL) begin
-        arm_set = data[0];
+        arm_set   = data[0];
         arm_clear = !data[0];
         tp_enable = data[1];
       end else if (addr == ADDR_CLEAR) begin
@@ -462,8 +470,16 @@ package aa_ctl_ref_pkg;
     endfunction
 
     function bit [7:0] status(wts_status_t wts);
-      return {unarmed_swap, write_refused, wts.blocked, wts.armed, wts.active_bank,
-              fill_expect() == 1, bc_synced, locked};
+      return {
+        unarmed_swap,
+        write_refused,
+        wts.blocked,
+        wts.armed,
+        wts.active_bank,
+        fill_expect() == 1,
+        bc_synced,
+        locked
+      };
     endfunction
 
     // Control-space read; misalignment comes live from aa_rx

@@ -15,6 +15,7 @@ module aa_ctl_tb;
   localparam int SNAPSHOT_LOW = 'hF0;
   localparam int SNAPSHOT_STEP = 300;
   localparam int UPSET_COUNT_CYCLES = 6;
+  localparam int REGISTER_MAP_BYTES = 'h80;
 
   // Fast-command words with odd parity, and two bad ones
   localparam bit [7:0] FCMD_BC0 = 8'h01;
@@ -659,6 +660,35 @@ module aa_ctl_tb;
     if (locked !== ref_model.locked) fail("not locked after the first strobe");
   endtask
 
+  // Read the whole register map once at its reset values, then write to read-only registers
+  task automatic test_register_map();
+    bit acks[$];
+    bit ack;
+    $display("[%0d] test: register map at reset, read-only writes, general call", cyc);
+    check_read(`AA_ADDR_ID, REGISTER_MAP_BYTES);
+    i2c_write(`AA_ADDR_ID, '{8'h00, 8'hFE}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("write to ID or REVISION not acknowledged");
+    i2c_write(`AA_ADDR_STATUS, '{8'hFF}, acks);
+    if (!acks[0]) fail("write to STATUS not acknowledged");
+    i2c_write(`AA_ADDR_MISALIGN, '{8'h87}, acks);
+    if (!acks[0]) fail("write to MISALIGN0 not acknowledged");
+    i2c_write(`AA_ADDR_LINK_ERR_STICKY, '{8'hFF, 8'h0F}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("write to LINK_ERR_STICKY not acknowledged");
+    i2c_write(`AA_ADDR_COUNTERS, '{8'h34, 8'h12}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("write to CNT_LINK0 not acknowledged");
+    check_read(`AA_ADDR_ID, 4);
+    check_read(`AA_ADDR_MISALIGN, 1);
+    check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
+    check_read(`AA_ADDR_COUNTERS, 2);
+
+    // A general call is not answered
+    i2c_start();
+    i2c_byte_out(8'h00, -1, ack);
+    if (ack) fail("general call acknowledged");
+    i2c_stop();
+    check_read(`AA_ADDR_ID, 1);
+  endtask
+
   task automatic test_registers();
     bit acks[$];
     bit [7:0] data[$];
@@ -948,8 +978,12 @@ module aa_ctl_tb;
     // cycles more to reach the counter
     read_counter(`AA_CNT_UPSET_WTS, value, expected);
     if (value < expected || value > expected + UPSET_COUNT_CYCLES - 1)
-      fail($sformatf("count after clear %0d, expected %0d to %0d", value, expected,
-                     expected + UPSET_COUNT_CYCLES - 1));
+      fail($sformatf(
+           "count after clear %0d, expected %0d to %0d",
+           value,
+           expected,
+           expected + UPSET_COUNT_CYCLES - 1
+           ));
     else $display("[%0d] clear won over the same-cycle increment, count %0d", cyc, value);
 
     // The high byte moves between the two byte reads
@@ -971,8 +1005,15 @@ module aa_ctl_tb;
     if (int'(high_expected) == ref_model.counter[`AA_CNT_UPSET_WTS] / 256)
       fail("model high byte did not move between the byte reads");
     if ({high, low} != {high_expected, low_expected})
-      fail($sformatf("counter read %0d low byte first, expected %0d", {high, low},
-                     {high_expected, low_expected}));
+      fail($sformatf(
+           "counter read %0d low byte first, expected %0d",
+           {
+             high, low
+           },
+           {
+             high_expected, low_expected
+           }
+           ));
     else $display("[%0d] counter read low byte first: %0d", cyc, {high, low});
     expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after snapshot");
   endtask
@@ -1026,10 +1067,13 @@ module aa_ctl_tb;
       // Time the count against the specified delay
       while (u_dut.counters[`AA_CNT_W*`AA_CNT_UPSET_CTL+:`AA_CNT_W] == count_before &&
              cyc < flip_cycle + 4 * UPSET_COUNT_CYCLES)
-        wait_cycles(1);
+      wait_cycles(1);
       if (cyc - flip_cycle != UPSET_COUNT_CYCLES)
-        fail($sformatf("phase upset counted after %0d cycles, expected %0d", cyc - flip_cycle,
-                       UPSET_COUNT_CYCLES));
+        fail($sformatf(
+             "phase upset counted after %0d cycles, expected %0d",
+             cyc - flip_cycle,
+             UPSET_COUNT_CYCLES
+             ));
     end
 
     wait_phase(13);
@@ -1165,6 +1209,7 @@ module aa_ctl_tb;
     wait_cycles(30);
     test_unlocked();
     test_lock();
+    test_register_map();
     test_registers();
     test_repeated_start();
     test_commit_cycle();
