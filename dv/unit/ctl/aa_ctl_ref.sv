@@ -423,7 +423,7 @@ package aa_ctl_ref_pkg;
       count(CNT_UPSET_WTS + group);
     endfunction
 
-    // Control-space write; returns the acknowledge
+    // Control-space write and its acknowledge
     function bit write(int addr, bit [7:0] data);
       int first;
       arm_set   = 1'b0;
@@ -482,7 +482,7 @@ package aa_ctl_ref_pkg;
       };
     endfunction
 
-    // Control-space read; misalignment comes live from aa_rx
+    // Control-space read, with misalignment live from aa_rx
     function bit [7:0] read(int addr, wts_status_t wts, bit [NUM_LINKS-1:0] misaligned,
                             bit [3*NUM_LINKS-1:0] offset);
       int first;

@@ -525,7 +525,7 @@ module aa_ctl_tb;
     i2c_stop();
   endtask
 
-  // Read bytes from a pointer; the model's bytes are taken as the target loads each one
+  // Read bytes from a pointer, taking the model's byte as the target loads each one
   bit [7:0] read_expected[$];
 
   task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);

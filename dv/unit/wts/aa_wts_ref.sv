@@ -7,14 +7,7 @@ package aa_wts_ref_pkg;
   localparam int NUM_CELLS = 48;
   localparam int GAIN_ONE = 2048;
 
-  // One constant of the bank space table
-  typedef struct {
-    int start;
-    int bytes;
-    int width;
-  } field_t;
-
-  // Constant groups of the bank space table: base, stride, count, field offset, bytes, width
+  // Constant groups of the bank space table
   typedef struct {
     int base;
     int stride;
@@ -181,7 +174,7 @@ package aa_wts_ref_pkg;
       refused = 1'b0;
     endfunction
 
-    // Blocked level; in the cycle that sees a crossing start, that start already counts
+    // Blocked level, counting a crossing start seen in this cycle
     function bit blocked(bit starting = 1'b0);
       return armed || block_left > int'(starting);
     endfunction
@@ -196,7 +189,7 @@ package aa_wts_ref_pkg;
       value[bank][group_index][index] = data & ((48'd1 << entry.width) - 48'd1);
     endfunction
 
-    // One bank-space byte; returns the acknowledge
+    // One bank-space byte and its acknowledge
     function bit write(bit bank, int offset, bit [7:0] data, bit starting = 1'b0);
       int group_index;
       int index;
