@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked concrete cases through it. A second review of the plan
 added cases 15 to 18. Each of these failed on the plan as first written. Cases
-19 to 31 were found later in the RTL and in the upset campaign, and each names
+19 to 38 were found later in the RTL and in the upset campaign, and each names
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
@@ -264,6 +264,64 @@ of the form ``run-<name>``.
        every copy of every protected register (case 11 again, in the netlist).
        Found by the first complete run of make synth.
      - serious
-     - none yet: the synchronizer flops must be kept like the protected
-       copies. Listed as a known issue.
-     - make synth (reset synchronizer check)
+     - Each synchronizer is a kept cell of its own, and make synth fails
+       unless it finds the synchronizers separate and every protected copy
+       at its full width in flops.
+     - make synth (reset synchronizer check, copy count)
+   * - 32
+     - An upset in phase copy *k*, or a pulse on reset tree *k*, in an output
+       copy's load cycle, together with a glitch on another output copy in the
+       same crossing, spoiled two of the three output copies, so the port
+       showed the previous crossing.
+     - serious
+     - Each output copy votes the three phase copies with its own voter and
+       decodes its staging, output and valid enables from that vote.
+     - top_campaign_vote, top_campaign, top_upset_flops
+   * - 33
+     - The test-pattern flag of a crossing was held in one unprotected flop of
+       aa_rx, so one upset marked a crossing as test pattern.
+     - moderate
+     - The flag is a bit of the triplicated crossing fields of aa_rx.
+     - top_upset_flops
+   * - 34
+     - A reset-tree pulse that made a phase copy and an ``m_valid`` copy
+       disagree in one cycle was counted twice, because the two comparisons had
+       different delays.
+     - minor
+     - The ``m_valid`` copies are compared through two registered levels like
+       every other control source.
+     - ctl, top_upset_flops
+   * - 35
+     - An upset in a reset synchronizer stage at phase 12 reset copy *k* of
+       every protected register two cycles later, in the next crossing, where
+       an allowed upset of another copy of the same bit left two copies wrong.
+       Found by make campaign (seed 1, 493 crossings).
+     - serious
+     - Each synchronizer samples ``rst`` in two kept chains and asserts its
+       tree only while both are set, so one stage upset resets nothing. The
+       reset latency is unchanged.
+     - top_upset_flops (every synchronizer stage flipped, no event owed)
+   * - 36
+     - A glitch on one ``m_valid`` decode followed by an upset of another
+       ``m_valid`` copy in the next cycle raises ``m_valid`` outside the output
+       slot. ``m_data`` is not affected. Found by make campaign.
+     - moderate
+     - none yet, listed as a known issue
+     - make campaign
+   * - 37
+     - The campaign drew glitches off the crossing grid, so two glitches could
+       land in one crossing, which the fault model excludes, and it never drew
+       the ``m_valid`` decode.
+     - minor (test)
+     - One upset and one glitch per crossing on the grid, with every glitch
+       point drawn.
+     - top_campaign
+   * - 38
+     - The bank history check fired in the cycle after a relock that moves the
+       phase. Every reader then serves a crossing started before the relock,
+       which is flushed, so the design was right and the check was not.
+     - minor (checker)
+     - The specification states which readers are checked around a relock, and
+       the property and proof check only readers of crossings started since the
+       last phase jump.
+     - make formal (aa_wts_swap), top_relock_bank

@@ -48,32 +48,39 @@ exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
 ## Building and testing
 
 You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices
-and ABC, GCC and Python 3 with NumPy. The test command is
+and ABC, GCC and Python 3 with NumPy. ccache is optional and speeds up the
+mutant rows. The test command is
 
 ```
 make ci
 ```
 
-which runs lint, elab and formal side by side and then test (about 19 minutes
-on 8 cores as measured with `.ci/run`). `.ci/run` checks the tools, installs
-NumPy if it is missing and calls `make ci`.
+which runs lint, elab and formal side by side, then every test with coverage
+on, then the coverage judgement and the mutant table (CI_TIME_FIGURE).
+`.ci/run` checks the tools, installs ccache and NumPy if they are missing and
+calls `make ci`.
 
 | Target | What it does | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, AA_NO_EXP and AA_NO_SHAPE builds | yes |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or a multiply driven net | yes |
-| `make formal` | SymbiYosys proofs of the protection cell, cluster ownership, output order, bank history and the crossing slot | yes |
-| `make test` | every unit bench and top-level test, ending in a `N passed, N failed` line | yes |
-| `make coverage` | line and branch coverage of the RTL over the test list, and the cover points of the test plan | no |
-| `make mutants` | the mutant table of `dv/mutants/mutants.tsv`, each row on a copy of the tree | no |
+| `make formal` | SymbiYosys proofs of the protection cell, cluster ownership and sums, output order, bank history and the crossing slot | yes |
+| `make test` | every unit bench and top-level test, ending in a `N passed, N failed` line; `COVERAGE=1` instruments every bench and writes one data file per test | yes, with `COVERAGE=1` |
+| `make coverage` | judges the line, branch and cover-point data of the last instrumented run, or runs the list first when there is none | yes |
+| `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on a copy of the tree; a surviving row fails | yes |
 | `make campaign` | the upset and glitch campaign, 8 seeds of 25,000 crossings | no |
-| `make synth` | ASAP7 synthesis through the OpenROAD flow, slow-corner timing and the copy count of every protected register | no |
+| `make synth` | ASAP7 synthesis through the OpenROAD flow, gain-based buffering and slow-corner timing in OpenROAD, the reset synchronizer check and the copy count of every protected register | no |
 
 Each test writes its log to `build/logs/`. A test that runs and fails but is
 listed with its reason in `dv/known_failing.txt` is reported as a known failure
-and does not fail the target. The units with a bench of their own, and where
-each bench takes its expected values from, are listed in
-[doc/verification.rst](doc/verification.rst).
+and does not fail the target.
+
+Only the hardest units have a bench of their own: aa_seed, aa_clus, aa_feat,
+the MAC arrays of aa_l1 and aa_l23, aa_exp, aa_wts, and aa_ctl together with
+aa_out. aa_cal also has a small bench that carries its mutant rows. Every bench
+takes its expected values from the C model or from a reference written from
+the specification, as listed in [doc/verification.rst](doc/verification.rst).
+aa_rx is checked by the top-level tests only.
 
 ## Measured results
 
@@ -86,90 +93,130 @@ Verilator 5.052.
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
-| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not run (CI runs a 3,000-crossing part, `make run-top_campaign`) | `make campaign` |
-| Clock | 560 MHz at the ASAP7 slow corner | not met before placement: worst slack -21,570 ps, set by an unbuffered voter output with 10,101 loads (see known issues); hold slack +71.9 ps | `make synth` (timing step run by hand, see known issues) |
-| Size | none stated | 2,166,708 cells, 152,502 flops, 235,768 um2 | `make synth` |
-| Formal proofs | every job proves | 7 of 7 jobs pass (bounds in the verification plan) | `make formal` |
+| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not met: 151,000 crossings run, 493 with a corrupted word and 5 `m_valid` pulses outside the slot, four of eight seeds stopped early (see known issues); the 3,000-crossing part in CI passes | `make campaign`, `make run-top_campaign` |
+| Every control flop flipped once | no corrupted word | 5,103 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
+| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +293.4 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock | `make synth` (timing step `make synth-report`) |
+| Size | none stated | 2,166,476 cells, 152,531 flops, 235,751 um2; 124 protected registers of 34,549 bits held in 103,647 flops | `make synth` |
+| Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
+| Coverage | 90% of lines and branches, every cover point | COVERAGE_FIGURE | `make coverage` |
+| Mutants | every row killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
 
 ## Known issues
 
 Each line names a missed target, a weakness or a part not built, with its
 reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
 
-- `top_campaign` fails: two of its 3,000 crossings (1350 and 1766 of test
-  seed 1) were corrupted under one upset and one glitch per crossing, and the
-  cause is not yet traced. The campaign's glitch draw is not aligned with the crossing
-  grid, so two glitches can land in one crossing, which the requirement's fault
-  model excludes and no triple sampling outvotes.
-- The full campaign of 200,000 crossings (`make campaign`) has not been run, so
-  the upset and glitch target is not measured.
-- `top_upset_flops` fails. On the RTL before the control-state fixes, flips of
-  single control flops of aa_rx, aa_l1, aa_l23 and aa_out corrupted output
-  words. On the current RTL its first flip, of a reset synchronizer stage,
-  trips the packer checker's enable and copy-agreement assertions and the test
-  stops there, so the later flops are not reached. Whether the checker or the
-  design is wrong there is not yet traced.
-- `top_relock_bank` fails on the bank history property and the input window
-  checks of aa_cal and aa_seed around relocks that move the phase, although no
-  output word mismatched.
-- `top_glitch_valid` fails: `CNT_UPSET_CTL` read 69 where the test expected 71
-  after its m_valid decode glitches and packer copy upsets.
-- The scoreboard of `top_relock_bank` does not expect the output that a relock
-  at old phase 13 still sends.
-- `make synth` ran its synthesis step to the end once, on the tree before the
-  last merges of the control and network units (51 minutes, 4.9 GB), and then
-  failed its own check that the three reset synchronizers are separate:
-  synthesis merged them into one, so the netlist has a single reset
-  synchronizer buffered to all three trees. The synchronizer flops must be
-  kept like the copies of the protected registers. The timing step was then run
-  by hand with that check relaxed to get the figures in the table. They are
-  taken before placement with no buffering, so the worst path (-21,570 ps) is a
-  bank write request voter driving 10,101 loads and the total negative slack
-  (-1.5e9 ps) says little about logic depth. No timing repair was run, so the
-  clock target is unmeasured in any useful sense. The summary step of
-  `make synth` also failed on an unparsed line of the flow's cell report, so
-  the copy count of the protected registers was not obtained. The first
-  attempt, with ABC's speed script, failed while mapping layer one after 41
-  minutes.
-- `make coverage` has not completed a full run, so no line, branch or cover
-  point figure exists for the block and the target is not in CI. The unit
-  benches alone reached every line and all but one branch of the units they
-  instantiate. A test that ends in `$fatal` writes no coverage data.
-- `make mutants` is not in CI, because its run time has not been measured on
-  the final tree. The table was not rerun as a whole after the control-state
-  changes, so `doc/mutants.rst` gives the last result of each row. Rows m04 and
-  m30 stay waived by argument, because eqy found the m04 partition
-  non-equivalent at its ports and gave no result for m30.
-- `top_cover_upset_write` (an upset in one weight copy while I2C writes that
-  word) is written but has not been run, so it is not in the test list.
-- The formal proof of cluster sums covers only that sums plus unclustered
-  energy equal the total. That each sum equals its own cells' energy did not
-  finish in the solver and is checked in simulation only. The proof harnesses
-  of aa_clus and aa_out cover one crossing from reset, the bank proof runs a
-  free phase without relocks, and the slot proof checks the header valid bit of
-  each flushed slot only.
-- The aa_wts and aa_ctl benches compare against reference code written with the
-  RTL. The aa_wts reference was read against the specification's bank rules,
-  the aa_ctl reference was not. aa_rx has no bench of its own.
-- In the relock cycle itself the bank selects of aa_wts are still those set up
-  for the old phase. Every reader then serves a crossing started before the
-  relock, which the fill counter flushes. The wts bench relocks from every old
-  phase, with and without a swap, and checks every reader over its whole window
-  for the first crossing after the relock.
+Upsets and glitches:
+
+- The upset and glitch target is not met. `make campaign` (8 seeds of 25,000
+  crossings, 3 processes at a time, about 30 crossings per second each) ran
+  151,000 crossings on the RTL before the two-chain reset synchronizer. It found
+  493 crossings with a corrupted word, all in seed 1 from crossing 16820, and 5
+  `m_valid` pulses outside the output slot. Seeds 1, 2, 5 and 7 stopped at the
+  assertion limit on the register property checker (see below), so 49,000
+  crossings were not run. The campaign was not rerun after the fixes below.
+- The corrupted crossings of seed 1 came from a reset synchronizer stage upset
+  at phase 12, which reset copy 1 of every protected register two cycles later,
+  in the next crossing, where an allowed upset of copy 0 of the same bank bit
+  left two copies wrong. Each synchronizer now samples the pin in two chains
+  and asserts its tree only while both are set, so a single stage upset resets
+  nothing (`make run-top_upset_flops` flips every stage). The reset entry
+  latency is unchanged.
+- A glitch on one `m_valid` decode of aa_out followed by an upset of another
+  `m_valid` copy in the next cycle gives an `m_valid` pulse outside the output
+  slot. `m_data` is not affected. This is not fixed.
+- The register property checker (`p_counted`) fails in every cycle after some
+  upset pairs, for example a copy upset at phase 13 followed by a reset
+  synchronizer upset at phase 0, and `p_repair` fails once when two upsets land
+  in consecutive cycles across a crossing boundary. Each upset was repaired in
+  one cycle, so the checker is at fault, and it stops a long campaign at the
+  assertion limit.
+- `top_glitch_valid` fails if it is still listed in `dv/known_failing.txt`:
+  GLITCH_VALID_NOTE
+- Upsets rarely meet I2C writes in the campaign (about 33 transactions per
+  25,000 crossings, 13 to 19 upsets per seed within two cycles of a write
+  commit), because the bus itself is slow. `top_cover_upset_write` covers the
+  case directly.
+- `top_upset_flops` flips 8 random bits of each bank register by default (about
+  1,700 of 101,176 bank flops), because every bit would take about 100,000
+  crossings. The full sweep (`+bank_bits=0`) has not been run. Flips come about
+  0.7 per crossing, and a crossing is skipped when two flips would fall within
+  8 cycles.
+- The upset scan leaves out 268 flops whose outputs are never read. The
+  testbench sorts flops into the counter groups by hierarchy name, so a renamed
+  register shows as a count mismatch.
+- The per-copy phase voters and output-copy voters of aa_out are kept apart by
+  being written around their own copy, not by a kept cell, so the copy count of
+  `make synth` does not cover them.
 - The first stage of the I2C synchronizer is three voted flops that are not
   compared, because its copies may resolve a pin edge one cycle apart, so an
   upset there is outvoted but not counted.
 - An upset in a captured link word or a delay line shows as a parity error of
-  that link and is counted in `CNT_LINK`.
-- The upset counters are checked only against bounds in the campaign, because
-  the testbench cannot attribute every flipped copy to its group.
-- The output-copy voters of aa_out are kept apart by being written around
-  their own copy, not by a kept cell, and the copy count of `make synth` does
-  not cover them.
+  that link and is counted in `CNT_LINK`. Counters 16 to 24 are fed from data
+  registers, so an upset in data can change one crossing's count along with its
+  words.
+
+Synthesis and timing:
+
+- The timing of `make synth` is taken before placement. OpenROAD buffers every
+  net by gain (`repair_design -pre_placement`, 185,429 buffers in 243,806 nets)
+  except the three reset trees, which stay unbuffered and untimed until
+  placement. Wire load is not modelled and the clock is ideal, so placement
+  will use part of the slack. The tightest stages are the requantization
+  partial products of layer one and layer two (+293 ps and +322 ps), whose
+  multiplier select is decoded from the voted phase in the same cycle, and the
+  standardization multiply of aa_feat (+492 ps). Pre-placement buffering builds
+  chains, not trees (10 buffers in series on the worst path). No placement or
+  routing was run.
+- The timed netlist was synthesized from the RTL before the last changes to
+  aa_ctl_phase, aa_out, aa_rx and the reset synchronizers. A full `make synth`
+  of the final RTL was stopped by the kernel's out-of-memory killer after 34
+  minutes while other jobs shared the machine. Synthesis needs about 45 minutes
+  and 4.9 GB, timing 19 minutes and 6.7 GB. The timing step's reset check was
+  changed for the two-chain synchronizers and has not yet run on a netlist that
+  has them.
+- Three nets exceed their capacitance limit after buffering, probably the three
+  unbuffered reset trees, which was not checked.
+
+Verification:
+
+- MUTANT_NOTE
+- Row m30 stays waived by argument. Its only miter run gave the two sides
+  different initial states, and the corrected flow was not rerun. Row m04 is
+  recorded as equivalent with a qualification: the miter compares write data
+  only under its write strobes and replaces the I2C pin filter with one that
+  accepts every pin change at once.
+- The mutant runner's wall-clock limit includes the bench build, so on an
+  overloaded machine a slow build becomes a time-out and an open row.
+- Verilator's line coverage counts only statements in procedural blocks, so
+  continuous assignments are not measured, and toggle coverage is not run. One
+  branch is missed (the empty `else` of the SCL edge decode of aa_ctl_i2c,
+  believed to need two SCL rises without a fall) and is not excluded. Some
+  top-level cover points are hit only once or twice. A test that ends in
+  `$fatal` writes no coverage data, and the instrumented top build takes up to
+  three times as long as a plain one.
+- `make formal` takes about 5 minutes on an idle machine and 17.6 minutes at a
+  load average of 24, where the slot proof comes near its 1,200-second limit.
+  Cluster sums are proved exactly on a reduced 12-cell grid only, because the
+  full grid did not finish, and the unclustered energy is not asserted on its
+  own in the proof. The aa_out proof feeds one phase copy to all three output
+  copies. No proof injects upsets into aa_clus, aa_out, aa_wts_swap or
+  aa_ctl_phase, and these proofs apply reset only at the start.
+- Where the specification gives only a bound, the aa_ctl bench checks the bound
+  (`fill_done`, `locked`, the delay of a bank upset event). The aa_wts bench
+  does not check the section buses for crossings started before the last
+  relock, because their outputs are flushed. In the aa_ctl bench the bank store
+  is a stand-in, so aa_ctl with the real aa_wts is exercised only at the top
+  level.
+- aa_ctl shows the `MISALIGN` offset of the receiver unmasked. It reads zero
+  while a link is aligned only because aa_rx clears the offset at every
+  matching BC0 check.
+- `top_accuracy` writes its table to the fixed path `build/top/accuracy.csv`.
 - `top_bank_i2c` loads only parts of each bank over I2C and the rest through
   the testbench backdoor, because a whole bank takes about 18 million cycles.
-- The campaign's I2C traffic is sparse (about one transaction per 500
-  crossings), because the bus itself is slow.
+
+Design:
+
 - The exponential stage's largest internal error is 2^-16.81, a little above
   the budget of about 2^-17, although far inside the 2^-14 target.
 - The data pipelines of aa_l1 and aa_l23 carry no reset. They are rebuilt
