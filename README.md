@@ -131,8 +131,6 @@ Upsets and glitches:
   in consecutive cycles across a crossing boundary. Each upset was repaired in
   one cycle, so the checker is at fault, and it stops a long campaign at the
   assertion limit.
-- `top_glitch_valid` fails if it is still listed in `dv/known_failing.txt`:
-  GLITCH_VALID_NOTE
 - Upsets rarely meet I2C writes in the campaign (about 33 transactions per
   25,000 crossings, 13 to 19 upsets per seed within two cycles of a write
   commit), because the bus itself is slow. `top_cover_upset_write` covers the
