@@ -56,7 +56,8 @@ make ci
 ```
 
 which runs lint, elab and formal side by side, then every test with coverage
-on, then the coverage judgement and the mutant table (CI_TIME_FIGURE).
+on, then the coverage judgement and the mutant table (2,384 seconds on 8 cores
+as measured with `.ci/run`, of which the mutant table took 853).
 `.ci/run` checks the tools, installs ccache and NumPy if they are missing and
 calls `make ci`.
 
@@ -98,8 +99,8 @@ Verilator 5.052.
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +293.4 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,166,476 cells, 152,531 flops, 235,751 um2; 124 protected registers of 34,549 bits held in 103,647 flops | `make synth` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | COVERAGE_FIGURE | `make coverage` |
-| Mutants | every row killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
+| Coverage | 90% of lines and branches, every cover point | 807 of 807 lines (100%), 317 of 318 branches (99.7%), 26 of 26 cover points hit, over the 39 tests of the CI run | `make coverage` |
+| Mutants | every row killed or proved equivalent | 30 rows run: 28 killed, m04 recorded as equivalent and m30 waived (see known issues), none open | `make mutants` |
 
 ## Known issues
 
@@ -178,7 +179,10 @@ Synthesis and timing:
 
 Verification:
 
-- MUTANT_NOTE
+- `make ci` takes about 40 minutes on 8 cores, over the aim of half an hour.
+  The mutant table takes 853 seconds of it, because every control row rebuilds
+  the aa_ctl bench, and the instrumented top-level build 706 seconds. On a
+  machine with 2 cores it will take several times as long.
 - Row m30 stays waived by argument. Its only miter run gave the two sides
   different initial states, and the corrected flow was not rerun. Row m04 is
   recorded as equivalent with a qualification: the miter compares write data
