@@ -184,19 +184,24 @@ aa_l1,    mac            dense and all plus-or-minus-127 weights,           its 
 aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
 aa_exp    exp,           exhaustive sweep of the 16-bit input               its own C reference and C library
           exp_no_exp                                                        exp, ``dv/unit/exp/exp_ref.c``
-aa_wts    wts            writes, reads, swaps, refusals and copy upsets     reference code inside the bench
-aa_ctl,   ctl            I2C, fast commands, counters, glitches and         reference code inside the bench
-aa_out                   resets
+aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
+                                                                            specification,
+                                                                            ``dv/unit/wts/aa_wts_ref.sv``
+aa_ctl,   ctl            I2C, fast commands, counters, glitches and         a reference written from the
+aa_out                   resets                                             specification,
+                                                                            ``dv/unit/ctl/aa_ctl_ref.sv``
 ========  =============  =================================================  ===================================
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
-reference code inside the aa_wts and aa_ctl benches was written with the RTL and
-has not been rewritten. The aa_wts reference was read against the
-specification's rules for the holding-register lanes, refusals (active bank,
-armed swap, blocked window), reads of committed values, arming against a swap
-in the same cycle, and the bank each section bus serves, and agrees with them
-and with the C model on the end of the blocked window. Its other parts and the
-aa_ctl reference have not been read against the specification.
+aa_wts and aa_ctl references were written from the specification and the port
+lists alone. Where the specification gives only a bound, the aa_ctl bench
+checks the bound (``fill_done`` low from cycle 10 to 124 after the strobe that
+restarts the fill and high from cycle 136, ``locked`` rising up to one cycle
+after the locking strobe, a bank upset event reaching ``CNT_UPSET_WTS`` up to
+five cycles late). The aa_wts bench does not check the section buses for
+crossings started before the last relock, because their outputs are flushed.
+In the aa_ctl bench the bank store is a stand-in that returns the address
+XOR 0x5A and refuses on command.
 
 Coverage
 --------
@@ -308,21 +313,11 @@ Cover point                               Bound to   Level  Condition
 Coverage results
 ^^^^^^^^^^^^^^^^
 
-The figures below come from one instrumented run of the whole test list with
-``JOBS=2`` and ``TEST_PARALLEL=2``. The run was made on the design before the
-phase vote of the output copies, the two-level ``m_valid`` comparison and the
-triplicated test-pattern flag of aa_rx were merged. In that run
-``top_accuracy`` could not write its CSV file from the old coverage build
-folder, so it was run again alone with the same binary, and the data of all
-tests was then judged by ``dv/coverage/coverage_report.py`` with the options
-of ``make coverage`` except the age check, which the later merge fails. Every
-check of the target passed: all lines, all branches but one, every cover
-point, and every ``top`` point from a top-level test. The four tests then
-listed as failing (``top_campaign``, ``top_upset_flops``, ``top_relock_bank``
-and ``top_glitch_valid``) stopped with ``$fatal`` and left no data, so their
-stimulus is not in the figures. Since then ``top_upset_flops`` has left that
-list, so ``make coverage`` needs its data and fails on these figures until the
-list is run again.
+The figures below come from the instrumented test run of one ``.ci/run`` of
+``make ci`` on 8 cores (``TEST_PARALLEL=6``, ``JOBS=4``), judged by ``make
+coverage``. All 39 tests passed and none was listed as failing, so every test
+left its data. Every check of the target passed: all lines, all branches but
+one, all 26 cover points, and every ``top`` point from a top-level test.
 
 ========  ==============  ======  ===============  ======
 Unit      Lines           %       Branches         %
@@ -335,11 +330,11 @@ aa_exp    51 of 51        100.0   10 of 10         100.0
 aa_feat   211 of 211      100.0   36 of 36         100.0
 aa_l1     12 of 12        100.0   4 of 4           100.0
 aa_l23    17 of 17        100.0   10 of 10         100.0
-aa_out    39 of 39        100.0   20 of 20         100.0
-aa_rx     26 of 26        100.0   22 of 22         100.0
+aa_out    37 of 37        100.0   20 of 20         100.0
+aa_rx     23 of 23        100.0   20 of 20         100.0
 aa_seed   66 of 66        100.0   22 of 22         100.0
 aa_wts    39 of 39        100.0   56 of 56         100.0
-all       812 of 812      100.0   319 of 320       99.7
+all       807 of 807      100.0   317 of 318       99.7
 ========  ==============  ======  ===============  ======
 
 The missed branch is the empty ``else`` of the SCL-rise test in
@@ -407,8 +402,9 @@ The plain build had the same flags and started in the same minute as the
 instrumented one. The plain run times come from a plain build whose RTL
 differs only by a synthesis attribute. The whole instrumented run took 3,963 s, of which the
 top-level build took 2,914 s and the ten unit benches 1,176 s together.
-``top_accuracy`` took 596 s when run alone. The cost inside ``make ci``, which
-builds with ``JOBS=4``, has not been measured.
+``top_accuracy`` took 596 s when run alone. Inside ``make ci``, which builds
+with ``JOBS=4`` on an otherwise idle machine, the instrumented top-level build
+took 706 s.
 
 Design review cases
 -------------------
@@ -465,10 +461,9 @@ The following points are known weak:
 * the upset counters are checked only within bounds, because the testbench
   cannot tell register-file copies from control-state copies by path,
 * a hardware reset is started only at phase 4 of the crossing grid,
-* ``top_campaign`` runs 3,000 crossings in CI, and the 200,000 crossings of
-  ``make campaign`` have not been run,
-* the aa_wts and aa_ctl benches still compare against reference code written
-  with the RTL.
+* ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
+  151,000 of its 200,000 crossings once, before the last fixes, with the
+  results given in the README.
 
 Formal proofs
 -------------
