@@ -26,7 +26,8 @@ module aa_top #(
   wire [                   `AA_PHASE_W-1:0] phase;
   wire [                 3*`AA_PHASE_W-1:0] phase_copy;
   wire [                `AA_PIPE_UNITS-1:0] pipe_upset;
-  wire                                      locked;
+  wire [                               2:0] locked_copy;
+  wire [                               2:0] late_slot_copy;
   wire                                      fill_done;
   wire [                      `AA_BC_W-1:0] xs_bc;
   wire                                      xs_bc_synced;
@@ -162,7 +163,6 @@ module aa_top #(
   wire                                      out_evt_valid;
   wire [                               1:0] out_evt_crossing;
   wire [                              13:0] out_evt_clusters;
-  wire                                      out_upset;
 
   // Sideband delay lines
   wire [                      SB_OUT_W-1:0] sb_in;
@@ -205,7 +205,8 @@ module aa_top #(
       .i2c_sda_oe       (i2c_sda_oe),
       .phase            (phase),
       .phase_copy       (phase_copy),
-      .locked           (locked),
+      .locked_copy      (locked_copy),
+      .late_slot_copy   (late_slot_copy),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
       .xs_bc_synced     (xs_bc_synced),
@@ -241,7 +242,6 @@ module aa_top #(
       .out_evt_valid    (out_evt_valid),
       .out_evt_crossing (out_evt_crossing),
       .out_evt_clusters (out_evt_clusters),
-      .out_upset        (out_upset),
       .pipe_upset       (pipe_upset)
   );
 
@@ -517,7 +517,8 @@ module aa_top #(
       .rst_tree        (rst_tree),
       .phase           (phase),
       .phase_copy      (phase_copy),
-      .locked          (locked),
+      .locked_copy     (locked_copy),
+      .late_slot_copy  (late_slot_copy),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),
       .exp_quality     (exp_quality),
@@ -534,8 +535,7 @@ module aa_top #(
       .m_valid         (m_valid),
       .out_evt_valid   (out_evt_valid),
       .out_evt_crossing(out_evt_crossing),
-      .out_evt_clusters(out_evt_clusters),
-      .out_upset       (out_upset)
+      .out_evt_clusters(out_evt_clusters)
   );
 
 endmodule

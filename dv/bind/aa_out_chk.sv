@@ -5,7 +5,7 @@ module aa_out_chk (
     input logic                   clk,
     input logic [            2:0] rst_tree,
     input logic [`AA_PHASE_W-1:0] phase,
-    input logic                   locked,
+    input logic [            2:0] locked_copy,
     input logic [  `AA_OUT_W-1:0] m_data,
     input logic                   m_valid,
     input logic [  `AA_OUT_W-1:0] word0,
@@ -24,11 +24,15 @@ module aa_out_chk (
   logic in_reset;
   logic settled;
   logic glitching;
+  logic locked;
 
   // Follow the voted reset, because a pulse on one reset tree is an upset that
   // the other two copies outvote, and the checks must hold through it
   assign in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
                     (rst_tree[0] & rst_tree[2]);
+
+  assign locked = (locked_copy[0] & locked_copy[1]) | (locked_copy[1] & locked_copy[2]) |
+                  (locked_copy[0] & locked_copy[2]);
 
   // Check nothing before the first reset, while registers hold their power-up values
   logic reset_seen;
@@ -48,6 +52,15 @@ module aa_out_chk (
       locked
   ))
   else $error("m_valid after phase %0d", $past(phase));
+
+  // Every output load of a locked grid is flagged, glitches or not
+  a_valid_every_load :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) ($past(
+      phase
+  ) == OUTREG_PHASE) && $past(
+      locked
+  ) |-> m_valid)
+  else $error("no m_valid after an output load");
 
   a_valid_single :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) m_valid |=> !m_valid)
@@ -196,7 +209,7 @@ bind aa_out aa_out_chk u_out_chk (
     .clk          (clk),
     .rst_tree     (rst_tree),
     .phase        (phase),
-    .locked       (locked),
+    .locked_copy  (locked_copy),
     .m_data       (m_data),
     .m_valid      (m_valid),
     .word0        (word0),

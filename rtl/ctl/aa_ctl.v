@@ -13,7 +13,8 @@ module aa_ctl #(
     output wire i2c_sda_oe,
     output wire [`AA_PHASE_W-1:0] phase,
     output wire [3*`AA_PHASE_W-1:0] phase_copy,
-    output wire locked,
+    output wire [2:0] locked_copy,
+    output wire [2:0] late_slot_copy,
     output wire fill_done,
     output wire [`AA_BC_W-1:0] xs_bc,
     output wire xs_bc_synced,
@@ -49,15 +50,15 @@ module aa_ctl #(
     input wire out_evt_valid,
     input wire [1:0] out_evt_crossing,
     input wire [13:0] out_evt_clusters,
-    input wire out_upset,
     input wire [`AA_PIPE_UNITS-1:0] pipe_upset
 );
 
   localparam integer REG_UPSETS = 12 + `AA_NUM_COUNTERS + 3;
-  localparam integer CTL_UPSETS = 6 + 13 + 2 + `AA_PIPE_UNITS;
+  localparam integer CTL_UPSETS = 6 + 13 + 1 + `AA_PIPE_UNITS;
   localparam integer UPSET_FANIN = 4;
 
   // Crossing control
+  wire                                  locked;
   wire                                  bc_synced;
   wire                                  evt_strobe;
   wire                                  evt_fcmd;
@@ -96,6 +97,8 @@ module aa_ctl #(
       .phase            (phase),
       .phase_copy       (phase_copy),
       .locked           (locked),
+      .locked_copy      (locked_copy),
+      .late_slot_copy   (late_slot_copy),
       .bc_synced        (bc_synced),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
@@ -185,7 +188,7 @@ module aa_ctl #(
       .FANIN(UPSET_FANIN)
   ) u_ctl_upset (
       .clk(clk),
-      .d  ({pipe_upset, out_upset, rx_upset, upset_i2c_ctl, upset_phase}),
+      .d  ({pipe_upset, rx_upset, upset_i2c_ctl, upset_phase}),
       .q  (upset_ctl_group)
   );
 

@@ -11,6 +11,8 @@ module aa_ctl_phase (
     output wire [  `AA_PHASE_W-1:0] phase,
     output wire [3*`AA_PHASE_W-1:0] phase_copy,
     output wire                     locked,
+    output wire [              2:0] locked_copy,
+    output wire [              2:0] late_slot_copy,
     output wire                     bc_synced,
     output wire                     fill_done,
     output wire [     `AA_BC_W-1:0] xs_bc,
@@ -63,7 +65,15 @@ module aa_ctl_phase (
   wire [      DEC_W-1:0] decision_reg;
 
   // Protected state
+  wire                   locked_copy0;
+  wire                   locked_copy1;
+  wire                   locked_copy2;
   wire                   locked_reg;
+  wire                   late_slot_next;
+  wire                   late_slot_copy0;
+  wire                   late_slot_copy1;
+  wire                   late_slot_copy2;
+  wire [            1:0] slot_disagree;
   wire [   `AA_BC_W-1:0] bc_reg;
   wire [   `AA_BC_W-1:0] bc_next;
   wire                   bc_synced_reg;
@@ -174,15 +184,106 @@ module aa_ctl_phase (
   assign restart = decision_reg[DEC_RESTART];
   assign crossing_start = decision_reg[DEC_START];
 
-  aa_tmr_reg #(
+  // Keep the lock copies visible, because each m_valid term votes them on its own
+  aa_tmr_copy #(
       .WIDTH(1)
-  ) u_locked (
-      .clk     (clk),
-      .rst_tree(rst_tree),
-      .we      (decision_reg[DEC_LOCK]),
-      .d       (1'b1),
-      .q       (locked_reg),
-      .mismatch(upset[1])
+  ) u_locked_copy0 (
+      .clk   (clk),
+      .rst   (rst_tree[0]),
+      .we    (decision_reg[DEC_LOCK]),
+      .d     (1'b1),
+      .copy_a(locked_copy0),
+      .copy_b(locked_copy1),
+      .copy_c(locked_copy2),
+      .q     (locked_copy0)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(1)
+  ) u_locked_copy1 (
+      .clk   (clk),
+      .rst   (rst_tree[1]),
+      .we    (decision_reg[DEC_LOCK]),
+      .d     (1'b1),
+      .copy_a(locked_copy1),
+      .copy_b(locked_copy2),
+      .copy_c(locked_copy0),
+      .q     (locked_copy1)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(1)
+  ) u_locked_copy2 (
+      .clk   (clk),
+      .rst   (rst_tree[2]),
+      .we    (decision_reg[DEC_LOCK]),
+      .d     (1'b1),
+      .copy_a(locked_copy2),
+      .copy_b(locked_copy0),
+      .copy_c(locked_copy1),
+      .q     (locked_copy2)
+  );
+
+  assign locked_reg = (locked_copy0 & locked_copy1) | (locked_copy1 & locked_copy2) |
+                      (locked_copy0 & locked_copy2);
+
+  // Mark the cycle after a relock strobe in phase 13. The output registers
+  // loaded at that old phase 13, so their words appear in new phase 1 and
+  // m_valid must follow them there.
+  assign late_slot_next = relock_now && (phase_voted == PHASE_LAST);
+
+  aa_tmr_copy #(
+      .WIDTH(1)
+  ) u_late_slot_copy0 (
+      .clk   (clk),
+      .rst   (rst_tree[0]),
+      .we    (1'b1),
+      .d     (late_slot_next),
+      .copy_a(late_slot_copy0),
+      .copy_b(late_slot_copy1),
+      .copy_c(late_slot_copy2),
+      .q     (late_slot_copy0)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(1)
+  ) u_late_slot_copy1 (
+      .clk   (clk),
+      .rst   (rst_tree[1]),
+      .we    (1'b1),
+      .d     (late_slot_next),
+      .copy_a(late_slot_copy1),
+      .copy_b(late_slot_copy2),
+      .copy_c(late_slot_copy0),
+      .q     (late_slot_copy1)
+  );
+
+  aa_tmr_copy #(
+      .WIDTH(1)
+  ) u_late_slot_copy2 (
+      .clk   (clk),
+      .rst   (rst_tree[2]),
+      .we    (1'b1),
+      .d     (late_slot_next),
+      .copy_a(late_slot_copy2),
+      .copy_b(late_slot_copy0),
+      .copy_c(late_slot_copy1),
+      .q     (late_slot_copy2)
+  );
+
+  // Compare the lock and late-slot copies in two registered levels
+  assign slot_disagree[0] = (locked_copy0 ^ locked_copy1) | (locked_copy1 ^ locked_copy2);
+  assign slot_disagree[1] = (late_slot_copy0 ^ late_slot_copy1) |
+                            (late_slot_copy1 ^ late_slot_copy2);
+
+  aa_or_tree #(
+      .WIDTH (2),
+      .FANIN (2),
+      .LEVELS(2)
+  ) u_slot_compare (
+      .clk(clk),
+      .d  (slot_disagree),
+      .q  (upset[1])
   );
 
   assign xs_cmd_bc0        = command[`AA_FCMD_BC0];
@@ -240,5 +341,8 @@ module aa_ctl_phase (
   assign evt_strobe   = decision_reg[DEC_STROBE_ERR];
   assign evt_fcmd     = decision_reg[DEC_FCMD_ERR];
   assign evt_resync   = xs_cmd_resync;
+
+  assign locked_copy = {locked_copy2, locked_copy1, locked_copy0};
+  assign late_slot_copy = {late_slot_copy2, late_slot_copy1, late_slot_copy0};
 
 endmodule

@@ -6,7 +6,8 @@ module aa_out (
     input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
     input wire [3*`AA_PHASE_W-1:0] phase_copy,
-    input wire locked,
+    input wire [2:0] locked_copy,
+    input wire [2:0] late_slot_copy,
     input wire fill_done,
     input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
     input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
@@ -23,8 +24,7 @@ module aa_out (
     output wire m_valid,
     output wire out_evt_valid,
     output wire [1:0] out_evt_crossing,
-    output wire [13:0] out_evt_clusters,
-    output wire out_upset
+    output wire [13:0] out_evt_clusters
 );
 
   localparam integer NUM_CLUS = `AA_NUM_CLUS;
@@ -46,8 +46,8 @@ module aa_out (
   localparam [`AA_PHASE_W-1:0] PH_SELECT = CYCLE_SELECT[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_SIDEBAND = CYCLE_SIDEBAND[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_OUTREG = CYCLE_OUTREG[`AA_PHASE_W-1:0];
-
-  wire                               rst_voted;
+  localparam integer CYCLE_VALID = (`AA_T_OUTREG + 1) % `AA_CYCLES;
+  localparam [`AA_PHASE_W-1:0] PH_VALID = CYCLE_VALID[`AA_PHASE_W-1:0];
 
   // Captured cluster results
   reg  [    NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
@@ -91,16 +91,12 @@ module aa_out (
   wire [              `AA_OUT_W-1:0] word0;
   wire [              `AA_OUT_W-1:0] word1;
   wire [              `AA_OUT_W-1:0] word2;
-  wire [             NUM_COPIES-1:0] valid_copy;
-  wire                               valid_disagree;
+  wire [             NUM_COPIES-1:0] valid_terms;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
-  // until the lock, so the output decodes need no lock term.
+  // until the lock, so the load enables need no lock term, but m_valid does.
   wire                               unused_inputs;
-  assign unused_inputs = &{1'b0, locked, sb_status[`AA_XST_W-1:STATUS_W]};
-
-  assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                     (rst_tree[0] & rst_tree[2]);
+  assign unused_inputs = &{1'b0, sb_status[`AA_XST_W-1:STATUS_W]};
 
   // Keep valid clusters at or above the quality threshold
   genvar clus;
@@ -224,12 +220,12 @@ module aa_out (
   assign packed_words = fill_done ? pack_next : {`AA_OUT_W{1'b0}};
 
   // Sample the packing logic three times, then load the output copies. Each
-  // copy decodes its own enables from its own vote of the phase copies, so one
-  // glitch on an enable disturbs one copy, and an upset in one phase copy
-  // disturbs none. A decode of the raw phase copy would let that upset spoil
-  // one output copy while a glitch spoils another. The copies take the voted
-  // reset, because a pulse on one reset tree would otherwise clear one copy
-  // for a whole crossing and leave a glitch on another copy undefended.
+  // copy decodes its own enables and its m_valid term from its own vote of the
+  // phase copies, so one glitch on a decode disturbs one copy, and an upset in
+  // one phase copy disturbs none. A decode of the raw phase copy would let that
+  // upset spoil one output copy while a glitch spoils another. Each copy also
+  // votes the three reset trees on its own, so a pulse on one tree clears no
+  // copy and a glitch on one copy's reset clears that copy only.
   genvar copy;
   generate
     for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
@@ -239,9 +235,18 @@ module aa_out (
       wire [`AA_PHASE_W-1:0] phase_other_a;
       wire [`AA_PHASE_W-1:0] phase_other_b;
       wire [`AA_PHASE_W-1:0] own_phase;
+      wire                   locked_own;
+      wire                   locked_other_a;
+      wire                   locked_other_b;
+      wire                   own_locked;
+      wire                   late_own;
+      wire                   late_other_a;
+      wire                   late_other_b;
+      wire                   own_late_slot;
+      wire                   copy_reset;
       wire                   stage_load;
       wire                   word_load;
-      wire                   valid_next;
+      wire                   valid_term;
       wire [  `AA_OUT_W-1:0] other_a;
       wire [  `AA_OUT_W-1:0] other_b;
       wire [  `AA_OUT_W-1:0] word_voted;
@@ -256,12 +261,33 @@ module aa_out (
       assign own_phase = (phase_own & (phase_other_a | phase_other_b)) |
                          (phase_other_a & phase_other_b);
 
+      // Vote the lock and late-slot copies the same way
+      assign locked_own = locked_copy[copy];
+      assign locked_other_a = locked_copy[(copy+1)%NUM_COPIES];
+      assign locked_other_b = locked_copy[(copy+2)%NUM_COPIES];
+      assign own_locked = (locked_own & (locked_other_a | locked_other_b)) |
+                          (locked_other_a & locked_other_b);
+      assign late_own = late_slot_copy[copy];
+      assign late_other_a = late_slot_copy[(copy+1)%NUM_COPIES];
+      assign late_other_b = late_slot_copy[(copy+2)%NUM_COPIES];
+      assign own_late_slot = (late_own & (late_other_a | late_other_b)) |
+                             (late_other_a & late_other_b);
+
+      assign copy_reset = (rst_tree[copy] & (rst_tree[(copy+1)%NUM_COPIES] |
+                                             rst_tree[(copy+2)%NUM_COPIES])) |
+                          (rst_tree[(copy+1)%NUM_COPIES] & rst_tree[(copy+2)%NUM_COPIES]);
+
       assign stage_load = (own_phase == PH_STAGE);
       assign word_load = (own_phase == PH_OUTREG);
-      assign valid_next = (own_phase == PH_OUTREG);
+
+      // Flag new words in the cycle after the output load, which is phase 0
+      // once locked, or phase 1 after a relock strobe in phase 13. The term
+      // holds no state, so a glitch on it lasts one cycle in one term only.
+      assign valid_term = (own_locked && (own_phase == PH_VALID)) || own_late_slot;
+      assign valid_terms[copy] = valid_term;
 
       always @(posedge clk) begin
-        if (rst_voted) begin
+        if (copy_reset) begin
           stage_reg <= {`AA_OUT_W{1'b0}};
         end else if (stage_load) begin
           stage_reg <= packed_words;
@@ -277,7 +303,7 @@ module aa_out (
       assign word_voted = (word_reg & (other_a | other_b)) | (other_a & other_b);
 
       always @(posedge clk) begin
-        if (rst_voted) begin
+        if (copy_reset) begin
           word_reg <= {`AA_OUT_W{1'b0}};
         end else if (word_load) begin
           word_reg <= stage_reg;
@@ -285,20 +311,6 @@ module aa_out (
           word_reg <= word_voted;
         end
       end
-
-      // Flag each new output from the own phase copy
-      aa_tmr_copy #(
-          .WIDTH(1)
-      ) u_valid (
-          .clk   (clk),
-          .rst   (rst_tree[copy]),
-          .we    (1'b1),
-          .d     (valid_next),
-          .copy_a(valid_copy[copy]),
-          .copy_b(valid_copy[(copy+1)%NUM_COPIES]),
-          .copy_c(valid_copy[(copy+2)%NUM_COPIES]),
-          .q     (valid_copy[copy])
-      );
     end
   endgenerate
 
@@ -306,22 +318,8 @@ module aa_out (
   assign word1 = g_copy[1].word_reg;
   assign word2 = g_copy[2].word_reg;
   assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
-  assign m_valid = (valid_copy[0] & valid_copy[1]) | (valid_copy[1] & valid_copy[2]) |
-                   (valid_copy[0] & valid_copy[2]);
-
-  // Compare the valid copies in two registered levels, like a protection cell,
-  // so that every control group reports a disagreement with the same latency
-  assign valid_disagree = (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
-
-  aa_or_tree #(
-      .WIDTH (1),
-      .FANIN (1),
-      .LEVELS(2)
-  ) u_compare (
-      .clk(clk),
-      .d  (valid_disagree),
-      .q  (out_upset)
-  );
+  assign m_valid = (valid_terms[0] & valid_terms[1]) | (valid_terms[1] & valid_terms[2]) |
+                   (valid_terms[0] & valid_terms[2]);
 
   // Report the sent crossing to the counters from the voted header
   assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
