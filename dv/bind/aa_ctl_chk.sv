@@ -19,7 +19,10 @@ module aa_ctl_chk (
     input logic                   scl_level,
     input logic                   i2c_sda_oe,
     input logic                   wts_req,
-    input logic                   wts_done
+    input logic                   wts_done,
+    input logic [`AA_REG_ADDR_W-1:0] reg_addr,
+    input logic [            7:0] reg_rdata,
+    input logic [`AA_NUM_LINKS-1:0] rx_misaligned
 );
 
   localparam logic [`AA_PHASE_W-1:0] PHASE_LAST = `AA_PHASE_W'(`AA_CYCLES - 1);
@@ -140,6 +143,13 @@ module aa_ctl_chk (
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wait_cycles <= WTS_REPLY_MAX)
   else $error("bank request not answered within %0d cycles", WTS_REPLY_MAX);
 
+  // An aligned link reads MISALIGN as zero, whatever offset the receiver holds
+  a_misalign_zero :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      (reg_addr >= `AA_ADDR_MISALIGN) && (reg_addr < `AA_ADDR_MISALIGN + `AA_NUM_LINKS) &&
+      !rx_misaligned[reg_addr[3:0]] |-> (reg_rdata == 8'h00))
+  else $error("MISALIGN of aligned link %0d reads %02h", reg_addr[3:0], reg_rdata);
+
 endmodule
 
 bind aa_ctl aa_ctl_chk u_ctl_chk (
@@ -160,5 +170,8 @@ bind aa_ctl aa_ctl_chk u_ctl_chk (
     .scl_level        (u_i2c.scl_level),
     .i2c_sda_oe       (i2c_sda_oe),
     .wts_req          (wts_req),
-    .wts_done         (wts_done)
+    .wts_done         (wts_done),
+    .reg_addr         (reg_addr),
+    .reg_rdata        (reg_rdata),
+    .rx_misaligned    (rx_misaligned)
 );

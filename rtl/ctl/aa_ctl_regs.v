@@ -81,6 +81,7 @@ module aa_ctl_regs (
   wire [     `AA_CNT_W-1:0] counter_value;
   wire [               7:0] counter_high;
   wire [               3:0] link_index;
+  wire [   `AA_DELAY_W-1:0] misalign_offset;
 
   // Decode the byte address
   assign wr_ctrl = reg_wr && (reg_addr == `AA_ADDR_CTRL);
@@ -266,6 +267,11 @@ module aa_ctl_regs (
   assign counter_high = (snap_valid_reg && (snap_index_reg == counter_index)) ?
                         snap_value_reg : counter_value[15:8];
 
+  // Show the offset of a misaligned link only, so an aligned link reads zero
+  // whatever the receiver holds
+  assign misalign_offset = rx_misaligned[link_index] ?
+                           rx_offset[`AA_DELAY_W*link_index+:`AA_DELAY_W] : {`AA_DELAY_W{1'b0}};
+
   // Read mux
   assign status = {
     unarmed_reg, refused_reg, wts_blocked, wts_armed, wts_active_bank, fill_done, bc_synced, locked
@@ -278,7 +284,7 @@ module aa_ctl_regs (
     end else if ((reg_addr >= `AA_ADDR_LINK_DELAY) && (reg_addr < DELAY_END)) begin
       reg_rdata = {5'd0, link_delay_reg[`AA_DELAY_W*link_index+:`AA_DELAY_W]};
     end else if ((reg_addr >= `AA_ADDR_MISALIGN) && (reg_addr < MISALIGN_END)) begin
-      reg_rdata = {rx_misaligned[link_index], 4'd0, rx_offset[`AA_DELAY_W*link_index+:`AA_DELAY_W]};
+      reg_rdata = {rx_misaligned[link_index], 4'd0, misalign_offset};
     end else begin
       case (reg_addr)
         `AA_ADDR_ID:                      reg_rdata = `AA_ID_VALUE;
