@@ -50,8 +50,9 @@ The parameter ``I2C_ADDR`` (default ``7'h2C``) sets the 7-bit I2C device address
 All inputs are sampled at the rising edge of ``clk``. ``s_link_data``,
 ``s_fcmd`` and ``s_strobe`` must be valid in the cycle of the strobe; their
 values in other cycles are ignored, except that a strobe at an unexpected phase
-is examined as described below. ``m_data`` and ``m_valid`` come straight from
-registers and their vote, so they change only just after a rising edge.
+is examined as described below. ``m_data`` is the vote of three registers and
+``m_valid`` the vote of three short decodes of registered state, so both change
+only just after a rising edge.
 
 Reset
 ^^^^^
@@ -68,6 +69,20 @@ all-zero words, unlocks the phase and clears the fill counter. During reset and
 until the phase locks, ``m_valid`` is low, ``m_data`` is zero, ``i2c_sda_oe`` is
 low and the I2C target ignores the bus. The block has a single clock domain, so
 a reset of one clock domain alone is this hardware reset.
+
+After power-up, ``rst`` must be sampled high at least seven times. The copy
+comparisons and their OR trees carry no reset, and this gives them time to
+flush their power-up values before the upset counters leave reset. A later
+reset can be shorter, because the comparison stages then already hold known
+values.
+
+The six synchronizer chains sample ``rst`` on their own. If ``rst`` is released
+asynchronously, close to a clock edge, the three trees can therefore leave
+reset up to one cycle apart. In that cycle only the copies of the released
+tree run, so a strobe in it is taken by one copy only and outvoted, the phase
+locks at the next strobe, and one correction event can be counted in
+``CNT_UPSET_CTL``. To avoid this, release ``rst`` synchronously to ``clk`` or
+send no strobe in the first cycle after reset.
 
 Phase lock
 ^^^^^^^^^^
@@ -423,12 +438,12 @@ majority. While the fill is incomplete the packing logic gives four zero
 words, and each staging copy samples the fill state at its own edge.
 
 Copy *k* (0, 1 or 2) votes the three copies of the phase register with a voter
-of its own and decodes its staging enable, its output enable and its copy of
-``m_valid`` from that vote. An upset in one phase copy is therefore outvoted in
-every decoder and spoils no output copy, and a glitch in one decoder spoils only
-its own copy. Between loads each output register is rewritten from its own
-majority of the three output registers, and each ``m_valid`` copy is rewritten
-every cycle from its own decode.
+of its own and decodes its staging enable and its output enable from that vote.
+An upset in one phase copy is therefore outvoted in every decoder and spoils no
+output copy, and a glitch in one decoder spoils only its own copy. Copy *k* also
+resets its staging copy and output register from its own vote of the three
+reset trees. Between loads each output register is rewritten from its own
+majority of the three output registers.
 
 ======================  =====================  ===========================================
 Register                Loads at the end of    From
@@ -437,17 +452,44 @@ result registers        129 to 132             aa_exp results, sideband, order a
 staging copy *k*        136 + *k*              packing logic
 output register *k*     139                    staging copy *k*
 output register *k*     all other cycles       majority of the three output registers
-``m_valid`` copy *k*    every cycle            own phase vote of copy *k* equal to 13
 ======================  =====================  ===========================================
 
-A single-cycle glitch on the packing logic, on one staging copy or its enable,
-or on one output register or its enable spoils at most one copy. The vote
+``m_valid`` is held in no register of its own. Copy *k* decodes an ``m_valid``
+term from its own votes of the phase copies, the lock copies and the late-slot
+copies of aa_ctl, and ``m_valid`` is the majority of the three terms. A term is
+high when the phase vote is 0 and the lock vote is set, or when the late-slot
+vote is set. The late-slot flag is set only in the cycle after a relock strobe
+in phase 13, in which the output registers loaded at the old phase 13 and the
+new phase is 1. ``m_valid`` is therefore high exactly in the cycle after an
+output load of a locked grid. An upset in one copy of the phase, lock or
+late-slot flag is outvoted in every term, and a glitch on one term spoils that
+term for one cycle only, so one upset together with one glitch can neither add
+nor drop an ``m_valid`` pulse.
+
+=====================  ===================================================================
+Signal                 Decoded by copy *k* from
+=====================  ===================================================================
+staging enable *k*     phase vote equal to 10 + *k*
+output enable *k*      phase vote equal to 13
+``m_valid`` term *k*   phase vote equal to 0 with the lock vote set, or the late-slot vote
+=====================  ===================================================================
+
+The output path is the packing logic, the staging copies and the output
+registers, with the enables, resets and ``m_valid`` term of each copy. A
+single-cycle glitch anywhere on it spoils at most one copy. The vote
 keeps ``m_data`` right in every cycle, including cycle 140 when ``m_valid`` is
 high, and a spoiled output register agrees with the others again one cycle
-after the glitch reaches it. A glitch or upset on one ``m_valid`` copy is
-outvoted in the same way and is counted in ``CNT_UPSET_CTL``. Disagreements of
-the staging copies and output registers are not counted, because they hold
-data.
+after the glitch reaches it. A glitch on one ``m_valid`` term is outvoted in
+the same way. It is not counted, because a term is a decode and holds no state.
+Disagreements of the staging copies and output registers are not counted
+either, because they hold data. An upset in a copy of the lock or late-slot
+flag is counted in ``CNT_UPSET_CTL`` like every other control copy.
+
+The result registers of aa_out and their load enables, and the phase, lock and
+late-slot copies with their wires into aa_out, lie outside the output path.
+They are data or control state and are protected as such. An upset in one
+phase copy together with a glitch on the wire of another phase copy is two
+faults in one triplicated register, which no vote can outvote.
 
 Fast commands
 -------------
@@ -654,8 +696,9 @@ counters. Counters 16 to 24 take their events from the result registers of the
 sent crossing, which are data, so an upset there can change the count of that
 crossing together with its words and nothing beyond it.
 
-Every control flop is held in three copies, and each copy is rewritten at every
-clock edge from its own majority voter, so a single upset is outvoted at once
+Every control flop is held in three copies. Each copy holds its value through
+its own majority voter, and a write or a state step loads all three copies from
+logic driven by the voted value, so a single upset is outvoted at once
 and repaired at the next edge. The copies agree again within one cycle. A write
 replaces all three copies. Where a control signal can be decoded from the voted
 phase (the load enables of the pipeline stages), it is decoded and not stored.
@@ -664,9 +707,8 @@ commands and link mask taken with a crossing, and the per-link error flags, are
 triplicated because they update the misalignment state and the link counters
 beyond the crossing. The test-pattern flag of the crossing is taken with them,
 because it comes from configuration and not from the link words. The delay
-lines and the captured link words stay data, because a single upset in a word
-shows as a parity error of that link in one crossing, which leaves the
-misalignment state alone.
+lines and the captured link words stay data although they feed the link
+counters, as listed under the exceptions below.
 
 The comparison of the copies raises at most one correction event per cycle and
 group. Each event is counted a fixed number of cycles after the cycle in which
@@ -684,12 +726,13 @@ REG       control-space registers, counters and the I2C pointer, shift and read
           registers and holding register
 CTL       phase copies, strobe and command decisions, BC and fill counters, lock, I2C
           pin synchronizers, filters and FSM, the crossing fields, error flags and
-          misalignment state of aa_rx, output valid, and the control state of every
-          pipeline unit
+          misalignment state of aa_rx, the late-slot flag, and the control state of
+          every pipeline unit
 ========  ===============================================================================
 
-The three copies of the phase register are also brought out one by one
-(``phase_copy`` of aa_ctl), so that a unit can vote them once per copy and
+The three copies of the phase register, the lock flag and the late-slot flag
+are also brought out one by one (``phase_copy``, ``locked_copy`` and
+``late_slot_copy`` of aa_ctl), so that a unit can vote them once per copy and
 decode per-copy enables from its own vote.
 
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
@@ -703,7 +746,8 @@ with each other.
 Exceptions
 ^^^^^^^^^^
 
-Three kinds of control flop are held once or are not compared.
+Four kinds of flop that affect control state are held once or are not
+compared.
 
 .. list-table::
    :header-rows: 1
@@ -720,6 +764,14 @@ Three kinds of control flop are held once or are not compared.
        resolve a pin edge one cycle apart. Each copy is reloaded from the pin at
        every edge, so an upset there is outvoted and gone after one cycle, but it
        is not counted.
+   * - link delay lines and captured link words of aa_rx
+     - Held once as data, because triplicating twelve delay lines of eight
+       32-bit words would triple the largest flop group outside the banks. A
+       single upset in a word shows as a parity error of that link in one
+       crossing. The link's cells are zero for that crossing, ``CNT_LINK`` of
+       the link counts one and its bit in ``LINK_ERR_STICKY`` is set. The
+       misalignment state is left alone, because a word with a parity error
+       never updates it.
    * - reset synchronizers
      - One per reset tree, each of two chains that must both be set, as
        described above. An upset there is masked and not counted.
