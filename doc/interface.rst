@@ -443,7 +443,9 @@ An upset in one phase copy is therefore outvoted in every decoder and spoils no
 output copy, and a glitch in one decoder spoils only its own copy. Copy *k* also
 resets its staging copy and output register from its own vote of the three
 reset trees. Between loads each output register is rewritten from its own
-majority of the three output registers.
+majority of the three output registers. Every vote of a copy and the two port
+votes are kept cells (aa_vote), so synthesis cannot share one voter among the
+copies.
 
 ======================  =====================  ===========================================
 Register                Loads at the end of    From

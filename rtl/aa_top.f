@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/aa_tmr_copy.v
+rtl/common/aa_vote.v
 rtl/common/aa_tmr_reg.v
 rtl/common/aa_sync.v
 rtl/common/aa_reset_chain.v

@@ -88,9 +88,7 @@ module aa_out (
   wire [              `AA_OUT_W-1:0] packed_words;
 
   // Output copies and vote
-  wire [              `AA_OUT_W-1:0] word0;
-  wire [              `AA_OUT_W-1:0] word1;
-  wire [              `AA_OUT_W-1:0] word2;
+  wire [   NUM_COPIES*`AA_OUT_W-1:0] words;
   wire [             NUM_COPIES-1:0] valid_terms;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
@@ -225,57 +223,63 @@ module aa_out (
   // one phase copy disturbs none. A decode of the raw phase copy would let that
   // upset spoil one output copy while a glitch spoils another. Each copy also
   // votes the three reset trees on its own, so a pulse on one tree clears no
-  // copy and a glitch on one copy's reset clears that copy only.
+  // copy and a glitch on one copy's reset clears that copy only. Every vote is
+  // a kept aa_vote cell, because synthesis would otherwise find the per-copy
+  // votes equal and share one cell among the three copies.
   genvar copy;
   generate
     for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
       localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
       localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
-      wire [`AA_PHASE_W-1:0] phase_own;
-      wire [`AA_PHASE_W-1:0] phase_other_a;
-      wire [`AA_PHASE_W-1:0] phase_other_b;
+      localparam integer OTHER_A = (copy + 1) % NUM_COPIES;
+      localparam integer OTHER_B = (copy + 2) % NUM_COPIES;
       wire [`AA_PHASE_W-1:0] own_phase;
-      wire                   locked_own;
-      wire                   locked_other_a;
-      wire                   locked_other_b;
       wire                   own_locked;
-      wire                   late_own;
-      wire                   late_other_a;
-      wire                   late_other_b;
       wire                   own_late_slot;
       wire                   copy_reset;
       wire                   stage_load;
       wire                   word_load;
       wire                   valid_term;
-      wire [  `AA_OUT_W-1:0] other_a;
-      wire [  `AA_OUT_W-1:0] other_b;
       wire [  `AA_OUT_W-1:0] word_voted;
       reg  [  `AA_OUT_W-1:0] stage_reg;
       reg  [  `AA_OUT_W-1:0] word_reg;
 
-      // Vote the phase copies, written around the own copy so that synthesis
-      // keeps three voters
-      assign phase_own = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
-      assign phase_other_a = phase_copy[`AA_PHASE_W*((copy+1)%NUM_COPIES)+:`AA_PHASE_W];
-      assign phase_other_b = phase_copy[`AA_PHASE_W*((copy+2)%NUM_COPIES)+:`AA_PHASE_W];
-      assign own_phase = (phase_own & (phase_other_a | phase_other_b)) |
-                         (phase_other_a & phase_other_b);
+      // Vote the phase, lock, late-slot and reset copies
+      aa_vote #(
+          .WIDTH(`AA_PHASE_W)
+      ) u_phase_vote (
+          .own    (phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W]),
+          .other_a(phase_copy[`AA_PHASE_W*OTHER_A+:`AA_PHASE_W]),
+          .other_b(phase_copy[`AA_PHASE_W*OTHER_B+:`AA_PHASE_W]),
+          .q      (own_phase)
+      );
 
-      // Vote the lock and late-slot copies the same way
-      assign locked_own = locked_copy[copy];
-      assign locked_other_a = locked_copy[(copy+1)%NUM_COPIES];
-      assign locked_other_b = locked_copy[(copy+2)%NUM_COPIES];
-      assign own_locked = (locked_own & (locked_other_a | locked_other_b)) |
-                          (locked_other_a & locked_other_b);
-      assign late_own = late_slot_copy[copy];
-      assign late_other_a = late_slot_copy[(copy+1)%NUM_COPIES];
-      assign late_other_b = late_slot_copy[(copy+2)%NUM_COPIES];
-      assign own_late_slot = (late_own & (late_other_a | late_other_b)) |
-                             (late_other_a & late_other_b);
+      aa_vote #(
+          .WIDTH(1)
+      ) u_locked_vote (
+          .own    (locked_copy[copy]),
+          .other_a(locked_copy[OTHER_A]),
+          .other_b(locked_copy[OTHER_B]),
+          .q      (own_locked)
+      );
 
-      assign copy_reset = (rst_tree[copy] & (rst_tree[(copy+1)%NUM_COPIES] |
-                                             rst_tree[(copy+2)%NUM_COPIES])) |
-                          (rst_tree[(copy+1)%NUM_COPIES] & rst_tree[(copy+2)%NUM_COPIES]);
+      aa_vote #(
+          .WIDTH(1)
+      ) u_late_vote (
+          .own    (late_slot_copy[copy]),
+          .other_a(late_slot_copy[OTHER_A]),
+          .other_b(late_slot_copy[OTHER_B]),
+          .q      (own_late_slot)
+      );
+
+      aa_vote #(
+          .WIDTH(1)
+      ) u_reset_vote (
+          .own    (rst_tree[copy]),
+          .other_a(rst_tree[OTHER_A]),
+          .other_b(rst_tree[OTHER_B]),
+          .q      (copy_reset)
+      );
 
       assign stage_load = (own_phase == PH_STAGE);
       assign word_load = (own_phase == PH_OUTREG);
@@ -296,11 +300,15 @@ module aa_out (
 
       // Rewrite the copy from its own voter between loads, so a copy spoiled
       // by a glitch is repaired at the next edge instead of waiting a crossing
-      // for a second glitch on another copy. Each voter is written around its
-      // own copy, which keeps synthesis from merging the three voters.
-      assign other_a = (copy == 0) ? word1 : (copy == 1) ? word2 : word0;
-      assign other_b = (copy == 0) ? word2 : (copy == 1) ? word0 : word1;
-      assign word_voted = (word_reg & (other_a | other_b)) | (other_a & other_b);
+      // for a second glitch on another copy
+      aa_vote #(
+          .WIDTH(`AA_OUT_W)
+      ) u_word_vote (
+          .own    (word_reg),
+          .other_a(words[`AA_OUT_W*OTHER_A+:`AA_OUT_W]),
+          .other_b(words[`AA_OUT_W*OTHER_B+:`AA_OUT_W]),
+          .q      (word_voted)
+      );
 
       always @(posedge clk) begin
         if (copy_reset) begin
@@ -311,15 +319,30 @@ module aa_out (
           word_reg <= word_voted;
         end
       end
+
+      assign words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg;
     end
   endgenerate
 
-  assign word0 = g_copy[0].word_reg;
-  assign word1 = g_copy[1].word_reg;
-  assign word2 = g_copy[2].word_reg;
-  assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
-  assign m_valid = (valid_terms[0] & valid_terms[1]) | (valid_terms[1] & valid_terms[2]) |
-                   (valid_terms[0] & valid_terms[2]);
+  // Vote the port. The inputs are taken in an order that no copy uses, so
+  // that synthesis cannot merge the port voter with a copy's own voter.
+  aa_vote #(
+      .WIDTH(`AA_OUT_W)
+  ) u_data_vote (
+      .own    (words[0+:`AA_OUT_W]),
+      .other_a(words[2*`AA_OUT_W+:`AA_OUT_W]),
+      .other_b(words[`AA_OUT_W+:`AA_OUT_W]),
+      .q      (m_data)
+  );
+
+  aa_vote #(
+      .WIDTH(1)
+  ) u_valid_vote (
+      .own    (valid_terms[0]),
+      .other_a(valid_terms[2]),
+      .other_b(valid_terms[1]),
+      .q      (m_valid)
+  );
 
   // Report the sent crossing to the counters from the voted header
   assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
