@@ -727,9 +727,10 @@ reach aa_ctl adds those levels.
 ========  ===============================================================================
 Group     Contents
 ========  ===============================================================================
-WTS       both banks, the bank-write holding register, swap and bank-history state
-REG       control-space registers, counters and the I2C pointer, shift and read
-          registers and holding register
+WTS       both banks, the bank-write holding register, swap and bank-history state,
+          and the request, decision, read and response registers of bank access
+REG       control-space registers, counters, the counter snapshot register and the
+          I2C pointer, shift and read registers and holding register
 CTL       phase copies, strobe and command decisions, BC and fill counters, lock, I2C
           pin synchronizers, filters and FSM, the crossing fields, error flags and
           misalignment state of aa_rx, the late-slot flag, and the control state of
