@@ -581,7 +581,7 @@ top-level build, so every top-level test runs it:
 =========================================================================  ===============================
 Property                                                                   Checker
 =========================================================================  ===============================
-vote, repair within one cycle, one event each within two cycles            ``dv/bind/aa_tmr_reg_prop.sv``
+vote, every copy load, one event two cycles after each disagreement        ``dv/bind/aa_tmr_reg_prop.sv``
 ownership, balance, sums against the ring labels                           ``dv/bind/aa_clus_prop.sv``
 header, reference order, kept clusters first, none lost or doubled         ``dv/bind/aa_out_prop.sv``
 bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
@@ -592,10 +592,7 @@ The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the
 specification flushes those crossings. The bank checker instead checks every
 reader whose crossing started after the last phase jump, as the proof does.
-The aa_tmr_reg checker does not require an event for a disagreement in a cycle
-with a write, because the specification leaves that count open, and it accepts
-one extra event when the testbench upsets the comparison path itself. The
-crossing slot checker works from the ports of aa_top and its own model of the
+The crossing slot checker works from the ports of aa_top and its own model of the
 reset synchronizers, so a synchronizer upset does not reach it. The aa_clus
 checker takes the crossing total as the sum of the cell energies, as aa_cal
 sends it, so a bench that drives another total fails it.
@@ -612,3 +609,56 @@ crossings with one upset and one glitch each. ``top_relock_bank`` relocks from
 every old phase, so the bank and slot checkers saw every relock case there.
 After the merge of the per-copy phase vote in aa_out, ``top_relock_bank`` was
 run again on a new build and passed with no checker firing.
+
+Register property checker
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The aa_tmr_reg checker must hold for every upset pattern that the fault model
+allows, which includes two upsets in consecutive cycles across a crossing
+boundary. It therefore keeps no running balance of owed events. Instead it
+takes each copy, the first comparison stage and ``mismatch`` one picosecond
+after every edge. The difference to the value seen at the next edge is the
+upset that the testbench put there, because every injection of the testbench
+lands later in the cycle. Note that an injection in the first picosecond of a
+cycle would be taken for the loaded value and fail ``p_repair``.
+
+============  ===============================================================================
+Property      Rule, checked in every cycle from the first full reset on
+============  ===============================================================================
+p_vote        where two copies agree, the voted output equals them
+p_repair      every copy loads its own vote, the written bits or, while its reset tree is
+              asserted, the reset value
+p_agree       the loaded copies agree, unless one reset tree acted alone in the cycle before
+p_counted     ``mismatch`` equals the disagreement of the copies two cycles earlier
+============  ===============================================================================
+
+``p_counted`` has two exceptions, both from the specification. A
+disagreement in a cycle with a write may go uncounted, and an upset of the
+first comparison stage in the cycle before, or of the ``mismatch`` stage in the
+same cycle, may add or drop the one event it carries. The checker excuses the
+comparison path only when it has seen that stage change inside a cycle, so a
+missed or extra event without such an upset always fails. Because every rule
+compares one cycle with the one before, a miss fires once and the checker
+goes on checking.
+
+``make run-tmr_prop`` (the unit test ``tmr_prop``) drives aa_tmr_reg with
+three bits, once with one write enable and once with one per bit, and the
+checker bound. It upsets the cell in pairs one, two and three cycles apart: a
+copy followed by another copy, by the same copy and bit, by a pulse on one
+reset tree and by either comparison stage, a reset tree pulse followed by a
+comparison stage, another tree or the same copy, a comparison stage followed by
+a copy, and a copy upset in a cycle with a write. No other copy is upset in the
+cycle after a tree pulse, because two copies would then be wrong. The bench
+also checks the voted value after every pair, that the checker is armed and
+that events were raised.
+
+``make tmr_prop-faults`` runs the same bench on copies of the cell with three
+deliberate test bugs and fails unless each is caught by its property:
+
+=============  ==========================================================  ===========
+File           Deliberate test bug                                         Caught by
+=============  ==========================================================  ===========
+aa_tmr_copy.v  a copy refreshes from itself instead of its vote            p_repair
+aa_tmr_reg.v   the comparison leaves out copy 2                            p_counted
+aa_tmr_reg.v   the output is copy 0 instead of the vote                    p_vote
+=============  ==========================================================  ===========

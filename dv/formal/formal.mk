@@ -22,3 +22,9 @@ run-tmr_prop:
 	$(VERILATOR) $(TMR_PROP_FLAGS) --top-module aa_tmr_reg_tb -Mdir $(TMR_PROP_DIR) -o tb $(TMR_PROP_SRC)
 	@echo "tmr_prop: running"
 	$(TMR_PROP_DIR)/tb +verilator+rand+reset+2 +verilator+seed+7
+
+# Deliberate test bugs in copies of the protection cell, each of which the
+# checker must catch
+.PHONY: tmr_prop-faults
+tmr_prop-faults:
+	dv/formal/tmr_prop_faults.sh
