@@ -40,6 +40,8 @@ module aa_ctl_phase_fm (
   wire [`AA_PHASE_W-1:0] phase;
   wire [3*`AA_PHASE_W-1:0] phase_copy;
   wire locked;
+  wire [2:0] locked_copy;
+  wire [2:0] late_slot_copy;
   wire bc_synced;
   wire fill_done;
   wire [`AA_BC_W-1:0] xs_bc;
@@ -63,6 +65,8 @@ module aa_ctl_phase_fm (
       .phase            (phase),
       .phase_copy       (phase_copy),
       .locked           (locked),
+      .locked_copy      (locked_copy),
+      .late_slot_copy   (late_slot_copy),
       .bc_synced        (bc_synced),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
@@ -83,14 +87,14 @@ module aa_ctl_phase_fm (
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
   wire [13:0] out_evt_clusters;
-  wire out_upset;
 
   aa_out u_out (
       .clk             (clk),
       .rst_tree        (in_reset ? 3'b111 : 3'b000),
       .phase           (phase),
       .phase_copy      (phase_copy),
-      .locked          (locked),
+      .locked_copy     (locked_copy),
+      .late_slot_copy  (late_slot_copy),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),
       .exp_quality     (exp_quality),
@@ -107,8 +111,7 @@ module aa_ctl_phase_fm (
       .m_valid         (m_valid),
       .out_evt_valid   (out_evt_valid),
       .out_evt_crossing(out_evt_crossing),
-      .out_evt_clusters(out_evt_clusters),
-      .out_upset       (out_upset)
+      .out_evt_clusters(out_evt_clusters)
   );
 
   // Reference lock and phase as the specification examines each strobe. The phase seen

@@ -98,14 +98,14 @@ module aa_out_fm (
   wire evt_valid;
   wire [1:0] evt_crossing;
   wire [13:0] evt_clusters;
-  wire out_upset;
 
   aa_out u_out (
       .clk             (clk),
       .rst_tree        ((cycle < FIRST_CYCLE + RESET_CYCLES) ? 3'b111 : 3'b000),
       .phase           (phase),
       .phase_copy      ({3{phase}}),
-      .locked          (1'b1),
+      .locked_copy     (3'b111),
+      .late_slot_copy  (3'b000),
       .fill_done       (in_fill ? fill_done : any_fill),
       .exp_energy      (exp_energy),
       .exp_quality     (exp_quality),
@@ -122,8 +122,7 @@ module aa_out_fm (
       .m_valid         (m_valid),
       .out_evt_valid   (evt_valid),
       .out_evt_crossing(evt_crossing),
-      .out_evt_clusters(evt_clusters),
-      .out_upset       (out_upset)
+      .out_evt_clusters(evt_clusters)
   );
 
   // Cluster words and the kept set, formed from the field tables
