@@ -632,14 +632,16 @@ p_agree       the loaded copies agree, unless one reset tree acted alone in the 
 p_counted     ``mismatch`` equals the disagreement of the copies two cycles earlier
 ============  ===============================================================================
 
-``p_counted`` has two exceptions, both from the specification. A
-disagreement in a cycle with a write may go uncounted, and an upset of the
-first comparison stage in the cycle before, or of the ``mismatch`` stage in the
-same cycle, may add or drop the one event it carries. The checker excuses the
-comparison path only when it has seen that stage change inside a cycle, so a
-missed or extra event without such an upset always fails. Because every rule
-compares one cycle with the one before, a miss fires once and the checker
-goes on checking.
+``p_counted`` has three exceptions, all from the specification. A
+disagreement in a cycle with a write may go uncounted, and so may one followed
+by a full reset within two cycles, because the reset clears the counters. An
+upset of the first comparison stage in the cycle before, or of the
+``mismatch`` stage in the same cycle, may add or drop the one event it
+carries. The checker excuses the comparison path only when it has seen that
+stage change inside a cycle. An extra event without such an upset therefore
+always fails, and so does a missed one outside a write or a reset. Because
+every rule compares one cycle with the one before, a miss fires once and the
+checker goes on checking.
 
 ``make run-tmr_prop`` (the unit test ``tmr_prop``) drives aa_tmr_reg with
 three bits, once with one write enable and once with one per bit, and the

@@ -60,6 +60,7 @@ module aa_tmr_reg_prop #(
   logic                   partial_reset_reg;
   logic [        LAG-1:0] disagree_history;
   logic [        LAG-1:0] written_history;
+  logic [        LAG-1:0] reset_history;
   logic                   compare_upset_reg;
   logic                   reset_seen;
   logic [            2:0] edges;
@@ -76,6 +77,7 @@ module aa_tmr_reg_prop #(
     partial_reset_reg <= partial_reset;
     disagree_history  <= {disagree_history[LAG-2:0], disagree};
     written_history   <= {written_history[LAG-2:0], written};
+    reset_history     <= {reset_history[LAG-2:0], full_reset};
     compare_upset_reg <= compare_any != compare_loaded;
     if (full_reset) reset_seen <= 1'b1;
     if (edges != 3'd7) edges <= edges + 3'd1;
@@ -85,11 +87,13 @@ module aa_tmr_reg_prop #(
   logic checking;
   logic event_owed;
   logic event_optional;
+  logic event_cleared;
   logic event_upset;
 
   assign checking       = reset_seen && (edges > 3'(LAG));
   assign event_owed     = disagree_history[LAG-1];
   assign event_optional = disagree_history[LAG-1] && written_history[LAG-1];
+  assign event_cleared  = |reset_history;
   assign event_upset    = compare_upset_reg || (mismatch != mismatch_loaded);
 
   // Two agreeing copies decide the output at once
@@ -110,10 +114,11 @@ module aa_tmr_reg_prop #(
 
   // Every disagreeing cycle raises exactly one event LAG cycles later. A write in that cycle
   // may hide the event, and an upset of the comparison path may add or drop the one event it
-  // carries.
+  // carries. A full reset since that cycle may drop the event, because the counters are
+  // cleared then, so the check holds whether or not the comparison stages are reset.
   p_counted :
   assert property (@(posedge clk) disable iff (!checking)
-      event_upset || (mismatch == event_owed) || (event_optional && !mismatch));
+      event_upset || (mismatch == event_owed) || ((event_optional || event_cleared) && !mismatch));
 
 endmodule
 
