@@ -654,6 +654,15 @@ cycle after a tree pulse, because two copies would then be wrong. The bench
 also checks the voted value after every pair, that the checker is armed and
 that events were raised.
 
+The checker was run in one top-level build, on the RTL before the per-copy
+``m_valid`` decode of aa_out, with ``top_campaign`` (3,000 crossings with
+1,732 copy upsets and 1,238 upsets of the disagreement path), ``top_upset_flops``
+(5,109 flips), ``top_resets``, ``top_campaign_vote``, ``top_cover_upset_write``,
+``top_relock_bank``, ``top_swaps``, ``top_counters`` and ``top_strobe``. All
+nine passed and the checker never fired. The reset exception of ``p_counted``
+was added after these runs. It can only pass more cycles, so the runs were not
+repeated for it.
+
 ``make tmr_prop-faults`` runs the same bench on copies of the cell with three
 deliberate test bugs and fails unless each is caught by its property:
 
