@@ -7,7 +7,7 @@ abc pdr
 
 [script]
 verilog_defaults -add -formal -I rtl/common
-read_verilog rtl/common/aa_tmr_copy.v rtl/common/aa_tmr_reg.v rtl/common/aa_or_tree.v
+read_verilog rtl/common/aa_tmr_copy.v rtl/common/aa_vote.v rtl/common/aa_tmr_reg.v rtl/common/aa_or_tree.v
 read_verilog rtl/ctl/aa_ctl_phase.v rtl/out/aa_out.v
 read_verilog -sv dv/formal/aa_ctl_phase_fm.sv
 prep -top aa_ctl_phase_fm
