@@ -1109,6 +1109,77 @@ module aa_ctl_tb;
     $asserton(0, u_out.u_out_chk);
   endtask
 
+  // Disturb SCL in the acknowledge slot of a write byte, after the target has taken the
+  // acknowledge rise and before the fall that starts the next byte. A spike one cycle
+  // shorter than the filter and single copy upsets of the SCL filter, synchronizer and
+  // bit counter must leave the transfer as it was.
+  localparam int SPIKE_START = 40;
+  localparam int SPIKE_KINDS = 6;
+
+  task automatic ack_slot_disturbed(int kind, output bit ack);
+    bit level;
+    wait_cycles(HALF / 2);
+    sda_low = 1'b0;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(SPIKE_START);
+    case (kind)
+      0: begin
+        scl_low = 1'b1;
+        wait_cycles(`AA_I2C_FILTER - 1);
+        scl_low = 1'b0;
+      end
+      1: begin
+        u_dut.u_i2c.u_scl.u_level.u_copy1.value_reg = 1'b0;
+        ref_model.upset(2);
+      end
+      2: begin
+        u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy2.value_reg = 1'b0;
+        ref_model.upset(2);
+      end
+      3: u_dut.u_i2c.u_scl.u_sync.sample_reg[0] = 1'b0;
+      4: begin
+        u_dut.u_i2c.u_bit.u_copy0.value_reg = u_dut.u_i2c.u_bit.u_copy0.value_reg ^ 4'd1;
+        ref_model.upset(2);
+      end
+      default: begin
+        u_dut.u_i2c.u_scl.u_count.u_copy2.value_reg = 5'd31;
+        ref_model.upset(2);
+      end
+    endcase
+    while (cyc < eighth_rise + 3 * HALF) wait_cycles(1);
+    level = i2c_sda;
+    scl_low = 1'b1;
+    ack = !level;
+  endtask
+
+  task automatic test_scl_spikes();
+    bit ack;
+    bit [7:0] value;
+    $display("[%0d] test: SCL spike and filter upsets in the acknowledge slot", cyc);
+    i2c_address(`AA_ADDR_LINK_DELAY + 2, ack);
+    if (!ack) fail("address phase of the spiked write not acknowledged");
+    for (int kind = 0; kind < SPIKE_KINDS; kind++) begin
+      value = 8'(kind + 2);
+      $display("[%0d] acknowledge slot disturbance %0d", cyc, kind);
+      for (int i = 7; i >= 1; i--) i2c_bit_out(value[i]);
+      wait_cycles(HALF / 2);
+      sda_low = !value[0];
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      eighth_rise = cyc;
+      pending.push_back('{data_pointer, value, cyc + COMMIT_CYCLES + 1});
+      wait_cycles(HALF);
+      scl_low = 1'b1;
+      ack_slot_disturbed(kind, ack);
+      if (!ack) fail($sformatf("byte %0d of the spiked write not acknowledged", kind));
+      data_pointer = (data_pointer + 1) & 'hFFFF;
+    end
+    i2c_stop();
+    check_read(`AA_ADDR_LINK_DELAY, 12);
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after SCL disturbances");
+  endtask
+
   task automatic test_packing();
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
@@ -1222,6 +1293,7 @@ module aa_ctl_tb;
     test_register_upset();
     test_relock_edges();
     test_control_upsets();
+    test_scl_spikes();
     test_packing();
     test_staging();
     test_saturation_and_clear();
