@@ -502,11 +502,10 @@ package aa_ctl_ref_pkg;
 
       if (addr >= ADDR_LINK_DELAY && addr < ADDR_LINK_DELAY + NUM_LINKS)
         return {5'd0, link_delay[addr-ADDR_LINK_DELAY]};
-      // Show the offset as aa_rx gives it. aa_rx zeroes the offset of an aligned link, and the
-      // register is not required to repeat that.
+      // The offset of an aligned link reads zero
       if (addr >= ADDR_MISALIGN && addr < ADDR_MISALIGN + NUM_LINKS) begin
         int link = addr - ADDR_MISALIGN;
-        return {misaligned[link], 4'd0, offset[3*link+:3]};
+        return {misaligned[link], 4'd0, misaligned[link] ? offset[3*link+:3] : 3'd0};
       end
       if (addr == ADDR_LINK_ERR_STICKY) return link_err_sticky[7:0];
       if (addr == ADDR_LINK_ERR_STICKY + 1) return {4'd0, link_err_sticky[11:8]};

@@ -69,7 +69,6 @@ module aa_ctl_tb;
   logic out_evt_valid_in = 1'b0;
   logic [1:0] out_evt_crossing_in = '0;
   logic [13:0] out_evt_clusters_in = '0;
-  logic out_upset_in = 1'b0;
   logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
 
   // Output-packing stimulus
@@ -97,6 +96,8 @@ module aa_ctl_tb;
   wire [`AA_PHASE_W-1:0] phase;
   wire [3*`AA_PHASE_W-1:0] phase_copy;
   wire locked;
+  wire [2:0] locked_copy;
+  wire [2:0] late_slot_copy;
   wire fill_done;
   wire [`AA_BC_W-1:0] xs_bc;
   wire xs_bc_synced;
@@ -120,7 +121,6 @@ module aa_ctl_tb;
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
   wire [13:0] out_evt_clusters;
-  wire out_upset;
 
   aa_ctl #(
       .I2C_ADDR(DEVICE)
@@ -134,7 +134,8 @@ module aa_ctl_tb;
       .i2c_sda_oe       (i2c_sda_oe),
       .phase            (phase),
       .phase_copy       (phase_copy),
-      .locked           (locked),
+      .locked_copy      (locked_copy),
+      .late_slot_copy   (late_slot_copy),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
       .xs_bc_synced     (xs_bc_synced),
@@ -170,7 +171,6 @@ module aa_ctl_tb;
       .out_evt_valid    (out_evt_valid_in),
       .out_evt_crossing (out_evt_crossing_in),
       .out_evt_clusters (out_evt_clusters_in),
-      .out_upset        (out_upset_in),
       .pipe_upset       (pipe_upset_in)
   );
 
@@ -179,7 +179,8 @@ module aa_ctl_tb;
       .rst_tree        ({3{rst}}),
       .phase           (phase),
       .phase_copy      (phase_copy),
-      .locked          (locked),
+      .locked_copy     (locked_copy),
+      .late_slot_copy  (late_slot_copy),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),
       .exp_quality     (exp_quality),
@@ -196,9 +197,11 @@ module aa_ctl_tb;
       .m_valid         (m_valid),
       .out_evt_valid   (out_evt_valid),
       .out_evt_crossing(out_evt_crossing),
-      .out_evt_clusters(out_evt_clusters),
-      .out_upset       (out_upset)
+      .out_evt_clusters(out_evt_clusters)
   );
+
+  assign locked = (locked_copy[0] & locked_copy[1]) | (locked_copy[1] & locked_copy[2]) |
+                  (locked_copy[0] & locked_copy[2]);
 
   // Reference model and the bench's crossing grid
 
@@ -315,7 +318,7 @@ module aa_ctl_tb;
       end
       if (out_evt_valid_in) ref_model.out_event(out_evt_crossing_in, out_evt_clusters_in);
       if (wts_upset) ref_model.upset(0);
-      if (rx_upset || out_upset_in || (|pipe_upset_in)) ref_model.upset(2);
+      if (rx_upset || (|pipe_upset_in)) ref_model.upset(2);
 
       // Writes that commit at the next edge, after its events so that a clear wins
       while (pending.size() > 0 && pending[0].cycle <= c + 1) begin
@@ -729,6 +732,10 @@ module aa_ctl_tb;
     $display("[%0d] test: misalignment status", cyc);
     rx_misaligned = 12'h801;
     rx_offset = 36'h5_0000_0003;
+    check_read(`AA_ADDR_MISALIGN, 12);
+
+    // Offsets held for aligned links must read as zero
+    rx_offset = 36'h5_7654_3213;
     check_read(`AA_ADDR_MISALIGN, 12);
     rx_misaligned = '0;
     rx_offset = '0;
