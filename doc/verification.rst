@@ -112,8 +112,13 @@ top_relock_bank     relocks that move the phase next to armed swaps, with a     
                     different weight set in each bank                           relock
 top_cover_upset\_   one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
 write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
-                    commits that weight's I2C write, 24 writes, each read
+                    commits that weight's I2C write, 30 writes, each read
                     back, then a swap to bank B and 200 shower crossings
+top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          each thin control cover point at
+                    missing strobes, a relock at every other phase and ten      least ten times, the late slot
+                    in all at phase 13, ten bank writes refused because the     after a relock at phase 13
+                    bank is active and ten because a swap is armed, ten
+                    armed swaps with a resync at phase 0 or at another phase
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -223,6 +228,8 @@ Command                    Effect
 ``make coverage-clean``    drops the data, so that the next ``make coverage``
                            runs the list again
 ``make test COVERAGE=1``   runs the test list instrumented, as CI does
+``make coverage-reach``    proves that the one missed branch cannot be reached,
+                           outside CI
 =========================  =====================================================
 
 The top-level binary is rebuilt whenever ``COVERAGE`` changes, so an
@@ -242,14 +249,16 @@ assignments as well.
 ``make coverage`` fails when
 
 * lines or branches are below 90 percent,
-* a cover point below was not hit, or a point marked ``top`` was not hit by a
-  top-level test,
+* a cover point below was hit fewer than ten times, or a point marked ``top``
+  was hit fewer than ten times by the top-level tests,
 * a test left no data file and is not listed in ``dv/known_failing.txt``,
 * an exclusion matches no point, or an excluded point was reached,
 * a data line cannot be parsed, or a data file is older than the RTL or the
   cover modules.
 
-The model self-test is left out, because it compiles no RTL. A test that fails
+The model self-test is left out, because it compiles no RTL, and so is the
+property bench of the protection cell (``tmr_prop``), which is built without
+coverage because the unit benches already measure that cell. A test that fails
 stops with ``$fatal`` before Verilator writes its data, so a failing test adds
 nothing to the figures. You find every missed point in
 ``build/coverage/summary.txt`` and the annotated sources in
@@ -307,6 +316,8 @@ Cover point                               Bound to   Level  Condition
 ``cov_out_three_clusters``                aa_out     any    a valid header with three clusters
 ``cov_out_no_cluster``                    aa_out     any    a valid header with no cluster
 ``cov_out_quality_cut``                   aa_out     any    a valid header with a quality cut
+``cov_out_late_slot``                     aa_out     any    ``m_valid`` at a phase other than 0, the slot sent
+                                                            after a relock strobe at phase 13
 ``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
 ========================================  =========  =====  ===================================================
 
@@ -339,9 +350,20 @@ all       807 of 807      100.0   317 of 318       99.7
 
 The missed branch is the empty ``else`` of the SCL-rise test in
 ``rtl/ctl/aa_ctl_i2c.v`` (line 181), taken when SCL rises while the bit counter
-is past the acknowledge slot. The counter leaves that value at the next fall of
-SCL, so the branch needs two rises without a fall between them. It is not
-excluded, because no proof has checked that argument. aa_top has no
+is past the acknowledge slot. It cannot be reached. The counter takes that
+value at the acknowledge rise and leaves it at the next fall of the filtered
+SCL, and a START, a STOP, the enable going low or a move to the ignore state
+clears it as well. The spike filter accepts a rise only from a filtered low
+level, so its rises and falls come strictly in turn. ``make coverage-reach``
+proves this with SymbiYosys (``abc pdr``, unbounded) on aa_ctl_i2c alone, with
+both pins, the enable and the bank replies free and reset in the first cycle
+only. The proof injects no upsets. One upset cannot reach the branch either,
+because the synchronizer stages, the filter and the FSM are all voted, and the
+aa_tmr_reg proof shows that one upset never changes a voted value. The aa_ctl
+bench drives an SCL spike one cycle shorter than the filter, and single copy
+upsets of the SCL synchronizer, filter and bit counter, into the acknowledge
+slot of a write, and the branch stays at zero there too. The branch is not
+excluded, so the branch figure stays just below 100 percent. aa_top has no
 procedural code and so no point of its own.
 
 ====================================  ==========  ==========
@@ -380,7 +402,7 @@ Cost
 
 Instrumentation costs little at run time but much in the top-level build.
 Verilator registers every coverage point of every instance in one generated
-setup function (11,508 points for the top level), and gcc took about 21
+setup function, and gcc took about 21
 minutes to optimize the object that holds it, against about 2.5 minutes for
 the same object of a plain build. Instrumented builds therefore build their
 one-time setup code without optimization, while the simulation code keeps
@@ -388,6 +410,17 @@ one-time setup code without optimization, while the simulation code keeps
 later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
+
+Only the RTL is instrumented. The setup function of the instrumented top-level
+build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
+``rtl/``, and the 27 cover points. The testbench, the bound checkers and the
+cover modules carry no line or branch point, because ``dv/coverage/coverage.vlt``
+turns line coverage off for ``dv/``, and the model is C code that Verilator
+does not instrument. The extra build time is therefore spent on the RTL's own
+points, and narrowing the options further would drop RTL points. One
+instrumented top-level build (``make top-build COVERAGE=1 JOBS=2``, scan not
+included) took 1,305 s in a shared slot at a load average of 7 to 12, with a
+peak of 2.4 GB.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented

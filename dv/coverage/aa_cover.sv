@@ -194,9 +194,10 @@ endmodule
 
 // Output words at the port
 module aa_cover_out (
-    input logic                  clk,
-    input logic [`AA_OUT_W-1:0]  m_data,
-    input logic                  m_valid
+    input logic                   clk,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic [  `AA_OUT_W-1:0] m_data,
+    input logic                   m_valid
 );
   localparam int HDR_VALID = 19;
   localparam int HDR_NCLUS = 16;
@@ -208,6 +209,7 @@ module aa_cover_out (
   cov_out_three_clusters : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd3);
   cov_out_no_cluster : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd0);
   cov_out_quality_cut : cover property (@(posedge clk) sent && m_data[HDR_QCUT]);
+  cov_out_late_slot : cover property (@(posedge clk) m_valid && phase != '0);
 endmodule
 
 bind aa_cal aa_cover_cal u_cover_cal (.*);

@@ -4,10 +4,13 @@ COVERAGE       ?= 0
 COVERAGE_DIR   := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt dv/coverage/aa_cover.sv
 COVERAGE_MIN   := 90
+COVERAGE_HITS  := 10
 
-# The model self-test compiles no RTL, so it leaves no data
-COVERAGE_SKIP  := model
-COVERAGE_UNITS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
+# The model self-test compiles no RTL and the protection cell's property bench is built
+# without coverage, so neither leaves data. The list is expanded late, because fragments
+# read after this one still add to UNIT_TESTS.
+COVERAGE_SKIP  := model tmr_prop
+COVERAGE_UNITS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 
 # Instrument every bench and give each run its own data file
 # The file name is taken from TEST_NAME in the shell, which run_tests.sh sets for every
@@ -64,6 +67,7 @@ coverage-report:
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DIR)/data \
 	  --tests "$(COVERAGE_UNITS) $(TOP_TESTS)" --known dv/known_failing.txt \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --min $(COVERAGE_MIN) \
+	  --min-hits $(COVERAGE_HITS) \
 	  --sources "rtl dv/coverage/aa_cover.sv dv/coverage/coverage.vlt" \
 	  --summary $(COVERAGE_DIR)/summary.txt --annotate $(COVERAGE_DIR)/annotate
 

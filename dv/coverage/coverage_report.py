@@ -175,6 +175,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--min", type=float, required=True)
+    parser.add_argument("--min-hits", type=int, default=1)
     parser.add_argument("--summary", required=True)
     parser.add_argument("--annotate")
     parser.add_argument("--sources")
@@ -311,6 +312,11 @@ def main():
             fail(errors, f"cover point {name} was not hit")
         elif need_top and user_top.get(name, 0) == 0:
             fail(errors, f"cover point {name} was not hit by a top-level test")
+        elif (user_top if need_top else user).get(name, 0) < args.min_hits:
+            hits = (user_top if need_top else user).get(name, 0)
+            level = "by top-level tests " if need_top else ""
+            fail(errors, f"cover point {name} was hit {hits} times {level}"
+                 f"and needs {args.min_hits}")
     for name in sorted(set(user) - {name for name, _ in plan}):
         fail(errors, f"cover point {name} is in the data but not in the test plan")
 

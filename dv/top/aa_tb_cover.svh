@@ -1,6 +1,7 @@
 // Upset in a weight copy during its own I2C write
 
 localparam int COVER_WEIGHT_BITS = `AA_L1_N * `AA_L1_IN * `AA_WGT_W;
+localparam int COVER_REPEATS = 10;
 
 int cover_weight_copy[$];
 longint cover_commit_delay;
@@ -118,7 +119,7 @@ task automatic test_cover_upset_write();
   measure_commit(0);
 
   // Sweep the upset from one cycle before to one cycle after the commit edge
-  for (int k = 0; k < 24; k++) begin
+  for (int k = 0; k < 3 * COVER_REPEATS; k++) begin
     int weight = $urandom_range(`AA_L1_N * `AA_L1_IN - 1);
     int position = $urandom_range(`AA_WGT_W - 1);
     upset_during_write(weight, position, (k / 3) % 3, (k % 3) - 1);
@@ -145,3 +146,108 @@ task automatic test_cover_upset_write();
 endtask
 
 `AA_TB_TEST(cover_upset_write, 3000000)
+
+// Control corner cases, each repeated
+
+bit cover_active_bank;
+
+// Arm a swap and send it together with a resync, at phase 0 or at another phase
+task automatic swap_with_resync(int phase);
+  i2c_write_byte(int'(`AA_ADDR_CTRL), 1);
+  if (phase == 0) begin
+    $display("[%0d] armed swap with a resync at phase 0", cyc);
+    queue_crossing(0, '0, fcmd_word(0, 1, 0, 1), '0);
+    wait (directed_q.size() == 0);
+  end else begin
+    $display("[%0d] armed swap with a relock at phase %0d", cyc, phase);
+    relock_fcmd = fcmd_word(0, 1, 0, 1);
+    relock_phase = phase;
+    wait (relock_phase < 0);
+  end
+  cover_active_bank = ~cover_active_bank;
+  run_crossings(12);
+endtask
+
+// Write bytes that the bank rules refuse
+task automatic refused_writes(bit bank, string reason);
+  bit [7:0] data[$];
+  int base = bank ? int'(`AA_BANK_B_BASE) : int'(`AA_BANK_A_BASE);
+  $display("[%0d] %0d bank %s writes refused because %s", cyc, COVER_REPEATS, bank ? "B" : "A",
+           reason);
+  for (int k = 0; k < COVER_REPEATS; k++) data.push_back(8'($urandom_range(255)));
+  i2c_write(base + int'(`AA_OFS_L1W) + $urandom_range(64), data);
+endtask
+
+task automatic test_cover_control();
+  int value;
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  reader_check = 1;
+  preload_banks("random_s1", "random_s2");
+  wait_locked();
+  cover_active_bank = 1'b0;
+  run_crossings(12);
+
+  // Send swap commands while nothing is armed
+  $display("[%0d] %0d unarmed swaps", cyc, COVER_REPEATS);
+  for (int k = 0; k < COVER_REPEATS; k++) begin
+    queue_crossing(0, '0, fcmd_word(k % 2, 0, 0, 1), '0);
+    queue_crossing(0, '0, 8'h80, '0);
+  end
+  drain_directed();
+
+  // Send words with bad parity or a reserved bit, some of them carrying commands
+  $display("[%0d] %0d bad fast-command words", cyc, COVER_REPEATS);
+  for (int k = 0; k < COVER_REPEATS; k++) begin
+    bit [7:0] word = fcmd_word(k % 2, (k % 3) == 1, 0, (k % 4) == 3);
+    if (k % 2 == 0) word = word ^ 8'h80;
+    else word = (word | (8'h10 << (k % 3))) ^ 8'h80;
+    queue_crossing(0, '0, word, '0);
+    queue_crossing(0, '0, 8'h80, '0);
+  end
+  drain_directed();
+
+  // Leave out strobes at phase 0
+  $display("[%0d] %0d missing strobes", cyc, COVER_REPEATS);
+  missing_strobes = COVER_REPEATS;
+  run_crossings(COVER_REPEATS + 4);
+
+  // Relock at every other phase, then repeatedly at phase 13, whose output slot is sent late
+  for (int k = 1; k < XC + COVER_REPEATS - 1; k++) begin
+    int phase = (k < XC) ? k : XC - 1;
+    $display("[%0d] relock at phase %0d", cyc, phase);
+    relock_fcmd = fcmd_word(0, 1, 0, 0);
+    relock_phase = phase;
+    wait (relock_phase < 0);
+    run_crossings(12);
+  end
+
+  // Refuse writes to the active bank, and to the other bank while a swap is armed
+  refused_writes(cover_active_bank, "the bank is active");
+  i2c_write_byte(int'(`AA_ADDR_CTRL), 1);
+  refused_writes(~cover_active_bank, "a swap is armed");
+  queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+  wait (directed_q.size() == 0);
+  cover_active_bank = ~cover_active_bank;
+  run_crossings(12);
+
+  // Swap with a resync in the same command, alternating phase 0 and a relock
+  for (int k = 0; k < COVER_REPEATS; k++) swap_with_resync((k % 2) ? 1 + (3 * k) % 13 : 0);
+
+  // Read back the counters of these events, each compared with the model
+  read_counter(`AA_CNT_UNARMED, value);
+  $display("[%0d] CNT_UNARMED %0d", cyc, value);
+  read_counter(`AA_CNT_FCMD, value);
+  $display("[%0d] CNT_FCMD %0d", cyc, value);
+  read_counter(`AA_CNT_STROBE, value);
+  $display("[%0d] CNT_STROBE %0d", cyc, value);
+  read_counter(`AA_CNT_REFUSED, value);
+  $display("[%0d] CNT_REFUSED %0d", cyc, value);
+  read_counter(`AA_CNT_RESYNC, value);
+  $display("[%0d] CNT_RESYNC %0d", cyc, value);
+  read_counter(`AA_CNT_SWAP, value);
+  $display("[%0d] CNT_SWAP %0d", cyc, value);
+  check_status();
+endtask
+
+`AA_TB_TEST(cover_control, 4000000)
