@@ -397,6 +397,29 @@ cov_out_quality_cut                       51,730      38,577
 cov_tb_upset_on_write                          8           8
 ====================================  ==========  ==========
 
+The points hit fewer than ten times in that run were raised afterwards by
+``top_cover_control`` and by 30 instead of 24 writes in
+``top_cover_upset_write``. ``cov_out_late_slot`` was added for the late output
+slot after a relock at phase 13. Each test was run alone in an instrumented
+build (``make run-top_cover_control COVERAGE=1``, ``make
+run-top_cover_upset_write COVERAGE=1``), and both passed. Added to the counts
+above, every ``top`` point now has at least ten top-level hits and every other
+point at least ten hits. The whole instrumented list has not been run again.
+
+====================================  ==========  =================================
+Cover point                           Hits        Test
+====================================  ==========  =================================
+cov_ctl_swap_with_resync                      10  top_cover_control
+cov_ctl_swap_executed                         12  top_cover_control
+cov_ctl_unarmed_swap                          10  top_cover_control
+cov_ctl_bank_write_refused                    20  top_cover_control
+cov_ctl_relock                                27  top_cover_control
+cov_ctl_missing_strobe                        10  top_cover_control
+cov_ctl_bad_fast_command                      10  top_cover_control
+cov_out_late_slot                             10  top_cover_control
+cov_tb_upset_on_write                         10  top_cover_upset_write
+====================================  ==========  =================================
+
 Cost
 ^^^^
 
