@@ -69,7 +69,6 @@ module aa_ctl_tb;
   logic out_evt_valid_in = 1'b0;
   logic [1:0] out_evt_crossing_in = '0;
   logic [13:0] out_evt_clusters_in = '0;
-  logic out_upset_in = 1'b0;
   logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
 
   // Output-packing stimulus
@@ -97,6 +96,8 @@ module aa_ctl_tb;
   wire [`AA_PHASE_W-1:0] phase;
   wire [3*`AA_PHASE_W-1:0] phase_copy;
   wire locked;
+  wire [2:0] locked_copy;
+  wire [2:0] late_slot_copy;
   wire fill_done;
   wire [`AA_BC_W-1:0] xs_bc;
   wire xs_bc_synced;
@@ -120,7 +121,6 @@ module aa_ctl_tb;
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
   wire [13:0] out_evt_clusters;
-  wire out_upset;
 
   aa_ctl #(
       .I2C_ADDR(DEVICE)
@@ -134,7 +134,8 @@ module aa_ctl_tb;
       .i2c_sda_oe       (i2c_sda_oe),
       .phase            (phase),
       .phase_copy       (phase_copy),
-      .locked           (locked),
+      .locked_copy      (locked_copy),
+      .late_slot_copy   (late_slot_copy),
       .fill_done        (fill_done),
       .xs_bc            (xs_bc),
       .xs_bc_synced     (xs_bc_synced),
@@ -170,7 +171,6 @@ module aa_ctl_tb;
       .out_evt_valid    (out_evt_valid_in),
       .out_evt_crossing (out_evt_crossing_in),
       .out_evt_clusters (out_evt_clusters_in),
-      .out_upset        (out_upset_in),
       .pipe_upset       (pipe_upset_in)
   );
 
@@ -179,7 +179,8 @@ module aa_ctl_tb;
       .rst_tree        ({3{rst}}),
       .phase           (phase),
       .phase_copy      (phase_copy),
-      .locked          (locked),
+      .locked_copy     (locked_copy),
+      .late_slot_copy  (late_slot_copy),
       .fill_done       (fill_done),
       .exp_energy      (exp_energy),
       .exp_quality     (exp_quality),
@@ -196,9 +197,11 @@ module aa_ctl_tb;
       .m_valid         (m_valid),
       .out_evt_valid   (out_evt_valid),
       .out_evt_crossing(out_evt_crossing),
-      .out_evt_clusters(out_evt_clusters),
-      .out_upset       (out_upset)
+      .out_evt_clusters(out_evt_clusters)
   );
+
+  assign locked = (locked_copy[0] & locked_copy[1]) | (locked_copy[1] & locked_copy[2]) |
+                  (locked_copy[0] & locked_copy[2]);
 
   // Reference model and the bench's crossing grid
 
@@ -315,7 +318,7 @@ module aa_ctl_tb;
       end
       if (out_evt_valid_in) ref_model.out_event(out_evt_crossing_in, out_evt_clusters_in);
       if (wts_upset) ref_model.upset(0);
-      if (rx_upset || out_upset_in || (|pipe_upset_in)) ref_model.upset(2);
+      if (rx_upset || (|pipe_upset_in)) ref_model.upset(2);
 
       // Writes that commit at the next edge, after its events so that a clear wins
       while (pending.size() > 0 && pending[0].cycle <= c + 1) begin
@@ -730,6 +733,10 @@ module aa_ctl_tb;
     rx_misaligned = 12'h801;
     rx_offset = 36'h5_0000_0003;
     check_read(`AA_ADDR_MISALIGN, 12);
+
+    // Offsets held for aligned links must read as zero
+    rx_offset = 36'h5_7654_3213;
+    check_read(`AA_ADDR_MISALIGN, 12);
     rx_misaligned = '0;
     rx_offset = '0;
   endtask
@@ -1109,6 +1116,77 @@ module aa_ctl_tb;
     $asserton(0, u_out.u_out_chk);
   endtask
 
+  // Disturb SCL in the acknowledge slot of a write byte, after the target has taken the
+  // acknowledge rise and before the fall that starts the next byte. A spike one cycle
+  // shorter than the filter and single copy upsets of the SCL filter, synchronizer and
+  // bit counter must leave the transfer as it was.
+  localparam int SPIKE_START = 40;
+  localparam int SPIKE_KINDS = 6;
+
+  task automatic ack_slot_disturbed(int kind, output bit ack);
+    bit level;
+    wait_cycles(HALF / 2);
+    sda_low = 1'b0;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(SPIKE_START);
+    case (kind)
+      0: begin
+        scl_low = 1'b1;
+        wait_cycles(`AA_I2C_FILTER - 1);
+        scl_low = 1'b0;
+      end
+      1: begin
+        u_dut.u_i2c.u_scl.u_level.u_copy1.value_reg = 1'b0;
+        ref_model.upset(2);
+      end
+      2: begin
+        u_dut.u_i2c.u_scl.u_sync.u_stage.u_copy2.value_reg = 1'b0;
+        ref_model.upset(2);
+      end
+      3: u_dut.u_i2c.u_scl.u_sync.sample_reg[0] = 1'b0;
+      4: begin
+        u_dut.u_i2c.u_bit.u_copy0.value_reg = u_dut.u_i2c.u_bit.u_copy0.value_reg ^ 4'd1;
+        ref_model.upset(2);
+      end
+      default: begin
+        u_dut.u_i2c.u_scl.u_count.u_copy2.value_reg = 5'd31;
+        ref_model.upset(2);
+      end
+    endcase
+    while (cyc < eighth_rise + 3 * HALF) wait_cycles(1);
+    level = i2c_sda;
+    scl_low = 1'b1;
+    ack = !level;
+  endtask
+
+  task automatic test_scl_spikes();
+    bit ack;
+    bit [7:0] value;
+    $display("[%0d] test: SCL spike and filter upsets in the acknowledge slot", cyc);
+    i2c_address(`AA_ADDR_LINK_DELAY + 2, ack);
+    if (!ack) fail("address phase of the spiked write not acknowledged");
+    for (int kind = 0; kind < SPIKE_KINDS; kind++) begin
+      value = 8'(kind + 2);
+      $display("[%0d] acknowledge slot disturbance %0d", cyc, kind);
+      for (int i = 7; i >= 1; i--) i2c_bit_out(value[i]);
+      wait_cycles(HALF / 2);
+      sda_low = !value[0];
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      eighth_rise = cyc;
+      pending.push_back('{data_pointer, value, cyc + COMMIT_CYCLES + 1});
+      wait_cycles(HALF);
+      scl_low = 1'b1;
+      ack_slot_disturbed(kind, ack);
+      if (!ack) fail($sformatf("byte %0d of the spiked write not acknowledged", kind));
+      data_pointer = (data_pointer + 1) & 'hFFFF;
+    end
+    i2c_stop();
+    check_read(`AA_ADDR_LINK_DELAY, 12);
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after SCL disturbances");
+  endtask
+
   task automatic test_packing();
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
@@ -1222,6 +1300,7 @@ module aa_ctl_tb;
     test_register_upset();
     test_relock_edges();
     test_control_upsets();
+    test_scl_spikes();
     test_packing();
     test_staging();
     test_saturation_and_clear();
