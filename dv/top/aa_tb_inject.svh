@@ -29,6 +29,22 @@ int upset_targets;
 longint upset_last_cycle;
 string upset_last_path;
 
+// Paired faults on the m_valid path. Every crossing glitches one m_valid term
+// or output enable of copy a and upsets one control flop outside copy a that
+// can reach m_valid or the output registers, in the glitch cycle or the next.
+localparam int PAIR_GLITCHES[2] = '{GLITCH_VALID, GLITCH_WORD_ENABLE};
+bit valid_pairs;
+int pair_targets[$];
+int pair_copy[];
+int pair_kind;
+int pair_cycle;
+int pair_offset;
+int pair_index;
+int pair_element;
+int pair_bit;
+bit pair_carry;
+longint pair_bins[int];
+
 // Targets by class, filled by upset_load
 bit target_is_copy[];
 bit target_is_wts[];
@@ -151,6 +167,7 @@ int fixed_glitch_bit;
 int fixed_glitch_cycle;
 
 function automatic void fixed_faults_load();
+  valid_pairs_load();
   if ($value$plusargs("upset_path=%s", fixed_upset_path)) begin
     fixed_faults = 1;
     fixed_upset_element = 0;
@@ -184,12 +201,14 @@ endfunction
 
 // Replace the drawn upset cycle by the fixed one, -1 for none
 function automatic int fixed_upset_draw(int drawn);
+  if (valid_pairs) return -1;
   if (fixed_upset_path == "") return drawn;
   return (fixed_upset_index < 0) ? -1 : fixed_upset_cycle;
 endfunction
 
 // Replace the drawn glitch by the fixed one, returning -1 for none
 function automatic int fixed_glitch_draw(int drawn);
+  if (valid_pairs) return pair_draw();
   if (!fixed_glitch) return drawn;
   if (fixed_glitch_kind < 0) return -1;
   aa_tb_inject_pkg::glitch_kind = fixed_glitch_kind;
@@ -224,10 +243,19 @@ task automatic inject_glitch();
     tb_error("glitch drawn while the previous one is still applied");
     return;
   end
+  if (valid_pairs && pair_offset == 0) flip_target(pair_index, pair_element, pair_bit);
   ->aa_tb_inject_pkg::glitch_fire;
   #0;
   #0;
   if (aa_tb_inject_pkg::glitch_done != applied_before + 1) tb_error("glitch was not applied");
+  if (valid_pairs) begin
+    pair_bins[pair_bin(pair_kind, pair_cycle, pair_offset)]++;
+    if (pair_offset == 1) begin
+      fork
+        flip_later(1, pair_index, pair_element, pair_bit);
+      join_none
+    end
+  end
   glitches++;
   glitches_by_kind[aa_tb_inject_pkg::glitch_kind]++;
   note_injection($sformatf("glitch point %0d copy %0d bit %0d", aa_tb_inject_pkg::glitch_kind,
@@ -264,6 +292,107 @@ function automatic void injection_summary();
     $display("[%0d]   glitch point %0d: %0d glitches", cyc, kind, count);
     if (count == 0 && !fixed_faults) tb_error($sformatf("glitch point %0d was never drawn", kind));
   end
+  if (valid_pairs) pair_summary();
+endfunction
+
+// Copy of a register by its path, -1 for a register shared by the copies
+function automatic int copy_of(string path);
+  for (int k = 0; k < 3; k++) begin
+    if (path_has(path, $sformatf("copy%0d", k)) || path_has(path, $sformatf("copy[%0d]", k)) ||
+        path_has(path, $sformatf("reset[%0d]", k))) begin
+      return k;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic int pair_bin(int kind, int cycle, int offset);
+  return (kind * XC + cycle) * 2 + offset;
+endfunction
+
+// Pick the registers of aa_out, the phase unit and the reset synchronizers
+function automatic void valid_pairs_load();
+  int per_copy[4];
+  valid_pairs = $test$plusargs("valid_pairs");
+  if (!valid_pairs) return;
+  fixed_faults = 1;
+  pair_copy = new[upset_targets];
+  for (int index = 0; index < upset_targets; index++) begin
+    string path = aa_tb_upset_path(index);
+    pair_copy[index] = copy_of(path);
+    if (aa_tb_upset_unit(index) == "aa_out" || path_starts(path, "u_ctl.u_phase.") || target_is_sync[index]) begin
+      pair_targets.push_back(index);
+      per_copy[pair_copy[index] + 1]++;
+      $display("[%0d] paired upset target %s, copy %0d", cyc, path, pair_copy[index]);
+    end
+  end
+  $display("[%0d] %0d paired upset targets: %0d of copy 0, %0d of copy 1, %0d of copy 2, %0d shared", cyc,
+           pair_targets.size(), per_copy[1], per_copy[2], per_copy[3], per_copy[0]);
+  for (int copy = 0; copy < 3; copy++) begin
+    if (per_copy[copy + 1] == 0) tb_error($sformatf("no paired upset target in copy %0d", copy));
+  end
+endfunction
+
+// Draw the pair of the coming crossing and return its glitch cycle. Both
+// glitch points hold their net wrong through the edge that ends that cycle.
+// An upset carried past phase 13 lands in the next crossing, which then keeps
+// its own pair out of its first two cycles.
+function automatic int pair_draw();
+  int copy = $urandom_range(2);
+  int choices[$];
+  pair_kind = PAIR_GLITCHES[$urandom_range(1)];
+  pair_offset = $urandom_range(1);
+  pair_cycle = pair_carry ? $urandom_range(XC - 1, 2) : $urandom_range(XC - 1);
+  pair_carry = (pair_offset == 1) && (pair_cycle == XC - 1);
+  foreach (pair_targets[k]) begin
+    if (pair_copy[pair_targets[k]] != copy) choices.push_back(pair_targets[k]);
+  end
+  pair_index = choices[$urandom_range(choices.size() - 1)];
+  pair_element = $urandom_range(aa_tb_upset_depth(pair_index) - 1);
+  pair_bit = $urandom_range(aa_tb_upset_width(pair_index) - 1);
+  aa_tb_inject_pkg::glitch_kind = pair_kind;
+  aa_tb_inject_pkg::glitch_copy = copy;
+  aa_tb_inject_pkg::glitch_bit = 0;
+  aa_tb_inject_pkg::glitch_wait = 1;
+  return pair_cycle;
+endfunction
+
+// Flip a target in the middle of a later cycle
+task automatic flip_later(int cycles, int index, int element, int bit_index);
+  repeat (cycles) @(posedge clk);
+  #900;
+  flip_target(index, element, bit_index);
+endtask
+
+// Print the pairs per glitch point, phase and offset, failing on an empty bin
+// or a target that never took an upset
+function automatic void pair_summary();
+  foreach (PAIR_GLITCHES[k]) begin
+    string line = "";
+    for (int offset = 0; offset < 2; offset++) begin
+      for (int cycle = 0; cycle < XC; cycle++) begin
+        int bin = pair_bin(PAIR_GLITCHES[k], cycle, offset);
+        longint count = pair_bins.exists(bin) ? pair_bins[bin] : 0;
+        line = {line, $sformatf(" %4d", count)};
+        if (count == 0) begin
+          tb_error($sformatf("no pair of glitch point %0d at phase %0d with the upset %0d cycle later",
+                             PAIR_GLITCHES[k], cycle, offset));
+        end
+      end
+      $display("[%0d]   pairs of glitch point %0d, upset %0d cycle later, phase 0 to 13:%s", cyc,
+               PAIR_GLITCHES[k], offset, line);
+      line = "";
+    end
+  end
+  foreach (pair_targets[k]) begin
+    if (!upset_registers_hit.exists(pair_targets[k])) begin
+      tb_error($sformatf("paired target %s never took an upset", aa_tb_upset_path(pair_targets[k])));
+    end
+  end
+endfunction
+
+function automatic bit path_starts(string path, string part);
+  return path.len() >= part.len() && path.substr(0, part.len() - 1) == part;
 endfunction
 
 function automatic bit path_has(string path, string part);
