@@ -5,7 +5,7 @@
 module aa_glitch_inject ();
 
   // Points drawn by the campaign
-  localparam int POINTS = 9;
+  localparam int POINTS = 10;
   localparam int KIND_PACKED = 0;
   localparam int KIND_STAGE = 1;
   localparam int KIND_WORD = 2;
@@ -15,6 +15,7 @@ module aa_glitch_inject ();
   localparam int KIND_WORD_ENABLE = 6;
   localparam int KIND_PACK_LOGIC = 7;
   localparam int KIND_VALID = 8;
+  localparam int KIND_COPY_RESET = 9;
   localparam int SETTLE = 1;
 
   logic [`AA_OUT_W-1:0] glitched;
@@ -120,26 +121,51 @@ module aa_glitch_inject ();
     endcase
   endtask
 
-  // Invert one copy of the m_valid decode across the next edge
+  // Invert one copy of the m_valid term across the next edge
   task automatic invert_valid(int index);
     case (index)
       0: begin
-        enable_value = !aa_out.g_copy[0].valid_next;
-        force aa_out.g_copy[0].valid_next = enable_value;
+        enable_value = !aa_out.g_copy[0].valid_term;
+        force aa_out.g_copy[0].valid_term = enable_value;
         hold_across_edge();
-        release aa_out.g_copy[0].valid_next;
+        release aa_out.g_copy[0].valid_term;
       end
       1: begin
-        enable_value = !aa_out.g_copy[1].valid_next;
-        force aa_out.g_copy[1].valid_next = enable_value;
+        enable_value = !aa_out.g_copy[1].valid_term;
+        force aa_out.g_copy[1].valid_term = enable_value;
         hold_across_edge();
-        release aa_out.g_copy[1].valid_next;
+        release aa_out.g_copy[1].valid_term;
       end
       default: begin
-        enable_value = !aa_out.g_copy[2].valid_next;
-        force aa_out.g_copy[2].valid_next = enable_value;
+        enable_value = !aa_out.g_copy[2].valid_term;
+        force aa_out.g_copy[2].valid_term = enable_value;
         hold_across_edge();
-        release aa_out.g_copy[2].valid_next;
+        release aa_out.g_copy[2].valid_term;
+      end
+    endcase
+  endtask
+
+  // Invert one copy's own reset of its staging and output registers across
+  // the next edge
+  task automatic invert_copy_reset(int index);
+    case (index)
+      0: begin
+        enable_value = !aa_out.g_copy[0].copy_reset;
+        force aa_out.g_copy[0].copy_reset = enable_value;
+        hold_across_edge();
+        release aa_out.g_copy[0].copy_reset;
+      end
+      1: begin
+        enable_value = !aa_out.g_copy[1].copy_reset;
+        force aa_out.g_copy[1].copy_reset = enable_value;
+        hold_across_edge();
+        release aa_out.g_copy[1].copy_reset;
+      end
+      default: begin
+        enable_value = !aa_out.g_copy[2].copy_reset;
+        force aa_out.g_copy[2].copy_reset = enable_value;
+        hold_across_edge();
+        release aa_out.g_copy[2].copy_reset;
       end
     endcase
   endtask
@@ -202,6 +228,7 @@ module aa_glitch_inject ();
           release aa_out.pack_next;
         end
         KIND_VALID: invert_valid(copy);
+        KIND_COPY_RESET: invert_copy_reset(copy);
         default: $error("unknown glitch kind %0d", aa_tb_inject_pkg::glitch_kind);
       endcase
       aa_tb_inject_pkg::glitch_busy = 0;

@@ -10,6 +10,7 @@ localparam int GLITCH_STAGE_ENABLE = 5;
 localparam int GLITCH_WORD_ENABLE = 6;
 localparam int GLITCH_PACK_LOGIC = 7;
 localparam int GLITCH_VALID = 8;
+localparam int GLITCH_COPY_RESET = 9;
 
 // Upset tallies by target class
 longint upsets_copy;

@@ -642,11 +642,12 @@ task automatic test_campaign();
   run_crossings(12);
 
   // Each copy upset is one event in its group, unless a write commit next to it
-  // hid the event. A disagreement-path upset adds at most one event to its group,
-  // and a synchronizer upset at most one to every group. A phase copy upset can
-  // also make the m_valid copy decoded from it disagree, one event more, and so
-  // can a glitch on one m_valid decode. The register and control groups are
-  // checked together, because the testbench does not tell their copies apart.
+  // hid the event. A disagreement-path upset adds at most one event to its group.
+  // A synchronizer upset alone resets nothing, but two in consecutive crossings
+  // can set both chains of one synchronizer for a cycle, which resets one copy
+  // of everything and adds at most one event to every group. A glitch on an
+  // m_valid term is not counted. The register and control groups are checked
+  // together, because the testbench does not tell their copies apart.
   i2c_check_reads = 0;
   read_counter(`AA_CNT_UPSET_WTS, wts_count);
   read_counter(`AA_CNT_UPSET_REG, reg_count);
@@ -660,8 +661,7 @@ task automatic test_campaign();
   end
   others = upsets_copy - upsets_copy_wts;
   low = others - upsets_copy_uncertain;
-  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync + upsets_copy_phase +
-      (glitches_by_kind.exists(GLITCH_VALID) ? glitches_by_kind[GLITCH_VALID] : 0);
+  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync;
   if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
     tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
   end
