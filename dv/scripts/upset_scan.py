@@ -68,7 +68,8 @@ def read_flops(rtlil, live):
                 live_cells.add(line.split("/", 1)[1] if "/" in line else line)
     registers = OrderedDict()
     widths = {}
-    dead = 0
+    dead = {}
+    dead_cells = 0
     cell = None
     source = None
     cell_source = None
@@ -100,7 +101,15 @@ def read_flops(rtlil, live):
             match = CONNECT_RE.match(line)
             if match:
                 if cell not in live_cells:
-                    dead += 1
+                    # Count the unread flop cells and their bits by variable and module
+                    dead_cells += 1
+                    for name, high, low in parse_q(match.group(1), cell):
+                        if high is None:
+                            bits = widths.get(name, 1)
+                        else:
+                            bits = high - low + 1
+                        key = (name.rsplit(".", 1)[-1], module_of(cell_source))
+                        dead[key] = dead.get(key, 0) + bits
                 else:
                     for name, high, low in parse_q(match.group(1), cell):
                         entry = registers.setdefault(name, {"bits": set(), "depth": 1,
@@ -114,7 +123,7 @@ def read_flops(rtlil, live):
                 cell = None
             elif line.strip() == "end":
                 fail(f"flop {cell} has no Q connection")
-    return registers, dead
+    return registers, dead, dead_cells
 
 
 def module_of(source):
@@ -169,7 +178,7 @@ def main():
     live = os.path.join(args.out, "live.txt")
     if not (args.reuse and os.path.exists(rtlil) and os.path.exists(live)):
         run_yosys(args, rtlil, live)
-    registers, dead = read_flops(rtlil, live)
+    registers, dead, dead_cells = read_flops(rtlil, live)
     if not registers:
         fail("yosys reported no flops")
     patterns = read_patterns(args.classes)
@@ -202,7 +211,10 @@ def main():
 
     # Report flops per unit; event flops are control on the disagreement path
     total = sum(len(entry["bits"]) * entry["depth"] for entry in registers.values())
-    print(f"upset scan: {total} flops in {len(registers)} registers, {dead} flops never read left out")
+    print(f"upset scan: {total} flops in {len(registers)} registers, "
+          f"{dead_cells} flop cells never read left out ({sum(dead.values())} bits)")
+    for (var, module), bits in sorted(dead.items(), key=lambda item: (item[0][1], item[0][0])):
+        print(f"upset scan:   never read: {var} in {module}, {bits} bits")
     print(f"upset scan: {'unit':8s} {'data':>8s} {'control':>8s} {'of which':>9s}")
     print(f"upset scan: {'':8s} {'':>8s} {'':>8s} {'events':>9s}")
     missing = []
