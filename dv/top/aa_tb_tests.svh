@@ -486,25 +486,41 @@ longint traffic_swaps;
 longint traffic_reads;
 
 // Take the actions in a fixed rotation, because one transaction lasts about
-// 500 crossings and a random choice can leave a short run without a swap
+// 500 crossings and a random choice can leave a short run without a swap.
+// Writes and counter reads go in bursts over consecutive addresses, because
+// the device address and the pointer cost three byte times per transaction.
+localparam int TRAFFIC_BURST = 8;
+
 task automatic campaign_traffic();
   bit [7:0] data[$];
   int turn = 0;
   traffic_idle = 0;
   while (traffic_run) begin
-    case (turn % 5)
+    data.delete();
+    case (turn % 7)
       0, 3: begin
-        // Write one constant into the inactive bank
+        // Write a run of constants into the inactive bank
         int base = traffic_bank ? `AA_BANK_A_BASE : `AA_BANK_B_BASE;
-        case ($urandom_range(3))
-          0: write_constant(base + `AA_OFS_L1W + $urandom_range(767), 1, $urandom_range(254) - 127);
-          1: write_constant(base + `AA_OFS_L2W + $urandom_range(511), 1, $urandom_range(254) - 127);
-          2: write_constant(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - 1), 2, 1536 + $urandom_range(1024));
-          default: write_constant(base + `AA_OFS_HW + $urandom_range(31), 1, $urandom_range(254) - 127);
-        endcase
-        traffic_bank_writes++;
+        int kind = $urandom_range(3);
+        if (kind == 2) begin
+          for (int k = 0; k < TRAFFIC_BURST / 2; k++) begin
+            int gain = 1536 + $urandom_range(1024);
+            data.push_back(8'(gain));
+            data.push_back(8'(gain >> 8));
+          end
+          i2c_write(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - TRAFFIC_BURST / 2), data);
+          traffic_bank_writes += TRAFFIC_BURST / 2;
+        end else begin
+          for (int k = 0; k < TRAFFIC_BURST; k++) data.push_back(8'($urandom_range(254) - 127));
+          case (kind)
+            0: i2c_write(base + `AA_OFS_L1W + $urandom_range(768 - TRAFFIC_BURST), data);
+            1: i2c_write(base + `AA_OFS_L2W + $urandom_range(512 - TRAFFIC_BURST), data);
+            default: i2c_write(base + `AA_OFS_HW + $urandom_range(32 - TRAFFIC_BURST), data);
+          endcase
+          traffic_bank_writes += TRAFFIC_BURST;
+        end
       end
-      1: begin
+      1, 4: begin
         // Arm a swap for the next crossing, after which the other bank is inactive
         i2c_write_byte(`AA_ADDR_CTRL, 1);
         queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
@@ -513,20 +529,27 @@ task automatic campaign_traffic();
         traffic_swaps++;
       end
       2: begin
-        // Write a register that the links see from the next crossing
-        case ($urandom_range(4))
-          0: write_constant(`AA_ADDR_BC0_PRESET, 2, $urandom_range(3563));
-          1: write_constant(`AA_ADDR_TP_CELLS, 4, {$urandom} & 32'h0FFF_FFFF);
-          2: write_constant(`AA_ADDR_TP_LINKS, 2, $urandom_range(4095));
-          3: i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
-          default: write_constant(`AA_ADDR_LINK_MASK, 2, ($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
-        endcase
+        // Write the registers that the links see from the next crossing, from
+        // LINK_MASK through TP_CELLS, keeping the orbit length
+        bit [95:0] values;
+        values[15:0] = 16'(($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
+        values[31:16] = 16'($urandom_range(3563));
+        values[47:32] = 16'(orbit_last);
+        values[63:48] = 16'($urandom_range(4095));
+        values[95:64] = {$urandom} & 32'h0FFF_FFFF;
+        for (int k = 0; k < 12; k++) data.push_back(values[8*k+:8]);
+        i2c_write(`AA_ADDR_LINK_MASK, data);
+        traffic_writes += 5;
+      end
+      5: begin
+        // Turn the test pattern on or off
+        i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
         traffic_writes++;
       end
       default: begin
-        // Read the status and a counter
+        // Read the status and a run of counters
         i2c_read(`AA_ADDR_STATUS, 1, data);
-        i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(15), 2, data);
+        i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(12), 8, data);
         traffic_reads++;
       end
     endcase
