@@ -1,5 +1,6 @@
 /* Reference model DPI layer */
 #include <stdint.h>
+#include <unistd.h>
 
 #include "aa_model.h"
 #include "svdpi.h"
@@ -94,6 +95,8 @@ void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_e
 long long aa_model_exp(int z) { return (long long)aa_exp_y(z); }
 
 void aa_model_upset_event(void *model, int group) { aa_ref_upset_event((aa_ref *)model, group); }
+
+int aa_tb_process_id(void) { return (int)getpid(); }
 
 #ifdef __cplusplus
 }

@@ -71,3 +71,6 @@ import "DPI-C" function void aa_model_upset_event(input chandle model, input int
 // exponent, 4 random codes. Cell i is in bits 7i+6:7i.
 import "DPI-C" function chandle aa_shower_new(input int seed, input int mode);
 import "DPI-C" function void aa_shower_next(input chandle gen, output bit [335:0] codes);
+
+// Process id of the simulator, which keeps file names of parallel runs apart
+import "DPI-C" function int aa_tb_process_id();

@@ -6,7 +6,7 @@ longint out_upsets;
 // Names of the tests below
 function automatic bit known_glitch_test(string name);
   case (name)
-    "glitch_pack", "glitch_enable", "glitch_valid": return 1'b1;
+    "glitch_pack", "glitch_enable", "glitch_valid", "glitch_valid_upset": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -75,6 +75,26 @@ task automatic test_glitch_enable();
   run_crossings(12);
 endtask
 
+// Control copies of output copy b that feed its m_valid term, as the scan
+// names them. Registers that the design does not have are skipped.
+typedef int target_list_t[$];
+
+function automatic target_list_t valid_state_targets(int copy);
+  string names[$];
+  target_list_t targets;
+  names.push_back($sformatf("u_ctl.u_phase.u_phase_copy%0d.value_reg", copy));
+  names.push_back($sformatf("u_ctl.u_phase.u_locked_copy%0d.value_reg", copy));
+  names.push_back($sformatf("u_ctl.u_phase.u_locked.u_copy%0d.value_reg", copy));
+  names.push_back($sformatf("u_ctl.u_phase.u_late_slot_copy%0d.value_reg", copy));
+  names.push_back($sformatf("u_out.g_copy[%0d].u_valid.value_reg", copy));
+  foreach (names[k]) begin
+    for (int index = 0; index < upset_targets; index++) begin
+      if (aa_tb_upset_path(index) == names[k]) targets.push_back(index);
+    end
+  end
+  return targets;
+endfunction
+
 // Invert each copy of the m_valid decode around the output, then upset every
 // control copy of aa_out at every phase, and count the corrections
 task automatic test_glitch_valid();
@@ -135,6 +155,97 @@ task automatic test_glitch_valid();
   if (value != expected) tb_error($sformatf("CNT_UPSET_CTL %0d, expected %0d", value, expected));
 endtask
 
+// Glitch the m_valid term of copy a across the edge that ends the current
+// cycle, and flip one bit of a control copy at 900 ps into the same cycle or
+// into the next one
+task automatic glitch_valid_and_flip(int copy_a, int target, int bit_index, bit next_cycle);
+  int applied_before = aa_tb_inject_pkg::glitch_done;
+  aa_tb_inject_pkg::glitch_kind = GLITCH_VALID;
+  aa_tb_inject_pkg::glitch_copy = copy_a;
+  aa_tb_inject_pkg::glitch_bit = 0;
+  aa_tb_inject_pkg::glitch_wait = 1;
+  ->aa_tb_inject_pkg::glitch_fire;
+  #0;
+  #0;
+  if (aa_tb_inject_pkg::glitch_done != applied_before + 1) tb_error("glitch was not applied");
+  glitches++;
+
+  // Flip in the glitch cycle, or 900 ps into the next one
+  if (next_cycle) begin
+    @(posedge clk);
+    #900;
+  end
+  if (aa_tb_upset_flip(target, 0, bit_index) == 0) begin
+    tb_error($sformatf("upset into %s was not applied", aa_tb_upset_path(target)));
+  end
+  wait (aa_tb_inject_pkg::glitch_busy == 0);
+endtask
+
+// For every phase p and every ordered pair of copies (a, b), glitch the
+// m_valid term of copy a across the edge that ends phase p and flip each bit
+// of each control copy b that feeds m_valid, in that cycle and in the next.
+// The port is checked where a receiver samples it.
+task automatic test_glitch_valid_upset();
+  target_list_t targets[3];
+  int cases = 0;
+  int failed = 0;
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  edge_check = 1;
+  wait_locked();
+  run_crossings(12);
+  if (!upset_load()) return;
+
+  // Count failed assertions per case instead of stopping at the first
+  aa_tb_error_limit(1000000);
+  for (int copy = 0; copy < 3; copy++) begin
+    targets[copy] = valid_state_targets(copy);
+    if (targets[copy].size() == 0 ||
+        aa_tb_upset_path(targets[copy][0]) != $sformatf("u_ctl.u_phase.u_phase_copy%0d.value_reg", copy)) begin
+      tb_error($sformatf("no phase copy %0d in the upset scan", copy));
+      return;
+    end
+    for (int k = 0; k < targets[copy].size(); k++) begin
+      $display("[%0d] copy %0d m_valid state: %s, %0d bits", cyc, copy, aa_tb_upset_path(targets[copy][k]),
+               aa_tb_upset_width(targets[copy][k]));
+    end
+  end
+
+  for (int phase = 0; phase < XC; phase++) begin
+    for (int copy_a = 0; copy_a < 3; copy_a++) begin
+      for (int copy_b = 0; copy_b < 3; copy_b++) begin
+        for (int k = 0; k < targets[copy_b].size(); k++) begin
+          int target = targets[copy_b][k];
+          for (int bit_index = 0; bit_index < aa_tb_upset_width(target); bit_index++) begin
+            for (int next_cycle = 0; next_cycle < 2; next_cycle++) begin
+              int errors_before = errors;
+              int asserts_before = aa_tb_error_count();
+              wait_crossing_cycle(phase);
+              glitch_valid_and_flip(copy_a, target, bit_index, next_cycle != 0);
+
+              // Let the edge after the flip pass before judging the case
+              @(posedge clk);
+              #900;
+              cases++;
+              if (errors != errors_before || aa_tb_error_count() != asserts_before) begin
+                failed++;
+                if (failed <= 200) begin
+                  $display("[%0d] CASE-FAIL m_valid term %0d glitched across the edge ending phase %0d, %s bit %0d flipped in the %s cycle",
+                           cyc, copy_a, phase, aa_tb_upset_path(target), bit_index, (next_cycle != 0) ? "next" : "same");
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    $display("[%0d] phase %0d done: %0d cases, %0d failed", cyc, phase, cases, failed);
+  end
+  run_crossings(12);
+  $display("[%0d] %0d of %0d glitch and upset cases failed", cyc, failed, cases);
+endtask
+
 `AA_TB_TEST(glitch_pack, 2000000)
 `AA_TB_TEST(glitch_enable, 2000000)
 `AA_TB_TEST(glitch_valid, 2000000)
+`AA_TB_TEST(glitch_valid_upset, 4000000)

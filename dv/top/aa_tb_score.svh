@@ -9,6 +9,7 @@ int slot_word[longint];
 
 longint checked;
 longint mismatches;
+longint corrupted_words;
 longint fill_slots;
 longint clusters_expected;
 longint full_crossings;
@@ -20,9 +21,18 @@ bit [127:0] last_data;
 int csv_file;
 int csv_eshift;
 
+// Port values the model expects in the current cycle, for the check at the edge
+bit edge_check;
+bit port_known;
+bit port_expect_valid;
+bit [127:0] port_expect_data;
+longint edge_samples;
+longint edge_errors;
+
 function automatic void score_init();
   checked = 0;
   mismatches = 0;
+  corrupted_words = 0;
   fill_slots = 0;
   clusters_expected = 0;
   full_crossings = 0;
@@ -30,6 +40,9 @@ function automatic void score_init();
   csv_lines = 0;
   csv_file = 0;
   csv_eshift = 0;
+  edge_check = $test$plusargs("edge_check");
+  edge_samples = 0;
+  edge_errors = 0;
   score_reset();
 endfunction
 
@@ -43,6 +56,8 @@ function automatic void score_reset();
   slot_word.delete();
   outputs_started = 0;
   late_valid_cycle = -1;
+  port_known = 0;
+  port_expect_data = '0;
 endfunction
 
 // Crossings of the old phase never leave after a phase-moving relock, except
@@ -128,6 +143,9 @@ function automatic void check_words(longint index, bit [127:0] expected);
     if (expected[`AA_HDR_NCLUS_LSB+:2] == 2'd3) full_crossings++;
   end
   if (m_data !== expected) begin
+    for (int word = 0; word < 4; word++) begin
+      if (m_data[32*word+:32] !== expected[32*word+:32]) corrupted_words++;
+    end
     mismatches++;
     if (first_error_note == "") begin
       first_error_note = $sformatf("[%0d] crossing %0d expected %s seen %s", cyc, index, words_text(expected),
@@ -148,10 +166,13 @@ task automatic monitor_cycle();
   bit expect_valid;
   if (cyc >= reset_rise && cyc <= reset_rise + 3) begin
     last_data = m_data;
+    port_known = 0;
     return;
   end
   expect_valid = tb_locked && !in_reset && cyc > grid_origin && ((cyc - grid_origin) % XC == 0);
   if (tb_locked && !in_reset && cyc == late_valid_cycle) expect_valid = 1;
+  port_known = 1;
+  port_expect_valid = expect_valid;
   if (m_valid !== expect_valid) begin
     tb_error($sformatf("m_valid is %0b, expected %0b (phase %0d)", m_valid, expect_valid,
                        tb_locked ? (cyc - grid_origin) % XC : -1));
@@ -159,17 +180,21 @@ task automatic monitor_cycle();
   if (expect_valid) begin
     outputs_started = 1;
     if (expected_words.exists(cyc)) begin
+      port_expect_data = expected_words[cyc];
       check_words(expected_crossing[cyc], expected_words[cyc]);
       write_slots(cyc);
       expected_words.delete(cyc);
       expected_crossing.delete(cyc);
     end else if (cyc - fill_origin < LATENCY) begin
+      port_expect_data = '0;
       fill_slots++;
       check_words(-1, '0);
     end else begin
+      port_known = 0;
       tb_error("an output slot has no crossing from the model");
     end
   end else if (!outputs_started) begin
+    port_expect_data = '0;
     if (m_data !== '0) tb_error($sformatf("m_data not zero before the first output: %s", words_text(m_data)));
   end else if (m_data !== last_data) begin
     tb_error("m_data changed without m_valid");
@@ -177,6 +202,24 @@ task automatic monitor_cycle();
   if (in_reset && cyc > reset_rise + 3 && i2c_sda_oe) tb_error("i2c_sda_oe asserted in reset");
   last_data = m_data;
 endtask
+
+// Compare the port with the model just before the edge that ends the cycle,
+// where a receiver samples it. A flip inside the cycle can change the port
+// vote after the check above.
+function automatic void check_port_at_edge();
+  int phase = tb_locked ? int'((cyc - grid_origin) % XC) : -1;
+  edge_samples++;
+  if (m_valid !== port_expect_valid) begin
+    edge_errors++;
+    tb_error($sformatf("m_valid at the edge ending cycle %0d (phase %0d) is %0b, expected %0b", cyc, phase,
+                       m_valid, port_expect_valid));
+  end
+  if (m_data !== port_expect_data) begin
+    edge_errors++;
+    tb_error($sformatf("m_data at the edge ending cycle %0d (phase %0d) is %s, expected %s", cyc, phase,
+                       words_text(m_data), words_text(port_expect_data)));
+  end
+endfunction
 
 // Every crossing whose slot has passed must have been checked
 function automatic void check_drained();
@@ -190,8 +233,9 @@ endfunction
 function automatic void score_summary();
   $display("[%0d] crossings sent %0d, slots checked %0d, fill slots %0d, valid crossings %0d",
            cyc, crossings_sent, checked, fill_slots, valid_crossings);
-  $display("[%0d] clusters %0d, crossings with three clusters %0d, mismatches %0d",
-           cyc, clusters_expected, full_crossings, mismatches);
+  $display("[%0d] clusters %0d, crossings with three clusters %0d, mismatches %0d in %0d words",
+           cyc, clusters_expected, full_crossings, mismatches, corrupted_words);
+  if (edge_check) $display("[%0d] port sampled at %0d edges, %0d wrong", cyc, edge_samples, edge_errors);
 endfunction
 
 initial begin
@@ -199,5 +243,14 @@ initial begin
     @(posedge clk);
     #3;
     monitor_cycle();
+  end
+end
+
+// Sample the port 2 ps before the next edge
+initial begin
+  forever begin
+    @(posedge clk);
+    #(2 * HALF_PERIOD - 2);
+    if (edge_check && port_known) check_port_at_edge();
   end
 end

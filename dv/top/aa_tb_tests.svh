@@ -422,9 +422,15 @@ endtask
 
 task automatic test_accuracy();
   int target = 100000;
-  string csv = "build/top/accuracy.csv";
+  string csv;
   int status;
   void'($value$plusargs("clusters=%d", target));
+
+  // Name the table after the seed and the process, so parallel runs never share it
+  if (!$value$plusargs("accuracy_csv=%s", csv)) begin
+    csv = $sformatf("build/top/accuracy_seed%0d_%0d.csv", seed, aa_tb_process_id());
+  end
+  $display("[%0d] accuracy table %s", cyc, csv);
   payload_mode = PAY_EMPTY;
   preload_weights("random_s1");
   wait_locked();
@@ -876,7 +882,16 @@ task automatic test_upset_flops();
   int total_flips = 0;
   int min_gap = 8;
   int replay_window = LATENCY / XC + 2;
+  int parts = 1;
+  int part = 0;
+  int ordinal = 0;
   void'($value$plusargs("bank_bits=%d", bank_bits));
+  void'($value$plusargs("flip_parts=%d", parts));
+  void'($value$plusargs("flip_part=%d", part));
+  if (parts < 1 || part < 0 || part >= parts) begin
+    tb_error($sformatf("flip part %0d of %0d does not exist", part, parts));
+    return;
+  end
   payload_mode = PAY_FULL;
   bc0_every = 50;
   preload_banks("random_s1", "random_s2");
@@ -886,23 +901,32 @@ task automatic test_upset_flops();
   if (aa_tb_upset_status() != "ok") tb_error($sformatf("upset scan: %s", aa_tb_upset_status()));
 
   // Every bit outside the banks, and bank_bits random bits of every bank
-  // register (+bank_bits=0 flips every bank bit, about 100,000 crossings)
+  // register (+bank_bits=0 flips every bank bit, about 100,000 crossings).
+  // With +flip_parts=N each process takes every Nth flip of the list, starting
+  // at +flip_part, so N processes with the same seed share the list exactly.
   for (int index = 0; index < upset_targets; index++) begin
     string path = aa_tb_upset_path(index);
     string batch = flip_class_name(target_class(index));
     int width = aa_tb_upset_width(index);
     int depth = aa_tb_upset_depth(index);
-    if (!batch_flips.exists(batch)) batch_names.push_back(batch);
+    flip_t drawn[$];
     if (path_has(path, "u_wts.u_store.") && bank_bits > 0 && bank_bits < width * depth) begin
       for (int k = 0; k < bank_bits; k++) begin
-        batch_flips[batch].push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
+        drawn.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
       end
     end else begin
       for (int element = 0; element < depth; element++) begin
         for (int bit_index = 0; bit_index < width; bit_index++) begin
-          batch_flips[batch].push_back(flip_t'{index, element, bit_index});
+          drawn.push_back(flip_t'{index, element, bit_index});
         end
       end
+    end
+    foreach (drawn[k]) begin
+      if (ordinal % parts == part) begin
+        if (!batch_flips.exists(batch)) batch_names.push_back(batch);
+        batch_flips[batch].push_back(drawn[k]);
+      end
+      ordinal++;
     end
   end
   foreach (batch_names[k]) total_flips += batch_flips[batch_names[k]].size();
@@ -913,6 +937,7 @@ task automatic test_upset_flops();
     $display("[%0d] %0d flips in %0d batches, one per crossing, every bank bit", cyc, total_flips,
              batch_names.size());
   end
+  if (parts > 1) $display("[%0d] part %0d of %0d: %0d of %0d flips", cyc, part, parts, total_flips, ordinal);
 
   // Failed assertions are counted per flip, not fatal
   aa_tb_error_limit(1000000);
@@ -964,6 +989,8 @@ task automatic test_upset_flops();
              unit_flips.exists(name) ? unit_flips[name] : 0, unit_failed.exists(name) ? unit_failed[name] : 0);
   end
   $display("[%0d] %0d of %0d flips corrupted the output or tripped a check", cyc, flips_failed.size(), total_flips);
+  $display("upset_flops summary: part %0d of %0d, %0d flips, %0d crossings sent, %0d slots checked, %0d corrupted words in %0d crossings, %0d failed flips",
+           part, parts, total_flips, crossings_sent, checked, corrupted_words, mismatches, flips_failed.size());
   foreach (flips_failed[k]) $display("  %s", flips_failed[k]);
   if (flips_failed.size() > 0) begin
     tb_error($sformatf("%0d flips of control flops corrupted the output or tripped a check", flips_failed.size()));
@@ -1090,6 +1117,7 @@ function automatic bit known_test(string name);
     "accuracy",
     "campaign",
     "cover_upset_write",
+    "cover_control",
     "upset_flops",
     "relock_bank": return 1'b1;
     default: return known_glitch_test(name);
