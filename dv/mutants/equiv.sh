@@ -8,6 +8,70 @@ limit=${EQUIV_LIMIT:-1800}
 ids=${*:-m04 m30}
 status=0
 
+# Flatten one proof top into an AIGER file with one property per assertion, every register
+# starting at zero, and print equivalent, different or undecided
+prove() {
+  local dir=$1 top=$2 name=$3 engines=$4 sources=$5 includes=$6 commands command attempt log rc start
+  local verdict=undecided
+
+  {
+    for include in $includes; do
+      echo "read -incdir $include"
+    done
+    cat <<EOF
+read -formal $sources
+prep -top $top
+async2sync
+chformal -assume -early
+setattr -mod -unset keep_hierarchy *
+flatten
+opt_clean
+setundef -undriven -anyseq
+opt -keepdc -fast
+techmap
+opt -keepdc -fast
+dffunmap
+aigmap
+setundef -zero -init
+write_aiger -I -B -zinit $name.aig
+EOF
+  } >"$dir/$name.ys"
+  echo "equiv: $name writing the AIGER file" >&2
+  start=$(date +%s)
+  if ! (cd "$dir" && yosys -q -l "$name.yosys.log" -s "$name.ys") >/dev/null 2>&1; then
+    echo "equiv: $name, yosys failed after $(($(date +%s) - start))s, log in $dir/$name.yosys.log" >&2
+    echo undecided
+    return
+  fi
+  echo "equiv: $name written in $(($(date +%s) - start))s" >&2
+
+  # Try the engines in order, by default dprove alone, until one decides
+  if [ -f "$engines" ]; then
+    mapfile -t commands < <(grep -v '^[[:space:]]*\(#\|$\)' "$engines")
+  else
+    commands=("dprove -v")
+  fi
+  attempt=0
+  for command in "${commands[@]}"; do
+    attempt=$((attempt + 1))
+    log=$dir/$name.abc_$attempt.log
+    echo "equiv: $name attempt $attempt, yosys-abc $command, limit ${limit}s" >&2
+    start=$(date +%s)
+    (cd "$dir" && timeout "$limit" yosys-abc -c "read_aiger $name.aig; fold; orpos; strash; $command") \
+      >"$log" 2>&1
+    rc=$?
+    if grep -q "Networks are equivalent" "$log"; then
+      verdict=equivalent
+    elif grep -qiE "not equivalent|was asserted" "$log"; then
+      verdict=different
+    fi
+    echo "equiv: $name attempt $attempt ended after $(($(date +%s) - start))s (rc $rc), $verdict," \
+      "log in $log" >&2
+    [ "$verdict" = undecided ] || break
+  done
+  echo "$verdict"
+}
+
 mkdir -p "$work"
 for id in $ids; do
   dir=$work/$id
@@ -45,9 +109,23 @@ for id in $ids; do
   fi
   sed -i "s/^module $module\\b/module ${module}_gate/" "$dir/gate/$file"
   echo "equiv: $id, $module line $line, miter $miter"
+  unit=$(dirname "$file")
+  includes="gold/rtl/common gold/$unit"
+
+  # Prove the row's lemmas on the original files first, because they justify its stand-ins
+  originals=$(cd "$dir/gold" && ls rtl/common/*.v "$unit"/*.v | sed 's|^|gold/|')
+  lemmas_proved=1
+  for lemma in dv/mutants/equiv/"$id"_lemma_*.sv; do
+    [ -f "$lemma" ] || continue
+    name=$(basename "$lemma" .sv)
+    cp "$lemma" "$dir/"
+    verdict=$(prove "$dir" "lemma_${name#"${id}_lemma_"}" "$name" "dv/mutants/equiv/$name.abc" \
+      "$(echo $originals) $name.sv" "$includes")
+    echo "equiv: $id lemma $lemma $verdict"
+    [ "$verdict" = equivalent ] || lemmas_proved=0
+  done
 
   # Replace gold files by the row's proof stand-ins, which both sides share
-  unit=$(dirname "$file")
   sources=""
   for source in $(cd "$dir/gold" && ls rtl/common/*.v "$unit"/*.v); do
     stand_in=dv/mutants/equiv/${id}_$(basename "$source")
@@ -61,47 +139,26 @@ for id in $ids; do
   done
   cp "$miter" "$dir/"
 
-  # Flatten the miter into an AIGER file with one property per port comparison, both sides
-  # starting from the same state with every register at zero
-  cat >"$dir/miter.ys" <<EOF
-read -incdir gold/rtl/common
-read -incdir gold/$unit
-read -formal$sources gate/$file ${id}_miter.sv
-prep -top miter_$id
-async2sync
-chformal -assume -early
-setattr -mod -unset keep_hierarchy *
-flatten
-opt_clean
-setundef -undriven -anyseq
-opt -keepdc -fast
-techmap
-opt -keepdc -fast
-dffunmap
-aigmap
-setundef -zero -init
-write_aiger -I -B -zinit miter.aig
-EOF
-  echo "equiv: $id writing the miter"
-  if ! (cd "$dir" && yosys -q -l yosys.log -s miter.ys) >/dev/null 2>&1; then
-    echo "equiv: $id FAIL, yosys could not build the miter, log in $dir/yosys.log"
-    status=1
-    continue
-  fi
-
-  # Prove with signal correspondence, then the full sequential engines of dprove
-  echo "equiv: $id proving with yosys-abc dprove, limit ${limit}s"
-  (cd "$dir" && timeout "$limit" yosys-abc -c "read_aiger miter.aig; fold; orpos; strash; dprove -v") \
-    >"$dir/abc.log" 2>&1
-  rc=$?
-  if grep -q "Networks are equivalent" "$dir/abc.log"; then
-    echo "equiv: $id proved equivalent"
-  elif grep -qiE "not equivalent|was asserted" "$dir/abc.log"; then
-    echo "equiv: $id FAIL, a difference was found, log in $dir/abc.log"
-    status=1
-  else
-    echo "equiv: $id FAIL, undecided (rc $rc), log in $dir/abc.log"
-    status=1
-  fi
+  # Prove the miter, whose properties compare the ports of both sides
+  verdict=$(prove "$dir" "miter_$id" miter "dv/mutants/equiv/$id.abc" "$sources gate/$file ${id}_miter.sv" \
+    "$includes")
+  case $verdict in
+    equivalent)
+      if [ "$lemmas_proved" = 1 ]; then
+        echo "equiv: $id proved equivalent"
+      else
+        echo "equiv: $id FAIL, the miter holds but a lemma of its stand-ins was not proved"
+        status=1
+      fi
+      ;;
+    different)
+      echo "equiv: $id FAIL, a difference was found"
+      status=1
+      ;;
+    *)
+      echo "equiv: $id FAIL, undecided"
+      status=1
+      ;;
+  esac
 done
 exit $status

@@ -11,7 +11,14 @@ work=${MUTANT_WORK:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
 limit=${MUTANT_LIMIT:-900}
 jobs=${MUTANT_JOBS:-2}
+optimize=${MUTANT_OPT:--O1}
 begin=$(date +%s)
+
+# Build every bench with one C++ file per generated file, because Verilator otherwise groups
+# them into one file per build job, and a one-line fault then misses ccache for half the bench.
+# Compile at -O1, which takes half the time of -O2 on the generated files. Baselines and rows
+# are built alike, so the copies share every unchanged object.
+vsim_extra="--output-groups 0 -CFLAGS $optimize"
 
 # Copy the snapshot into a fresh folder
 copy_tree() {
@@ -28,7 +35,8 @@ copy_tree() {
 # Run one bench in a copy and print pass, killed, build error, time-out or no verdict
 run_test() {
   local dir=$1 test=$2 log=$1/$2.log rc
-  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" "run-$test") >"$log" 2>&1
+  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" MUTANT_VSIM_FLAGS="$vsim_extra" \
+    "run-$test") >"$log" 2>&1
   rc=$?
 
   # Judge only what the bench printed after its build, which announces itself with "<test>: running"
@@ -118,7 +126,7 @@ tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
 raw=$tree.raw
-export work limit jobs tree baseline raw
+export work limit jobs vsim_extra tree baseline raw
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 

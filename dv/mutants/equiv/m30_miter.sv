@@ -56,6 +56,25 @@ module miter_m30 (
     phase <= (phase == LAST_PHASE) ? {`AA_PHASE_W{1'b0}} : phase + 1'b1;
   end
 
+  // Hold both sides in reset long enough to flush the copy comparison trees
+  localparam integer RESET_CYCLES = 4;
+  reg  [                            2:0] age = 3'd0;
+  wire                                   started;
+
+  always @(posedge clk) begin
+    if (!started) begin
+      age <= age + 3'd1;
+    end
+  end
+
+  assign started = (age == RESET_CYCLES[2:0]);
+
+  always @(*) begin
+    if (!started) begin
+      assume (rst_tree == 3'b111);
+    end
+  end
+
   aa_feat u_gold (
       .clk(clk),
       .rst_tree(rst_tree),
@@ -128,18 +147,20 @@ module miter_m30 (
       .upset(gate_upset)
   );
 
-  // Compare every port in every cycle
+  // Compare every port in every cycle after the reset
   always @(*) begin
-    assert (gold_feat_x == gate_feat_x);
-    assert (gold_feat_valid == gate_feat_valid);
-    assert (gold_feat_sat == gate_feat_sat);
-    assert (gold_sb_energy == gate_sb_energy);
-    assert (gold_sb_u == gate_sb_u);
-    assert (gold_sb_v == gate_sb_v);
-    assert (gold_sb_link_err == gate_sb_link_err);
-    assert (gold_sb_bc == gate_sb_bc);
-    assert (gold_sb_status == gate_sb_status);
-    assert (gold_upset == gate_upset);
+    if (started) begin
+      assert (gold_feat_x == gate_feat_x);
+      assert (gold_feat_valid == gate_feat_valid);
+      assert (gold_feat_sat == gate_feat_sat);
+      assert (gold_sb_energy == gate_sb_energy);
+      assert (gold_sb_u == gate_sb_u);
+      assert (gold_sb_v == gate_sb_v);
+      assert (gold_sb_link_err == gate_sb_link_err);
+      assert (gold_sb_bc == gate_sb_bc);
+      assert (gold_sb_status == gate_sb_status);
+      assert (gold_upset == gate_upset);
+    end
   end
 
 endmodule
