@@ -122,6 +122,7 @@ if command -v ccache >/dev/null 2>&1; then
 else
   echo "mutants: ccache not found, every copy compiles in full"
 fi
+echo "mutants: building every bench with $vsim_extra"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
