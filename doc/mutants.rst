@@ -83,12 +83,22 @@ copy compiles through one cache in ``build/mutants/ccache``, which the
 baselines fill. The runner prints one line per run, one result line per row and
 a summary.
 
+Baselines and rows are built alike, with ``--output-groups 0 -CFLAGS -O1``
+added to the bench's Verilator options through ``MUTANT_VSIM_FLAGS``. Verilator
+otherwise concatenates the generated C++ files into one compile unit per build
+job, so a one-line fault changes half of the bench's compile input and ccache
+has nothing to reuse. With one compile unit per generated file a control row
+recompiles only the two or three files that its fault changes. ``-O1`` halves
+the compile time of a generated file against ``-O2`` and leaves the benches'
+checks, seeds and cycle watchdogs as they are.
+
 =====================  =======  ===============================================
 Variable               Default  Effect
 =====================  =======  ===============================================
 ``MUTANT_PARALLEL``    4        baseline and row runs at a time
 ``MUTANT_JOBS``        2        compile jobs of each run
 ``MUTANT_LIMIT``       900      wall-clock limit of one test run in seconds
+``MUTANT_OPT``         -O1      C++ optimization of every build
 ``MUTANT_IDS``         all      rows to run, for example ``"m01 m02"``
 ``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
 =====================  =======  ===============================================
@@ -128,21 +138,25 @@ their ports agree. A file ``dv/mutants/equiv/<id>_<name>.v`` replaces the
 original file ``<name>.v`` on both sides. Yosys flattens the miter into an
 AIGER file with every register starting at zero, and ``yosys-abc`` runs
 ``dprove`` on it, which proves the assertions for every reachable state or
-finds a difference. A row counts as proved only when ABC reports the networks
-equivalent. A difference, a time-out (``EQUIV_LIMIT``, 1800 seconds) or a
-Yosys error fails the target.
+finds a difference. A file ``dv/mutants/equiv/<id>.abc`` lists other ABC
+commands for the row, one per line, which are tried in order until one
+decides. A row counts as proved only when ABC reports the networks
+equivalent. A difference, a time-out (``EQUIV_LIMIT``, 1800 seconds per
+command) or a Yosys error fails the target.
+
+A stand-in must allow every behaviour of the file it replaces. Where this is
+not plain from the stand-in, a lemma ``dv/mutants/equiv/<id>_lemma_<name>.sv``
+(module ``lemma_<name>``) states it on the original file, and the script proves
+it in the same way before the miter. The row is proved only when its lemmas are
+proved as well.
 
 Results
 -------
 
 The table gives, for every row, its line in the current design, the result of
 its last run on it and the wall-clock time of that run, which includes the
-build of the bench. The rows ran in two runs, because a whole-table run at four
-rows at a time was stopped after its control baseline hit the 900-second limit
-at a load average of 25. Its finished rows (m16, m18, m19, m21, m23, m24, m26,
-m28 and m29) are given, and the other 21 rows ran again at two at a time with
-``MUTANT_LIMIT=2400``. Every listed bench passed its baseline in the run of its
-rows.
+build of the bench. All rows come from one whole-table run with
+``MUTANT_PARALLEL=2 MUTANT_JOBS=2``, in which every bench passed its baseline.
 
 Rows m03, m13 and m14 left the table because their lines in
 ``aa_ctl_phase.v`` are gone: the fast-command word is now decoded into a
@@ -157,39 +171,39 @@ disables that register's writes.
 ===  =======  ==================  ====================  ===============  ====================  ====
 Row  Pool     Line                Fault                 Tests            Result                Time
 ===  =======  ==================  ====================  ===============  ====================  ====
-m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         311s
-m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         304s
+m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         90s
+m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         122s
 m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, line gone
-m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  297s
-m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         101s
-m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         98s
-m07  control  aa_ctl.v:208        ``1'b0`` to ``1'b1``  ctl              killed by ctl         165s
-m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         347s
-m09  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         228s
-m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         233s
-m11  control  aa_ctl_phase.v:105  ``1'b1`` to ``1'b0``  ctl              killed by ctl         251s
-m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         242s
+m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  15s
+m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         12s
+m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         12s
+m07  control  aa_ctl.v:208        ``1'b0`` to ``1'b1``  ctl              killed by ctl         18s
+m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         118s
+m09  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         26s
+m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         13s
+m11  control  aa_ctl_phase.v:105  ``1'b1`` to ``1'b0``  ctl              killed by ctl         97s
+m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         44s
 m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
 m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
-m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         154s
-m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        109s
-m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        20s
-m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     48s
-m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        113s
-m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        20s
-m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        28s
-m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        38s
-m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        33s
-m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        136s
-m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        18s
-m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  84s
-m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        20s
-m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     45s
-m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         78s
-m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      35s
-m31  control  aa_out.v:144        ``&&`` to ``||``      ctl              killed by ctl         117s
-m32  control  aa_ctl_regs.v:132   ``&&`` to ``||``      ctl              killed by ctl         117s
-m33  control  aa_ctl_regs.v:92    ``==`` to ``!=``      ctl              killed by ctl         119s
+m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         12s
+m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        13s
+m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        7s
+m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     7s
+m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        13s
+m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        7s
+m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        9s
+m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        10s
+m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        8s
+m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        18s
+m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        6s
+m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  10s
+m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        7s
+m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     8s
+m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         9s
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      10s
+m31  control  aa_out.v:144        ``&&`` to ``||``      ctl              killed by ctl         17s
+m32  control  aa_ctl_regs.v:132   ``&&`` to ``||``      ctl              killed by ctl         18s
+m33  control  aa_ctl_regs.v:92    ``==`` to ``!=``      ctl              killed by ctl         15s
 ===  =======  ==================  ====================  ===============  ====================  ====
 
 Survivors
@@ -208,12 +222,19 @@ for a request with its write bit set. The miter ``m04_miter.sv`` therefore
 compares every other port of aa_ctl_i2c in every cycle, and the two write data
 ports whenever ``reg_wr``, or ``wts_req`` with ``wts_we``, is asserted, after
 four cycles of reset. The pin filter is replaced on both sides by the stand-in
-``m04_aa_ctl_filter.v``, which takes every pin change at once. It can produce
-every level and edge sequence of the real filter and faster ones, so a proof
-with it also holds for the real filter. ``dv/mutants/equiv.sh m04`` proves the
-miter in under a minute, so m04 is recorded as equivalent. With the real filter
-a ``pdr`` run of the same miter reached frame 518 after 330 seconds without a
-decision and was stopped.
+``m04_aa_ctl_filter.v``, which takes every pin change at once. The lemma
+``m04_lemma_filter.sv`` proves on the real filter, from the same start state
+and reset, that its upset output stays zero and that it gives only output
+sequences that the stand-in gives for some pin sequence: the level is high
+after every reset cycle, and outside reset a rise or a fall is flagged exactly
+when the level changes at the next edge. A proof with the stand-in therefore
+holds for the real filter. ``make mutants-equiv`` proves the lemma at once and
+the miter in 37 seconds (``dprove``, closed by property directed reachability
+with an inductive invariant of 232 clauses), so m04 is recorded as equivalent.
+
+The qualification that remains is the write data, which is compared only under
+its strobes. Removing it would need aa_ctl_regs and aa_wts inside the miter,
+and aa_wts alone holds over 100,000 flops, so this was not tried.
 
 m30 puts all ones instead of zero on the energy that enters the reciprocal
 divider in the phases in which no cluster enters it. The divider is a pipeline
@@ -236,28 +257,26 @@ Running in CI
 -------------
 
 ``make mutants`` runs with the defaults above. Most of its time goes into
-building the control bench, which generates about 10 MB of C++ in 31 files and
-is built once for its baseline and once for each of its thirteen rows. A
-mutant changes only two to six of those files, so the runner compiles the
-copies through ccache when it is installed, and a row whose mutant leaves the
-generated headers unchanged then rebuilds in under two minutes instead of
-about five. The store bench is the next largest.
+building the control bench, which generates about 11 MB of C++ in 29 files and
+is built once for its baseline and once for each of its thirteen rows, and the
+store bench, built once for its baseline and once for each of its three rows.
+A control row's fault changes two to six of the generated files. Before the
+build options above, Verilator grouped the files into two compile units and a
+row recompiled about half of the bench at ``-O2``.
 
-No run of the whole table has been timed on an otherwise idle machine. The
-figures below were taken with ``make mutants`` settings on 8 cores that were
-shared with other builds, at load averages of 8 to 30. The first run used the
-control bench as it was before its rewrite against its specification
-reference, and no ccache.
+Both runs below were made with ``MUTANT_PARALLEL=2 MUTANT_JOBS=2 make mutants``
+under one of the three shared build slots, on 8 cores shared with other builds,
+from an empty ``build/mutants`` (so with an empty ccache), on the same RTL.
+The time is the runner's own total.
 
-==============================  ========  ========  ===========
-Run                             At once   ccache    Wall clock
-==============================  ========  ========  ===========
-all 30 rows and 8 baselines     4         no        39 minutes
-21 rows and 4 baselines         2         yes       31 minutes
-==============================  ========  ========  ===========
+==========================  ==============  ============  ============  =================
+Build options               Load average    Time          Control rows  Result
+==========================  ==============  ============  ============  =================
+grouped, ``-O2``            8 to 11         2,151 s       132 to 341 s  28 killed, 2 survived
+``--output-groups 0 -O1``   13 to 16        646 s         12 to 122 s   28 killed, 2 survived
+==========================  ==============  ============  ============  =================
 
-In the first run the control rows took 218 to 424 seconds each and the store
-rows 758 to 798 seconds, against 34 to 242 seconds for the data-pool rows. In
-the second the control rows took 98 to 311 seconds. The whole table is
-therefore well above the ten minutes that CI allows for it, and it will stay
-above as long as every control row builds the control bench in full.
+In both runs m04 survived as equivalent and m30 as waived, and no row was open.
+The slowest rows are now the store rows m02 and m08 (118 and 122 seconds),
+whose fault in ``aa_wts_swap.v`` changes more of the store bench, and the
+control rows m01 and m11 (90 and 97 seconds).
