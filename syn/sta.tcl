@@ -75,10 +75,44 @@ foreach end $ends {
   puts $out "path [format %.1f [get_property $end slack]]\
     [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]"
 }
-close $out
 
-# Keep full reports of the worst paths for reading
+# Name the driver and the load count of every reset tree
+foreach net $reset_nets {
+  set pins [get_pins -of_objects $net]
+  set drivers [get_pins -of_objects $net -filter "direction == output"]
+  if {[llength $drivers] != 1} {
+    puts "sta: error: reset tree [get_full_name $net] has [llength $drivers] drivers"
+    exit 1
+  }
+  puts $out "reset_tree [get_full_name $net] [get_full_name [lindex $drivers 0]] [expr {[llength $pins] - 1}]"
+}
+
+# Keep full reports of the worst paths and of every pin over its limit for reading
 puts "sta: writing the full path reports"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} \
   > $::env(SYN_PATH_REPORT)
+report_check_types -max_capacitance -max_fanout -violators > $::env(SYN_LIMIT_REPORT)
+
+# Buffer the reset trees as well and time their paths, to show what placement has to build.
+# The figures above stay the ones without them.
+puts "sta: buffering the reset trees"
+unset_dont_touch $reset_nets
+set start [clock seconds]
+repair_design -pre_placement
+puts "sta: buffering took [expr {[clock seconds] - $start}] s"
+unset_path_exceptions -from $reset_sources
+set reset_setup [find_timing_paths -from $reset_sources -path_delay max]
+set reset_hold [find_timing_paths -from $reset_sources -path_delay min]
+if {[llength $reset_setup] == 0 || [llength $reset_hold] == 0} {
+  puts "sta: error: no timed path leaves the reset synchronizers"
+  exit 1
+}
+puts $out "reset_setup_slack [format %.1f [expr {[get_property [lindex $reset_setup 0] slack]}]]"
+puts $out "reset_hold_slack [format %.1f [expr {[get_property [lindex $reset_hold 0] slack]}]]"
+puts $out "reset_slew_violations [sta::max_slew_violation_count]"
+puts $out "reset_cap_violations [sta::max_capacitance_violation_count]"
+puts $out "reset_fanout_violations [sta::max_fanout_violation_count]"
+close $out
+report_checks -from $reset_sources -path_delay min_max -fields {fanout cap slew} \
+  >> $::env(SYN_PATH_REPORT)
 puts "sta: done"

@@ -25,8 +25,10 @@ synth-report:
 	SYN_DONT_USE="$$($(SYN_ORFS) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')" \
 	SYN_ODB=$(SYN_RESULTS)/1_synth.odb SYN_SDC=$(CURDIR)/syn/constraint.sdc SYN_PATHS=$(SYN_PATHS) \
 	SYN_RESULT=$(SYN_REPORTS)/aa_timing.txt SYN_PATH_REPORT=$(SYN_REPORTS)/aa_paths.txt \
+	SYN_LIMIT_REPORT=$(SYN_REPORTS)/aa_limits.txt \
 	  openroad -no_splash -exit syn/sta.tcl > $(SYN_REPORTS)/aa_sta.log 2>&1 || { tail -20 $(SYN_REPORTS)/aa_sta.log; exit 1; }
 	@echo "synth: summary and copy count"
 	python3 syn/synth_report.py --stat $(SYN_REPORTS)/synth_stat.txt --timing $(SYN_REPORTS)/aa_timing.txt \
 	  --sta-log $(SYN_REPORTS)/aa_sta.log --rtlil $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil \
-	  --netlist $(SYN_RESULTS)/1_2_yosys.v --copies $(SYN_REPORTS)/aa_copies.txt | tee $(SYN_REPORTS)/aa_summary.txt; exit $${PIPESTATUS[0]}
+	  --netlist $(SYN_RESULTS)/1_2_yosys.v --copies $(SYN_REPORTS)/aa_copies.txt \
+	  --limits $(SYN_REPORTS)/aa_limits.txt | tee $(SYN_REPORTS)/aa_summary.txt; exit $${PIPESTATUS[0]}

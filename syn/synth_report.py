@@ -10,8 +10,12 @@ FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_R$")
 LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
 COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_copy([012])$")
 BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
-SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack")
-COUNTS = ("setup_violations", "slew_violations", "cap_violations", "fanout_violations")
+SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack", "reset_setup_slack", "reset_hold_slack")
+COUNTS = ("setup_violations", "slew_violations", "cap_violations", "fanout_violations",
+          "reset_slew_violations", "reset_cap_violations", "reset_fanout_violations")
+RESET_TREES = 3
+LIMIT_HEADER = re.compile(r"^Pin\s+Limit\s+(Cap|Fanout)\s+Slack$")
+LIMIT_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)$")
 UNITS = ["u_ctl", "u_wts", "u_rx", "u_cal", "u_seed", "u_clus", "u_feat", "u_l1", "u_l23", "u_exp", "u_out"]
 
 
@@ -69,7 +73,7 @@ def parse_stat(path):
 
 def parse_timing(path):
     """Read the fixed-format timing summary written by the timing script."""
-    result = {"paths": []}
+    result = {"paths": [], "reset_trees": []}
     try:
         lines = open(path).read().splitlines()
     except OSError as error:
@@ -82,6 +86,8 @@ def parse_timing(path):
             result[fields[0]] = int(fields[1])
         elif len(fields) == 4 and fields[0] == "path":
             result["paths"].append((float(fields[1]), fields[2], fields[3]))
+        elif len(fields) == 4 and fields[0] == "reset_tree" and fields[3].isdigit():
+            result["reset_trees"].append((fields[1], fields[2], int(fields[3])))
         else:
             fail(f"unparsed line in {path}: {line!r}")
     for key in SLACKS + COUNTS:
@@ -89,7 +95,35 @@ def parse_timing(path):
             fail(f"{path} gives no {key}")
     if not result["paths"]:
         fail(f"{path} lists no paths")
+    if len(result["reset_trees"]) != RESET_TREES:
+        fail(f"{path} names {len(result['reset_trees'])} reset trees, not {RESET_TREES}")
     return result
+
+
+def parse_limits(path):
+    """Read the pins over their capacitance and fanout limits, refusing any line it does not know."""
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    pins = {"max capacitance": [], "max fanout": []}
+    section = None
+    for line in lines:
+        if not line.strip() or set(line.strip()) == {"-"}:
+            continue
+        if line.strip() in pins:
+            section = line.strip()
+            continue
+        if LIMIT_HEADER.match(line.strip()):
+            if section is None:
+                fail(f"column header outside a section in {path}")
+            continue
+        match = LIMIT_ROW.match(line.strip())
+        if not match or section is None:
+            fail(f"unparsed line in {path}: {line!r}")
+        pin, limit, value, slack = match.groups()
+        pins[section].append((pin, float(limit), float(value), float(slack)))
+    return pins
 
 
 def check_sta_log(path):
@@ -99,7 +133,7 @@ def check_sta_log(path):
     except OSError as error:
         fail(f"cannot read {path}: {error}")
     warnings = 0
-    buffered = None
+    buffered = []
     for line in lines:
         if line.startswith(("Error", "[ERROR")) or "not found" in line or "unknown" in line.lower():
             fail(f"timing log {path}: {line}")
@@ -107,9 +141,9 @@ def check_sta_log(path):
             warnings += 1
         match = BUFFERED.match(line)
         if match:
-            buffered = (int(match.group(1)), int(match.group(2)))
-    if buffered is None:
-        fail(f"timing log {path} does not say how many buffers were inserted")
+            buffered.append((int(match.group(1)), int(match.group(2))))
+    if len(buffered) != 2:
+        fail(f"timing log {path} gives {len(buffered)} buffering results, not 2 (design, reset trees)")
     if not any(line.startswith("sta: done") for line in lines):
         fail(f"timing log {path} does not end with the done line")
     return warnings, buffered
@@ -185,6 +219,7 @@ def main():
     parser.add_argument("--rtlil", required=True)
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--copies", required=True)
+    parser.add_argument("--limits", required=True)
     parser.add_argument("--paths", type=int, default=15)
     args = parser.parse_args()
 
@@ -198,7 +233,7 @@ def main():
     print(f"synth: area {stats['area']:.1f} um2")
 
     # Timing
-    warnings, (buffers, nets) = check_sta_log(args.sta_log)
+    warnings, [(buffers, nets), (reset_buffers, reset_nets)] = check_sta_log(args.sta_log)
     timing = parse_timing(args.timing)
     print(f"synth: timing log has {warnings} warnings")
     print(f"synth: worst setup slack before buffering {timing['unbuffered_slack']:.1f} ps")
@@ -210,6 +245,24 @@ def main():
     print(f"synth: failing setup endpoints {timing['setup_violations']}")
     print(f"synth: nets over the slew, capacitance and fanout limits {timing['slew_violations']}, "
           f"{timing['cap_violations']}, {timing['fanout_violations']}")
+
+    # Pins over their limits, with the reset trees named
+    limits = parse_limits(args.limits)
+    if len(limits["max capacitance"]) != timing["cap_violations"]:
+        fail(f"{args.limits} lists {len(limits['max capacitance'])} pins over the capacitance limit, "
+             f"the summary counts {timing['cap_violations']}")
+    drivers = {driver: (net, loads) for net, driver, loads in timing["reset_trees"]}
+    for net, driver, loads in timing["reset_trees"]:
+        print(f"synth: reset tree {net} driven by {driver}, {loads} loads, left unbuffered")
+    for section, rows in limits.items():
+        for pin, limit, value, slack in rows:
+            owner = f"reset tree {drivers[pin][0]}" if pin in drivers else "not a reset tree"
+            print(f"synth: {section} {pin} limit {limit:g} value {value:g} ({owner})")
+    print(f"synth: with the reset trees buffered too, {reset_buffers} more buffers in {reset_nets} nets")
+    print(f"synth: reset tree setup slack {timing['reset_setup_slack']:.1f} ps, "
+          f"hold slack {timing['reset_hold_slack']:.1f} ps")
+    print(f"synth: nets over the slew, capacitance and fanout limits then {timing['reset_slew_violations']}, "
+          f"{timing['reset_cap_violations']}, {timing['reset_fanout_violations']}")
     print(f"synth: worst {min(args.paths, len(timing['paths']))} setup paths")
     print(f"  {'slack ps':>9}  {'unit':<5} start -> end")
     for slack, start, end in timing["paths"][:args.paths]:
