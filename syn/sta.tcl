@@ -91,7 +91,7 @@ foreach net $reset_nets {
 puts "sta: writing the full path reports"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} \
   > $::env(SYN_PATH_REPORT)
-report_check_types -max_capacitance -max_fanout -violators > $::env(SYN_LIMIT_REPORT)
+report_check_types -max_capacitance -max_fanout -violators -no_line_splits > $::env(SYN_LIMIT_REPORT)
 
 # Buffer the reset trees as well and time their paths, to show what placement has to build.
 # The figures above stay the ones without them.
