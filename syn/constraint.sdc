@@ -19,9 +19,10 @@ set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [get_ports $
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [get_ports $data_outputs]
 
 # Output valid
-# m_valid is decoded at the port from the voted phase registers instead of leaving a register.
-# The vote, compare and majority add about five cell levels, some 130 ps at the slow corner,
-# which fits in the part of the cycle that the maximum delay leaves, so it shares the budget of
-# the words. It can glitch while it settles, which the receiver does not see at its clock edge.
+# m_valid is decoded at the port from votes of the phase, lock and late-slot copies instead of
+# leaving a register. The votes, compare and majority add four to five cell levels, about 100 to
+# 130 ps at the slow corner, which fits in the part of the cycle that the maximum delay leaves,
+# so it shares the budget of the words. It can glitch while it settles, which the receiver does
+# not see at its clock edge.
 set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [get_ports m_valid]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [get_ports m_valid]
