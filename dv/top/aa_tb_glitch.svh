@@ -95,20 +95,20 @@ function automatic target_list_t valid_state_targets(int copy);
   return targets;
 endfunction
 
-// Invert each copy of the m_valid decode around the output, then upset every
-// control copy of aa_out at every phase, and count the corrections
+// Invert each m_valid term around the output slot, then upset every control
+// copy behind the terms at every phase. Every upset is one correction in
+// CNT_UPSET_CTL, and a glitch on a term is outvoted and not counted.
 task automatic test_glitch_valid();
-  int copies;
   int value;
-  longint expected;
   payload_mode = PAY_SHOWER;
   shower_count = 3;
+  edge_check = 1;
   wait_locked();
   run_crossings(12);
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
   run_crossings(2);
 
-  $display("[%0d] m_valid decode glitches", cyc);
+  $display("[%0d] m_valid term glitches", cyc);
   for (int cycle = `AA_T_OUTREG - 2; cycle <= `AA_T_OUTREG + 2; cycle++) begin
     for (int copy = 0; copy < 3; copy++) begin
       wait_crossing_cycle(cycle);
@@ -118,27 +118,35 @@ task automatic test_glitch_valid();
   end
 
   if (!upset_load()) return;
-  copies = upset_targets;
-  $display("[%0d] upsets into the control copies of aa_out", cyc);
-  for (int target = 0; target < copies; target++) begin
-    string path = aa_tb_upset_path(target);
-    if (!path_has(path, "u_out.")) continue;
+  $display("[%0d] upsets into the control copies behind m_valid", cyc);
+  for (int copy = 0; copy < 3; copy++) begin
+    target_list_t targets = valid_state_targets(copy);
+    int lock_copies = 0;
+    int late_copies = 0;
+    for (int k = 0; k < targets.size(); k++) begin
+      string path = aa_tb_upset_path(targets[k]);
+      if (path_has(path, "u_locked_copy")) lock_copies++;
+      if (path_has(path, "u_late_slot_copy")) late_copies++;
 
-    // Start every target from a quiet comparison path, because a flip of a
-    // comparison stage that still carries the previous target's event drops it
-    run_crossings(1);
-    for (int cycle = 0; cycle < XC; cycle++) begin
-      for (int bit_index = 0; bit_index < aa_tb_upset_width(target); bit_index++) begin
-        wait_crossing_cycle(cycle);
-        if (aa_tb_upset_flip(target, 0, bit_index) == 0) begin
-          tb_error($sformatf("upset into %s was not applied", path));
+      // Start every target from a quiet comparison path, because a flip of a
+      // comparison stage that still carries the previous target's event drops it
+      run_crossings(1);
+      for (int cycle = 0; cycle < XC; cycle++) begin
+        for (int bit_index = 0; bit_index < aa_tb_upset_width(targets[k]); bit_index++) begin
+          wait_crossing_cycle(cycle);
+          if (aa_tb_upset_flip(targets[k], 0, bit_index) == 0) begin
+            tb_error($sformatf("upset into %s was not applied", path));
+          end
+          out_upsets++;
         end
-        out_upsets++;
       end
+      $display("[%0d] %s upset at every phase", cyc, path);
     end
-    $display("[%0d] %s upset at every phase", cyc, path);
+    if (lock_copies != 1 || late_copies != 1) begin
+      tb_error($sformatf("copy %0d: %0d lock copies and %0d late-slot copies in the upset scan, expected one each",
+                         copy, lock_copies, late_copies));
+    end
   end
-  if (out_upsets == 0) tb_error("no control copies found in aa_out");
 
   payload_mode = PAY_EMPTY;
   run_crossings(12);
@@ -149,10 +157,8 @@ task automatic test_glitch_valid();
   i2c_check_reads = 0;
   read_counter(`AA_CNT_UPSET_CTL, value);
   i2c_check_reads = 1;
-  expected = valid_glitches + out_upsets;
-  $display("[%0d] %0d decode glitches, %0d upsets, CNT_UPSET_CTL %0d", cyc, valid_glitches,
-           out_upsets, value);
-  if (value != expected) tb_error($sformatf("CNT_UPSET_CTL %0d, expected %0d", value, expected));
+  $display("[%0d] %0d term glitches, %0d upsets, CNT_UPSET_CTL %0d", cyc, valid_glitches, out_upsets, value);
+  if (value != out_upsets) tb_error($sformatf("CNT_UPSET_CTL %0d, expected %0d", value, out_upsets));
 endtask
 
 // Glitch the m_valid term of copy a across the edge that ends the current
