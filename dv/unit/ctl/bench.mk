@@ -2,7 +2,7 @@
 UNIT_TESTS += ctl
 
 CTL_BUILD := $(BUILD)/ctl
-CTL_SOURCES := rtl/common/aa_tmr_copy.v rtl/common/aa_tmr_reg.v rtl/common/aa_sync.v \
+CTL_SOURCES := rtl/common/aa_tmr_copy.v rtl/common/aa_vote.v rtl/common/aa_tmr_reg.v rtl/common/aa_sync.v \
                rtl/common/aa_or_tree.v $(shell cat rtl/ctl/aa_ctl.f) rtl/out/aa_out.v \
                dv/unit/ctl/aa_ctl_ref.sv dv/bind/aa_ctl_chk.sv dv/bind/aa_out_chk.sv dv/unit/ctl/aa_ctl_tb.sv
 
