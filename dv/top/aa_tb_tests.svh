@@ -422,9 +422,15 @@ endtask
 
 task automatic test_accuracy();
   int target = 100000;
-  string csv = "build/top/accuracy.csv";
+  string csv;
   int status;
   void'($value$plusargs("clusters=%d", target));
+
+  // Name the table after the seed and the process, so parallel runs never share it
+  if (!$value$plusargs("accuracy_csv=%s", csv)) begin
+    csv = $sformatf("build/top/accuracy_seed%0d_%0d.csv", seed, aa_tb_process_id());
+  end
+  $display("[%0d] accuracy table %s", cyc, csv);
   payload_mode = PAY_EMPTY;
   preload_weights("random_s1");
   wait_locked();
@@ -486,25 +492,41 @@ longint traffic_swaps;
 longint traffic_reads;
 
 // Take the actions in a fixed rotation, because one transaction lasts about
-// 500 crossings and a random choice can leave a short run without a swap
+// 500 crossings and a random choice can leave a short run without a swap.
+// Writes and counter reads go in bursts over consecutive addresses, because
+// the device address and the pointer cost three byte times per transaction.
+localparam int TRAFFIC_BURST = 8;
+
 task automatic campaign_traffic();
   bit [7:0] data[$];
   int turn = 0;
   traffic_idle = 0;
   while (traffic_run) begin
-    case (turn % 5)
+    data.delete();
+    case (turn % 7)
       0, 3: begin
-        // Write one constant into the inactive bank
+        // Write a run of constants into the inactive bank
         int base = traffic_bank ? `AA_BANK_A_BASE : `AA_BANK_B_BASE;
-        case ($urandom_range(3))
-          0: write_constant(base + `AA_OFS_L1W + $urandom_range(767), 1, $urandom_range(254) - 127);
-          1: write_constant(base + `AA_OFS_L2W + $urandom_range(511), 1, $urandom_range(254) - 127);
-          2: write_constant(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - 1), 2, 1536 + $urandom_range(1024));
-          default: write_constant(base + `AA_OFS_HW + $urandom_range(31), 1, $urandom_range(254) - 127);
-        endcase
-        traffic_bank_writes++;
+        int kind = $urandom_range(3);
+        if (kind == 2) begin
+          for (int k = 0; k < TRAFFIC_BURST / 2; k++) begin
+            int gain = 1536 + $urandom_range(1024);
+            data.push_back(8'(gain));
+            data.push_back(8'(gain >> 8));
+          end
+          i2c_write(base + `AA_OFS_GAIN + 2 * $urandom_range(CELLS - TRAFFIC_BURST / 2), data);
+          traffic_bank_writes += TRAFFIC_BURST / 2;
+        end else begin
+          for (int k = 0; k < TRAFFIC_BURST; k++) data.push_back(8'($urandom_range(254) - 127));
+          case (kind)
+            0: i2c_write(base + `AA_OFS_L1W + $urandom_range(768 - TRAFFIC_BURST), data);
+            1: i2c_write(base + `AA_OFS_L2W + $urandom_range(512 - TRAFFIC_BURST), data);
+            default: i2c_write(base + `AA_OFS_HW + $urandom_range(32 - TRAFFIC_BURST), data);
+          endcase
+          traffic_bank_writes += TRAFFIC_BURST;
+        end
       end
-      1: begin
+      1, 4: begin
         // Arm a swap for the next crossing, after which the other bank is inactive
         i2c_write_byte(`AA_ADDR_CTRL, 1);
         queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
@@ -513,20 +535,27 @@ task automatic campaign_traffic();
         traffic_swaps++;
       end
       2: begin
-        // Write a register that the links see from the next crossing
-        case ($urandom_range(4))
-          0: write_constant(`AA_ADDR_BC0_PRESET, 2, $urandom_range(3563));
-          1: write_constant(`AA_ADDR_TP_CELLS, 4, {$urandom} & 32'h0FFF_FFFF);
-          2: write_constant(`AA_ADDR_TP_LINKS, 2, $urandom_range(4095));
-          3: i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
-          default: write_constant(`AA_ADDR_LINK_MASK, 2, ($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
-        endcase
+        // Write the registers that the links see from the next crossing, from
+        // LINK_MASK through TP_CELLS, keeping the orbit length
+        bit [95:0] values;
+        values[15:0] = 16'(($urandom_range(3) == 0) ? 12'(1 << $urandom_range(11)) : 12'h000);
+        values[31:16] = 16'($urandom_range(3563));
+        values[47:32] = 16'(orbit_last);
+        values[63:48] = 16'($urandom_range(4095));
+        values[95:64] = {$urandom} & 32'h0FFF_FFFF;
+        for (int k = 0; k < 12; k++) data.push_back(values[8*k+:8]);
+        i2c_write(`AA_ADDR_LINK_MASK, data);
+        traffic_writes += 5;
+      end
+      5: begin
+        // Turn the test pattern on or off
+        i2c_write_byte(`AA_ADDR_CTRL, $urandom_range(1) << 1);
         traffic_writes++;
       end
       default: begin
-        // Read the status and a counter
+        // Read the status and a run of counters
         i2c_read(`AA_ADDR_STATUS, 1, data);
-        i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(15), 2, data);
+        i2c_read(`AA_ADDR_COUNTERS + 2 * $urandom_range(12), 8, data);
         traffic_reads++;
       end
     endcase
@@ -642,11 +671,12 @@ task automatic test_campaign();
   run_crossings(12);
 
   // Each copy upset is one event in its group, unless a write commit next to it
-  // hid the event. A disagreement-path upset adds at most one event to its group,
-  // and a synchronizer upset at most one to every group. A phase copy upset can
-  // also make the m_valid copy decoded from it disagree, one event more, and so
-  // can a glitch on one m_valid decode. The register and control groups are
-  // checked together, because the testbench does not tell their copies apart.
+  // hid the event. A disagreement-path upset adds at most one event to its group.
+  // A synchronizer upset alone resets nothing, but two in consecutive crossings
+  // can set both chains of one synchronizer for a cycle, which resets one copy
+  // of everything and adds at most one event to every group. A glitch on an
+  // m_valid term is not counted. The register and control groups are checked
+  // together, because the testbench does not tell their copies apart.
   i2c_check_reads = 0;
   read_counter(`AA_CNT_UPSET_WTS, wts_count);
   read_counter(`AA_CNT_UPSET_REG, reg_count);
@@ -660,8 +690,7 @@ task automatic test_campaign();
   end
   others = upsets_copy - upsets_copy_wts;
   low = others - upsets_copy_uncertain;
-  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync + upsets_copy_phase +
-      (glitches_by_kind.exists(GLITCH_VALID) ? glitches_by_kind[GLITCH_VALID] : 0);
+  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync;
   if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
     tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
   end
@@ -876,7 +905,16 @@ task automatic test_upset_flops();
   int total_flips = 0;
   int min_gap = 8;
   int replay_window = LATENCY / XC + 2;
+  int parts = 1;
+  int part = 0;
+  int ordinal = 0;
   void'($value$plusargs("bank_bits=%d", bank_bits));
+  void'($value$plusargs("flip_parts=%d", parts));
+  void'($value$plusargs("flip_part=%d", part));
+  if (parts < 1 || part < 0 || part >= parts) begin
+    tb_error($sformatf("flip part %0d of %0d does not exist", part, parts));
+    return;
+  end
   payload_mode = PAY_FULL;
   bc0_every = 50;
   preload_banks("random_s1", "random_s2");
@@ -886,23 +924,32 @@ task automatic test_upset_flops();
   if (aa_tb_upset_status() != "ok") tb_error($sformatf("upset scan: %s", aa_tb_upset_status()));
 
   // Every bit outside the banks, and bank_bits random bits of every bank
-  // register (+bank_bits=0 flips every bank bit, about 100,000 crossings)
+  // register (+bank_bits=0 flips every bank bit, about 100,000 crossings).
+  // With +flip_parts=N each process takes every Nth flip of the list, starting
+  // at +flip_part, so N processes with the same seed share the list exactly.
   for (int index = 0; index < upset_targets; index++) begin
     string path = aa_tb_upset_path(index);
     string batch = flip_class_name(target_class(index));
     int width = aa_tb_upset_width(index);
     int depth = aa_tb_upset_depth(index);
-    if (!batch_flips.exists(batch)) batch_names.push_back(batch);
+    flip_t drawn[$];
     if (path_has(path, "u_wts.u_store.") && bank_bits > 0 && bank_bits < width * depth) begin
       for (int k = 0; k < bank_bits; k++) begin
-        batch_flips[batch].push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
+        drawn.push_back(flip_t'{index, $urandom_range(depth - 1), $urandom_range(width - 1)});
       end
     end else begin
       for (int element = 0; element < depth; element++) begin
         for (int bit_index = 0; bit_index < width; bit_index++) begin
-          batch_flips[batch].push_back(flip_t'{index, element, bit_index});
+          drawn.push_back(flip_t'{index, element, bit_index});
         end
       end
+    end
+    foreach (drawn[k]) begin
+      if (ordinal % parts == part) begin
+        if (!batch_flips.exists(batch)) batch_names.push_back(batch);
+        batch_flips[batch].push_back(drawn[k]);
+      end
+      ordinal++;
     end
   end
   foreach (batch_names[k]) total_flips += batch_flips[batch_names[k]].size();
@@ -913,6 +960,7 @@ task automatic test_upset_flops();
     $display("[%0d] %0d flips in %0d batches, one per crossing, every bank bit", cyc, total_flips,
              batch_names.size());
   end
+  if (parts > 1) $display("[%0d] part %0d of %0d: %0d of %0d flips", cyc, part, parts, total_flips, ordinal);
 
   // Failed assertions are counted per flip, not fatal
   aa_tb_error_limit(1000000);
@@ -964,6 +1012,8 @@ task automatic test_upset_flops();
              unit_flips.exists(name) ? unit_flips[name] : 0, unit_failed.exists(name) ? unit_failed[name] : 0);
   end
   $display("[%0d] %0d of %0d flips corrupted the output or tripped a check", cyc, flips_failed.size(), total_flips);
+  $display("upset_flops summary: part %0d of %0d, %0d flips, %0d crossings sent, %0d slots checked, %0d corrupted words in %0d crossings, %0d failed flips",
+           part, parts, total_flips, crossings_sent, checked, corrupted_words, mismatches, flips_failed.size());
   foreach (flips_failed[k]) $display("  %s", flips_failed[k]);
   if (flips_failed.size() > 0) begin
     tb_error($sformatf("%0d flips of control flops corrupted the output or tripped a check", flips_failed.size()));
@@ -1090,6 +1140,7 @@ function automatic bit known_test(string name);
     "accuracy",
     "campaign",
     "cover_upset_write",
+    "cover_control",
     "upset_flops",
     "relock_bank": return 1'b1;
     default: return known_glitch_test(name);
