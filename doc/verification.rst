@@ -91,8 +91,8 @@ top_bc0_header      a header bit flipped at BC0 on each link in turn            
 top_misalign        wrong BC at BC0, recovery by BC0 and by resync              misalignment offset and clearing
 top_mask_tp         masked links with faults, test pattern on four links        mask over test pattern
 top_bank_i2c        parts of both banks written over I2C and read back, swaps   bank writes and reads over I2C
-top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, blocked window
-                    swap with a resync at phase 0 and at phase 5
+top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, refused write to
+                    swap with a resync at phase 0 and at phase 5                the active bank
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
@@ -519,7 +519,12 @@ The following points are known weak:
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
-  results given in the README.
+  results given in the README,
+* no top-level test aims an I2C bank write at the blocked window after a swap.
+  The window lasts ten crossings (140 cycles) and one byte takes about 1,800
+  cycles on the bus, so a write started after the swap, as in ``top_swaps``,
+  commits after the window and is accepted. The refusal inside the window is
+  checked by the aa_wts bench, and the campaign can reach it only by chance.
 
 Formal proofs
 -------------
