@@ -401,8 +401,9 @@ The points hit fewer than ten times in that run were raised afterwards by
 ``top_cover_control`` and by 30 instead of 24 writes in
 ``top_cover_upset_write``. ``cov_out_late_slot`` was added for the late output
 slot after a relock at phase 13. Each test was run alone in an instrumented
-build (``make run-top_cover_control COVERAGE=1``, ``make
-run-top_cover_upset_write COVERAGE=1``), and both passed. Added to the counts
+build of the design with the ``m_valid`` terms and kept vote cells (``make
+run-top_cover_control COVERAGE=1``, ``make run-top_cover_upset_write
+COVERAGE=1``), and both passed. Added to the counts
 above, every ``top`` point now has at least ten top-level hits and every other
 point at least ten hits. The whole instrumented list has not been run again.
 
@@ -416,7 +417,7 @@ cov_ctl_bank_write_refused                    20  top_cover_control
 cov_ctl_relock                                27  top_cover_control
 cov_ctl_missing_strobe                        10  top_cover_control
 cov_ctl_bad_fast_command                      10  top_cover_control
-cov_out_late_slot                             10  top_cover_control
+cov_out_late_slot                             11  top_cover_control
 cov_tb_upset_on_write                         10  top_cover_upset_write
 ====================================  ==========  =================================
 
@@ -440,10 +441,10 @@ build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
 cover modules carry no line or branch point, because ``dv/coverage/coverage.vlt``
 turns line coverage off for ``dv/``, and the model is C code that Verilator
 does not instrument. The extra build time is therefore spent on the RTL's own
-points, and narrowing the options further would drop RTL points. One
-instrumented top-level build (``make top-build COVERAGE=1 JOBS=2``, scan not
-included) took 1,305 s in a shared slot at a load average of 7 to 12, with a
-peak of 2.4 GB.
+points, and narrowing the options further would drop RTL points. Two
+instrumented top-level builds (``make top-build COVERAGE=1 JOBS=2``, scan not
+included) in a shared slot took 1,305 s at a load average of 7 to 12 and
+1,860 s at about 11, each with a peak of 2.5 GB.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
