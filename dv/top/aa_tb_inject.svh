@@ -46,6 +46,10 @@ int pair_bit;
 bit pair_carry;
 longint pair_bins[int];
 
+// m_valid faults seen by watch_valid while valid_watch_run is set
+longint valid_faults;
+bit valid_watch_run;
+
 // Targets by class, filled by upset_load
 bit target_is_copy[];
 bit target_is_wts[];
@@ -391,6 +395,23 @@ function automatic void pair_summary();
     end
   end
 endfunction
+
+// Count the cycles in which m_valid differs from the output slot of the
+// grid, looking just after the edge and again just before the next one
+task automatic watch_valid();
+  bit expected;
+  while (valid_watch_run) begin
+    @(posedge clk);
+    #3;
+    expected = ((cyc - grid_origin) % XC == 0);
+    if (m_valid !== expected) begin
+      valid_faults++;
+    end else begin
+      #(2 * HALF_PERIOD - 8);
+      if (m_valid !== expected) valid_faults++;
+    end
+  end
+endtask
 
 function automatic bit path_starts(string path, string part);
   return path.len() >= part.len() && path.substr(0, part.len() - 1) == part;

@@ -616,9 +616,11 @@ task automatic test_campaign();
   // Start on the crossing grid, so that each draw below covers exactly one crossing
   traffic_run = 1;
   traffic_bank = 0;
+  valid_watch_run = 1;
   fork
     campaign_traffic();
     watch_port();
+    watch_valid();
   join_none
   step_to_phase(XC - 1);
   failures_seen = errors + aa_tb_error_count();
@@ -646,11 +648,12 @@ task automatic test_campaign();
       failure_reports++;
     end
     if ((k + 1) % 1000 == 0) begin
-      $display("[%0d] campaign %0d of %0d crossings, %0d mismatches, %0d errors, %0d failed assertions", cyc, k + 1,
-               crossings, mismatches, errors, aa_tb_error_count());
+      $display("[%0d] campaign %0d of %0d crossings, %0d mismatches, %0d m_valid faults, %0d errors, %0d failed assertions",
+               cyc, k + 1, crossings, mismatches, valid_faults, errors, aa_tb_error_count());
     end
   end
   traffic_run = 0;
+  valid_watch_run = 0;
   wait (traffic_idle);
   $display("[%0d] upsets: %0d copies (%0d in the banks, %0d next to a write commit), %0d on the disagreement path",
            cyc, upsets_copy, upsets_copy_wts, upsets_copy_uncertain, upsets_event);
@@ -694,8 +697,9 @@ task automatic test_campaign();
   if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
     tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
   end
-  $display("campaign summary: seed %0d, %0d crossings, %0d mismatches, %0d errors, %0d failed assertions", seed,
-           crossings, mismatches, errors, aa_tb_error_count());
+  if (valid_faults > 0) tb_error($sformatf("%0d cycles with m_valid outside the output slot", valid_faults));
+  $display("campaign summary: seed %0d, %0d crossings, %0d mismatches, %0d m_valid faults, %0d errors, %0d failed assertions",
+           seed, crossings, mismatches, valid_faults, errors, aa_tb_error_count());
 endtask
 
 // Flip every scanned control flop, one per crossing, in full traffic
