@@ -546,7 +546,9 @@ What each job drives and checks:
   energy and lower rank. It also checks on their own that the kept clusters come
   first, that no kept cluster is lost or duplicated, that energies never rise
   along the words, that an incomplete fill sends four zero words, and that the
-  words are held with ``m_valid`` low through cycle 153.
+  words are held with ``m_valid`` low through cycle 153. All three phase copies
+  carry the same phase, the lock copies are held set and the late-slot copies
+  clear, so the relock at old phase 13 is left to the crossing slot proof.
 * The bank history is proved on aa_wts_swap with the phase as aa_ctl drives it:
   the lock and relocks may move the phase to 1 in any cycle, a swap command
   comes in the cycle after a taken strobe, and arm and disarm writes come at any
@@ -558,7 +560,8 @@ What each job drives and checks:
   write in the same cycle, and bank writes must be blocked while a swap is
   armed and while a crossing in flight still reads the inactive bank.
 * The crossing slot is proved on aa_ctl_phase together with aa_out, which
-  decodes its output enables from the phase copies. Strobes, fast-command words,
+  decodes its output enables and each copy of ``m_valid`` from the phase, lock
+  and late-slot copies of aa_ctl_phase. Strobes, fast-command words,
   ``BC0_PRESET``, ``ORBIT_LAST``, the cluster results, the sideband, the quality
   threshold and the bank are free in every cycle, and hardware reset acts only at
   the start. No other register reaches the phase, the fill counter or the
