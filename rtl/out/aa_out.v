@@ -6,7 +6,8 @@ module aa_out (
     input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
     input wire [3*`AA_PHASE_W-1:0] phase_copy,
-    input wire locked,
+    input wire [2:0] locked_copy,
+    input wire [2:0] late_slot_copy,
     input wire fill_done,
     input wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
     input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
@@ -23,8 +24,7 @@ module aa_out (
     output wire m_valid,
     output wire out_evt_valid,
     output wire [1:0] out_evt_crossing,
-    output wire [13:0] out_evt_clusters,
-    output wire out_upset
+    output wire [13:0] out_evt_clusters
 );
 
   localparam integer NUM_CLUS = `AA_NUM_CLUS;
@@ -46,8 +46,8 @@ module aa_out (
   localparam [`AA_PHASE_W-1:0] PH_SELECT = CYCLE_SELECT[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_SIDEBAND = CYCLE_SIDEBAND[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_OUTREG = CYCLE_OUTREG[`AA_PHASE_W-1:0];
-
-  wire                               rst_voted;
+  localparam integer CYCLE_VALID = (`AA_T_OUTREG + 1) % `AA_CYCLES;
+  localparam [`AA_PHASE_W-1:0] PH_VALID = CYCLE_VALID[`AA_PHASE_W-1:0];
 
   // Captured cluster results
   reg  [    NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
@@ -88,19 +88,13 @@ module aa_out (
   wire [              `AA_OUT_W-1:0] packed_words;
 
   // Output copies and vote
-  wire [              `AA_OUT_W-1:0] word0;
-  wire [              `AA_OUT_W-1:0] word1;
-  wire [              `AA_OUT_W-1:0] word2;
-  wire [             NUM_COPIES-1:0] valid_copy;
-  wire                               valid_disagree;
+  wire [   NUM_COPIES*`AA_OUT_W-1:0] words;
+  wire [             NUM_COPIES-1:0] valid_terms;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
-  // until the lock, so the output decodes need no lock term.
+  // until the lock, so the load enables need no lock term, but m_valid does.
   wire                               unused_inputs;
-  assign unused_inputs = &{1'b0, locked, sb_status[`AA_XST_W-1:STATUS_W]};
-
-  assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                     (rst_tree[0] & rst_tree[2]);
+  assign unused_inputs = &{1'b0, sb_status[`AA_XST_W-1:STATUS_W]};
 
   // Keep valid clusters at or above the quality threshold
   genvar clus;
@@ -224,44 +218,80 @@ module aa_out (
   assign packed_words = fill_done ? pack_next : {`AA_OUT_W{1'b0}};
 
   // Sample the packing logic three times, then load the output copies. Each
-  // copy decodes its own enables from its own vote of the phase copies, so one
-  // glitch on an enable disturbs one copy, and an upset in one phase copy
-  // disturbs none. A decode of the raw phase copy would let that upset spoil
-  // one output copy while a glitch spoils another. The copies take the voted
-  // reset, because a pulse on one reset tree would otherwise clear one copy
-  // for a whole crossing and leave a glitch on another copy undefended.
+  // copy decodes its own enables and its m_valid term from its own vote of the
+  // phase copies, so one glitch on a decode disturbs one copy, and an upset in
+  // one phase copy disturbs none. A decode of the raw phase copy would let that
+  // upset spoil one output copy while a glitch spoils another. Each copy also
+  // votes the three reset trees on its own, so a pulse on one tree clears no
+  // copy and a glitch on one copy's reset clears that copy only. Every vote is
+  // a kept aa_vote cell, because synthesis would otherwise find the per-copy
+  // votes equal and share one cell among the three copies.
   genvar copy;
   generate
     for (copy = 0; copy < NUM_COPIES; copy = copy + 1) begin : g_copy
       localparam integer CYCLE_STAGE = (`AA_T_STAGE0 + copy) % `AA_CYCLES;
       localparam [`AA_PHASE_W-1:0] PH_STAGE = CYCLE_STAGE[`AA_PHASE_W-1:0];
-      wire [`AA_PHASE_W-1:0] phase_own;
-      wire [`AA_PHASE_W-1:0] phase_other_a;
-      wire [`AA_PHASE_W-1:0] phase_other_b;
+      localparam integer OTHER_A = (copy + 1) % NUM_COPIES;
+      localparam integer OTHER_B = (copy + 2) % NUM_COPIES;
       wire [`AA_PHASE_W-1:0] own_phase;
+      wire                   own_locked;
+      wire                   own_late_slot;
+      wire                   copy_reset;
       wire                   stage_load;
       wire                   word_load;
-      wire                   valid_next;
-      wire [  `AA_OUT_W-1:0] other_a;
-      wire [  `AA_OUT_W-1:0] other_b;
+      wire                   valid_term;
       wire [  `AA_OUT_W-1:0] word_voted;
       reg  [  `AA_OUT_W-1:0] stage_reg;
       reg  [  `AA_OUT_W-1:0] word_reg;
 
-      // Vote the phase copies, written around the own copy so that synthesis
-      // keeps three voters
-      assign phase_own = phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W];
-      assign phase_other_a = phase_copy[`AA_PHASE_W*((copy+1)%NUM_COPIES)+:`AA_PHASE_W];
-      assign phase_other_b = phase_copy[`AA_PHASE_W*((copy+2)%NUM_COPIES)+:`AA_PHASE_W];
-      assign own_phase = (phase_own & (phase_other_a | phase_other_b)) |
-                         (phase_other_a & phase_other_b);
+      // Vote the phase, lock, late-slot and reset copies
+      aa_vote #(
+          .WIDTH(`AA_PHASE_W)
+      ) u_phase_vote (
+          .own    (phase_copy[`AA_PHASE_W*copy+:`AA_PHASE_W]),
+          .other_a(phase_copy[`AA_PHASE_W*OTHER_A+:`AA_PHASE_W]),
+          .other_b(phase_copy[`AA_PHASE_W*OTHER_B+:`AA_PHASE_W]),
+          .q      (own_phase)
+      );
+
+      aa_vote #(
+          .WIDTH(1)
+      ) u_locked_vote (
+          .own    (locked_copy[copy]),
+          .other_a(locked_copy[OTHER_A]),
+          .other_b(locked_copy[OTHER_B]),
+          .q      (own_locked)
+      );
+
+      aa_vote #(
+          .WIDTH(1)
+      ) u_late_vote (
+          .own    (late_slot_copy[copy]),
+          .other_a(late_slot_copy[OTHER_A]),
+          .other_b(late_slot_copy[OTHER_B]),
+          .q      (own_late_slot)
+      );
+
+      aa_vote #(
+          .WIDTH(1)
+      ) u_reset_vote (
+          .own    (rst_tree[copy]),
+          .other_a(rst_tree[OTHER_A]),
+          .other_b(rst_tree[OTHER_B]),
+          .q      (copy_reset)
+      );
 
       assign stage_load = (own_phase == PH_STAGE);
       assign word_load = (own_phase == PH_OUTREG);
-      assign valid_next = (own_phase == PH_OUTREG);
+
+      // Flag new words in the cycle after the output load, which is phase 0
+      // once locked, or phase 1 after a relock strobe in phase 13. The term
+      // holds no state, so a glitch on it lasts one cycle in one term only.
+      assign valid_term = (own_locked && (own_phase == PH_VALID)) || own_late_slot;
+      assign valid_terms[copy] = valid_term;
 
       always @(posedge clk) begin
-        if (rst_voted) begin
+        if (copy_reset) begin
           stage_reg <= {`AA_OUT_W{1'b0}};
         end else if (stage_load) begin
           stage_reg <= packed_words;
@@ -270,14 +300,18 @@ module aa_out (
 
       // Rewrite the copy from its own voter between loads, so a copy spoiled
       // by a glitch is repaired at the next edge instead of waiting a crossing
-      // for a second glitch on another copy. Each voter is written around its
-      // own copy, which keeps synthesis from merging the three voters.
-      assign other_a = (copy == 0) ? word1 : (copy == 1) ? word2 : word0;
-      assign other_b = (copy == 0) ? word2 : (copy == 1) ? word0 : word1;
-      assign word_voted = (word_reg & (other_a | other_b)) | (other_a & other_b);
+      // for a second glitch on another copy
+      aa_vote #(
+          .WIDTH(`AA_OUT_W)
+      ) u_word_vote (
+          .own    (word_reg),
+          .other_a(words[`AA_OUT_W*OTHER_A+:`AA_OUT_W]),
+          .other_b(words[`AA_OUT_W*OTHER_B+:`AA_OUT_W]),
+          .q      (word_voted)
+      );
 
       always @(posedge clk) begin
-        if (rst_voted) begin
+        if (copy_reset) begin
           word_reg <= {`AA_OUT_W{1'b0}};
         end else if (word_load) begin
           word_reg <= stage_reg;
@@ -286,41 +320,28 @@ module aa_out (
         end
       end
 
-      // Flag each new output from the own phase copy
-      aa_tmr_copy #(
-          .WIDTH(1)
-      ) u_valid (
-          .clk   (clk),
-          .rst   (rst_tree[copy]),
-          .we    (1'b1),
-          .d     (valid_next),
-          .copy_a(valid_copy[copy]),
-          .copy_b(valid_copy[(copy+1)%NUM_COPIES]),
-          .copy_c(valid_copy[(copy+2)%NUM_COPIES]),
-          .q     (valid_copy[copy])
-      );
+      assign words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg;
     end
   endgenerate
 
-  assign word0 = g_copy[0].word_reg;
-  assign word1 = g_copy[1].word_reg;
-  assign word2 = g_copy[2].word_reg;
-  assign m_data = (word0 & word1) | (word1 & word2) | (word0 & word2);
-  assign m_valid = (valid_copy[0] & valid_copy[1]) | (valid_copy[1] & valid_copy[2]) |
-                   (valid_copy[0] & valid_copy[2]);
+  // Vote the port. The inputs are taken in an order that no copy uses, so
+  // that synthesis cannot merge the port voter with a copy's own voter.
+  aa_vote #(
+      .WIDTH(`AA_OUT_W)
+  ) u_data_vote (
+      .own    (words[0+:`AA_OUT_W]),
+      .other_a(words[2*`AA_OUT_W+:`AA_OUT_W]),
+      .other_b(words[`AA_OUT_W+:`AA_OUT_W]),
+      .q      (m_data)
+  );
 
-  // Compare the valid copies in two registered levels, like a protection cell,
-  // so that every control group reports a disagreement with the same latency
-  assign valid_disagree = (valid_copy[0] != valid_copy[1]) || (valid_copy[1] != valid_copy[2]);
-
-  aa_or_tree #(
-      .WIDTH (1),
-      .FANIN (1),
-      .LEVELS(2)
-  ) u_compare (
-      .clk(clk),
-      .d  (valid_disagree),
-      .q  (out_upset)
+  aa_vote #(
+      .WIDTH(1)
+  ) u_valid_vote (
+      .own    (valid_terms[0]),
+      .other_a(valid_terms[2]),
+      .other_b(valid_terms[1]),
+      .q      (m_valid)
   );
 
   // Report the sent crossing to the counters from the voted header
