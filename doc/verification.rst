@@ -543,20 +543,21 @@ crossing to the next that the harness leaves out.
 =========================================================================  ============  ============  =================  ======  ============
 Property                                                                   Unit          Engine        Depth              Result  Time
 =========================================================================  ============  ============  =================  ======  ============
-single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    2 s, 1 s
-no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    30 s
-cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    83 s
-ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    236 s, 126 s
-header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    9 s
-every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    19 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    315 s
+single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    1 s, 1 s
+no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    21 s
+cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    47 s
+ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
+header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
+every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
 =========================================================================  ============  ============  =================  ======  ============
 
-The times are wall-clock times of one ``make formal`` run with three jobs at a
-time, on a machine shared with other builds at a load average of about 11 on
-eight cores, which took 5 minutes 15 seconds in all. An earlier run at a load
-average of about 24 took 17 minutes 37 seconds, and its crossing slot proof
-took 1,056 seconds of its 1,200-second limit. The aa_tmr_reg times are for one
+The times are wall-clock times of one ``make formal`` run with two jobs at a
+time (``FORMAL_PARALLEL=2``), on a machine shared with a synthesis run, the
+upset campaign and the mutant table, which took 7 minutes 44 seconds in all. An
+earlier run with three jobs at a time at a load average of about 24 took
+17 minutes 37 seconds, and its crossing slot proof took 1,056 seconds of its
+1,200-second limit. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
 
