@@ -525,8 +525,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
-two at a time, and prints one line per job with its engine, its depth or
-``unbounded``, its result and its wall-clock time. Each job has a time-out,
+three at a time unless ``FORMAL_PARALLEL`` says otherwise, and prints one line
+per job with its engine, its depth or ``unbounded``, its result and its
+wall-clock time. Each job has a time-out of 1,200 seconds (``FORMAL_LIMIT``),
 and the target fails unless every job passes: a failed, unknown, timed-out or
 broken proof fails it. A proof harness instantiates the unit, drives its inputs
 freely, models its neighbours only as far as this specification promises, and
@@ -557,7 +558,7 @@ time (``FORMAL_PARALLEL=2``), on a machine shared with a synthesis run, the
 upset campaign and the mutant table, which took 7 minutes 44 seconds in all. An
 earlier run with three jobs at a time at a load average of about 24 took
 17 minutes 37 seconds, and its crossing slot proof took 1,056 seconds of its
-1,200-second limit. The aa_tmr_reg times are for one
+time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
 
