@@ -525,8 +525,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
-two at a time, and prints one line per job with its engine, its depth or
-``unbounded``, its result and its wall-clock time. Each job has a time-out,
+three at a time unless ``FORMAL_PARALLEL`` says otherwise, and prints one line
+per job with its engine, its depth or ``unbounded``, its result and its
+wall-clock time. Each job has a time-out of 1,200 seconds (``FORMAL_LIMIT``),
 and the target fails unless every job passes: a failed, unknown, timed-out or
 broken proof fails it. A proof harness instantiates the unit, drives its inputs
 freely, models its neighbours only as far as this specification promises, and
@@ -543,20 +544,21 @@ crossing to the next that the harness leaves out.
 =========================================================================  ============  ============  =================  ======  ============
 Property                                                                   Unit          Engine        Depth              Result  Time
 =========================================================================  ============  ============  =================  ======  ============
-single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    2 s, 1 s
-no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    30 s
-cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    83 s
-ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    236 s, 126 s
-header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    9 s
-every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    19 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    315 s
+single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    1 s, 1 s
+no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    21 s
+cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    47 s
+ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
+header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
+every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
 =========================================================================  ============  ============  =================  ======  ============
 
-The times are wall-clock times of one ``make formal`` run with three jobs at a
-time, on a machine shared with other builds at a load average of about 11 on
-eight cores, which took 5 minutes 15 seconds in all. An earlier run at a load
-average of about 24 took 17 minutes 37 seconds, and its crossing slot proof
-took 1,056 seconds of its 1,200-second limit. The aa_tmr_reg times are for one
+The times are wall-clock times of one ``make formal`` run with two jobs at a
+time (``FORMAL_PARALLEL=2``), on a machine shared with a synthesis run, the
+upset campaign and the mutant table, which took 7 minutes 44 seconds in all. An
+earlier run with three jobs at a time at a load average of about 24 took
+17 minutes 37 seconds, and its crossing slot proof took 1,056 seconds of its
+time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
 
@@ -602,7 +604,9 @@ What each job drives and checks:
   energy and lower rank. It also checks on their own that the kept clusters come
   first, that no kept cluster is lost or duplicated, that energies never rise
   along the words, that an incomplete fill sends four zero words, and that the
-  words are held with ``m_valid`` low through cycle 153.
+  words are held with ``m_valid`` low through cycle 153. All three phase copies
+  carry the same phase, the lock copies are held set and the late-slot copies
+  clear, so the relock at old phase 13 is left to the crossing slot proof.
 * The bank history is proved on aa_wts_swap with the phase as aa_ctl drives it:
   the lock and relocks may move the phase to 1 in any cycle, a swap command
   comes in the cycle after a taken strobe, and arm and disarm writes come at any
@@ -614,7 +618,8 @@ What each job drives and checks:
   write in the same cycle, and bank writes must be blocked while a swap is
   armed and while a crossing in flight still reads the inactive bank.
 * The crossing slot is proved on aa_ctl_phase together with aa_out, which
-  decodes its output enables from the phase copies. Strobes, fast-command words,
+  decodes its output enables and each copy of ``m_valid`` from the phase, lock
+  and late-slot copies of aa_ctl_phase. Strobes, fast-command words,
   ``BC0_PRESET``, ``ORBIT_LAST``, the cluster results, the sideband, the quality
   threshold and the bank are free in every cycle, and hardware reset acts only at
   the start. No other register reaches the phase, the fill counter or the
