@@ -6,6 +6,7 @@ table=dv/mutants/mutants.tsv
 work=${MUTANT_WORK:-build/mutants}/equiv
 limit=${EQUIV_LIMIT:-1800}
 ids=${*:-m04 m30}
+borrowed=${EQUIV_MITER:-}
 status=0
 
 # Flatten one proof top into an AIGER file with one property per assertion, every register
@@ -75,7 +76,11 @@ EOF
 mkdir -p "$work"
 for id in $ids; do
   dir=$work/$id
-  miter=dv/mutants/equiv/${id}_miter.sv
+
+  # Take another row's miter, engines, lemmas and stand-ins when EQUIV_MITER names one, which
+  # shows whether they can find a fault that a bench kills
+  proof=${borrowed:-$id}
+  miter=dv/mutants/equiv/${proof}_miter.sv
   rm -rf "$dir"
   mkdir -p "$dir/gold"
   if [ ! -f "$miter" ]; then
@@ -115,20 +120,24 @@ for id in $ids; do
   # Prove the row's lemmas on the original files first, because they justify its stand-ins
   originals=$(cd "$dir/gold" && ls rtl/common/*.v "$unit"/*.v | sed 's|^|gold/|')
   lemmas_proved=1
-  for lemma in dv/mutants/equiv/"$id"_lemma_*.sv; do
+  for lemma in dv/mutants/equiv/"$proof"_lemma_*.sv; do
     [ -f "$lemma" ] || continue
     name=$(basename "$lemma" .sv)
     cp "$lemma" "$dir/"
-    verdict=$(prove "$dir" "lemma_${name#"${id}_lemma_"}" "$name" "dv/mutants/equiv/$name.abc" \
+    verdict=$(prove "$dir" "lemma_${name#"${proof}_lemma_"}" "$name" "dv/mutants/equiv/$name.abc" \
       "$(echo $originals) $name.sv" "$includes")
-    echo "equiv: $id lemma $lemma $verdict"
-    [ "$verdict" = equivalent ] || lemmas_proved=0
+    if [ "$verdict" = equivalent ]; then
+      echo "equiv: $id lemma $lemma proved"
+    else
+      echo "equiv: $id lemma $lemma not proved, $verdict"
+      lemmas_proved=0
+    fi
   done
 
   # Replace gold files by the row's proof stand-ins, which both sides share
   sources=""
   for source in $(cd "$dir/gold" && ls rtl/common/*.v "$unit"/*.v); do
-    stand_in=dv/mutants/equiv/${id}_$(basename "$source")
+    stand_in=dv/mutants/equiv/${proof}_$(basename "$source")
     if [ -f "$stand_in" ]; then
       cp "$stand_in" "$dir/"
       sources="$sources $(basename "$stand_in")"
@@ -140,7 +149,8 @@ for id in $ids; do
   cp "$miter" "$dir/"
 
   # Prove the miter, whose properties compare the ports of both sides
-  verdict=$(prove "$dir" "miter_$id" miter "dv/mutants/equiv/$id.abc" "$sources gate/$file ${id}_miter.sv" \
+  verdict=$(prove "$dir" "miter_$proof" miter "dv/mutants/equiv/$proof.abc" \
+    "$sources gate/$file ${proof}_miter.sv" \
     "$includes")
   case $verdict in
     equivalent)
