@@ -112,8 +112,13 @@ top_relock_bank     relocks that move the phase next to armed swaps, with a     
                     different weight set in each bank                           relock
 top_cover_upset\_   one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
 write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
-                    commits that weight's I2C write, 24 writes, each read
+                    commits that weight's I2C write, 30 writes, each read
                     back, then a swap to bank B and 200 shower crossings
+top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          each thin control cover point at
+                    missing strobes, a relock at every other phase and ten      least ten times, the late slot
+                    in all at phase 13, ten bank writes refused because the     after a relock at phase 13
+                    bank is active and ten because a swap is armed, ten
+                    armed swaps with a resync at phase 0 or at another phase
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -223,6 +228,8 @@ Command                    Effect
 ``make coverage-clean``    drops the data, so that the next ``make coverage``
                            runs the list again
 ``make test COVERAGE=1``   runs the test list instrumented, as CI does
+``make coverage-reach``    proves that the one missed branch cannot be reached,
+                           outside CI
 =========================  =====================================================
 
 The top-level binary is rebuilt whenever ``COVERAGE`` changes, so an
@@ -242,14 +249,16 @@ assignments as well.
 ``make coverage`` fails when
 
 * lines or branches are below 90 percent,
-* a cover point below was not hit, or a point marked ``top`` was not hit by a
-  top-level test,
+* a cover point below was hit fewer than ten times, or a point marked ``top``
+  was hit fewer than ten times by the top-level tests,
 * a test left no data file and is not listed in ``dv/known_failing.txt``,
 * an exclusion matches no point, or an excluded point was reached,
 * a data line cannot be parsed, or a data file is older than the RTL or the
   cover modules.
 
-The model self-test is left out, because it compiles no RTL. A test that fails
+The model self-test is left out, because it compiles no RTL, and so is the
+property bench of the protection cell (``tmr_prop``), which is built without
+coverage because the unit benches already measure that cell. A test that fails
 stops with ``$fatal`` before Verilator writes its data, so a failing test adds
 nothing to the figures. You find every missed point in
 ``build/coverage/summary.txt`` and the annotated sources in
@@ -307,6 +316,8 @@ Cover point                               Bound to   Level  Condition
 ``cov_out_three_clusters``                aa_out     any    a valid header with three clusters
 ``cov_out_no_cluster``                    aa_out     any    a valid header with no cluster
 ``cov_out_quality_cut``                   aa_out     any    a valid header with a quality cut
+``cov_out_late_slot``                     aa_out     any    ``m_valid`` at a phase other than 0, the slot sent
+                                                            after a relock strobe at phase 13
 ``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
 ========================================  =========  =====  ===================================================
 
@@ -339,9 +350,20 @@ all       807 of 807      100.0   317 of 318       99.7
 
 The missed branch is the empty ``else`` of the SCL-rise test in
 ``rtl/ctl/aa_ctl_i2c.v`` (line 181), taken when SCL rises while the bit counter
-is past the acknowledge slot. The counter leaves that value at the next fall of
-SCL, so the branch needs two rises without a fall between them. It is not
-excluded, because no proof has checked that argument. aa_top has no
+is past the acknowledge slot. It cannot be reached. The counter takes that
+value at the acknowledge rise and leaves it at the next fall of the filtered
+SCL, and a START, a STOP, the enable going low or a move to the ignore state
+clears it as well. The spike filter accepts a rise only from a filtered low
+level, so its rises and falls come strictly in turn. ``make coverage-reach``
+proves this with SymbiYosys (``abc pdr``, unbounded) on aa_ctl_i2c alone, with
+both pins, the enable and the bank replies free and reset in the first cycle
+only. The proof injects no upsets. One upset cannot reach the branch either,
+because the synchronizer stages, the filter and the FSM are all voted, and the
+aa_tmr_reg proof shows that one upset never changes a voted value. The aa_ctl
+bench drives an SCL spike one cycle shorter than the filter, and single copy
+upsets of the SCL synchronizer, filter and bit counter, into the acknowledge
+slot of a write, and the branch stays at zero there too. The branch is not
+excluded, so the branch figure stays just below 100 percent. aa_top has no
 procedural code and so no point of its own.
 
 ====================================  ==========  ==========
@@ -375,12 +397,35 @@ cov_out_quality_cut                       51,730      38,577
 cov_tb_upset_on_write                          8           8
 ====================================  ==========  ==========
 
+The points hit fewer than ten times in that run were raised afterwards by
+``top_cover_control`` and by 30 instead of 24 writes in
+``top_cover_upset_write``. ``cov_out_late_slot`` was added for the late output
+slot after a relock at phase 13. Each test was run alone in an instrumented
+build (``make run-top_cover_control COVERAGE=1``, ``make
+run-top_cover_upset_write COVERAGE=1``), and both passed. Added to the counts
+above, every ``top`` point now has at least ten top-level hits and every other
+point at least ten hits. The whole instrumented list has not been run again.
+
+====================================  ==========  =================================
+Cover point                           Hits        Test
+====================================  ==========  =================================
+cov_ctl_swap_with_resync                      10  top_cover_control
+cov_ctl_swap_executed                         12  top_cover_control
+cov_ctl_unarmed_swap                          10  top_cover_control
+cov_ctl_bank_write_refused                    20  top_cover_control
+cov_ctl_relock                                27  top_cover_control
+cov_ctl_missing_strobe                        10  top_cover_control
+cov_ctl_bad_fast_command                      10  top_cover_control
+cov_out_late_slot                             10  top_cover_control
+cov_tb_upset_on_write                         10  top_cover_upset_write
+====================================  ==========  =================================
+
 Cost
 ^^^^
 
 Instrumentation costs little at run time but much in the top-level build.
 Verilator registers every coverage point of every instance in one generated
-setup function (11,508 points for the top level), and gcc took about 21
+setup function, and gcc took about 21
 minutes to optimize the object that holds it, against about 2.5 minutes for
 the same object of a plain build. Instrumented builds therefore build their
 one-time setup code without optimization, while the simulation code keeps
@@ -388,6 +433,17 @@ one-time setup code without optimization, while the simulation code keeps
 later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
+
+Only the RTL is instrumented. The setup function of the instrumented top-level
+build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
+``rtl/``, and the 27 cover points. The testbench, the bound checkers and the
+cover modules carry no line or branch point, because ``dv/coverage/coverage.vlt``
+turns line coverage off for ``dv/``, and the model is C code that Verilator
+does not instrument. The extra build time is therefore spent on the RTL's own
+points, and narrowing the options further would drop RTL points. One
+instrumented top-level build (``make top-build COVERAGE=1 JOBS=2``, scan not
+included) took 1,305 s in a shared slot at a load average of 7 to 12, with a
+peak of 2.4 GB.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
@@ -581,7 +637,7 @@ top-level build, so every top-level test runs it:
 =========================================================================  ===============================
 Property                                                                   Checker
 =========================================================================  ===============================
-vote, repair within one cycle, one event each within two cycles            ``dv/bind/aa_tmr_reg_prop.sv``
+vote, every copy load, one event two cycles after each disagreement        ``dv/bind/aa_tmr_reg_prop.sv``
 ownership, balance, sums against the ring labels                           ``dv/bind/aa_clus_prop.sv``
 header, reference order, kept clusters first, none lost or doubled         ``dv/bind/aa_out_prop.sv``
 bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
@@ -592,10 +648,7 @@ The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the
 specification flushes those crossings. The bank checker instead checks every
 reader whose crossing started after the last phase jump, as the proof does.
-The aa_tmr_reg checker does not require an event for a disagreement in a cycle
-with a write, because the specification leaves that count open, and it accepts
-one extra event when the testbench upsets the comparison path itself. The
-crossing slot checker works from the ports of aa_top and its own model of the
+The crossing slot checker works from the ports of aa_top and its own model of the
 reset synchronizers, so a synchronizer upset does not reach it. The aa_clus
 checker takes the crossing total as the sum of the cell energies, as aa_cal
 sends it, so a bench that drives another total fails it.
@@ -612,3 +665,67 @@ crossings with one upset and one glitch each. ``top_relock_bank`` relocks from
 every old phase, so the bank and slot checkers saw every relock case there.
 After the merge of the per-copy phase vote in aa_out, ``top_relock_bank`` was
 run again on a new build and passed with no checker firing.
+
+Register property checker
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The aa_tmr_reg checker must hold for every upset pattern that the fault model
+allows, which includes two upsets in consecutive cycles across a crossing
+boundary. It therefore keeps no running balance of owed events. Instead it
+takes each copy, the first comparison stage and ``mismatch`` one picosecond
+after every edge. The difference to the value seen at the next edge is the
+upset that the testbench put there, because every injection of the testbench
+lands later in the cycle. Note that an injection in the first picosecond of a
+cycle would be taken for the loaded value and fail ``p_repair``.
+
+============  ===============================================================================
+Property      Rule, checked in every cycle from the first full reset on
+============  ===============================================================================
+p_vote        where two copies agree, the voted output equals them
+p_repair      every copy loads its own vote, the written bits or, while its reset tree is
+              asserted, the reset value
+p_agree       the loaded copies agree, unless one reset tree acted alone in the cycle before
+p_counted     ``mismatch`` equals the disagreement of the copies two cycles earlier
+============  ===============================================================================
+
+``p_counted`` has three exceptions, all from the specification. A
+disagreement in a cycle with a write may go uncounted, and so may one followed
+by a full reset within two cycles, because the reset clears the counters. An
+upset of the first comparison stage in the cycle before, or of the
+``mismatch`` stage in the same cycle, may add or drop the one event it
+carries. The checker excuses the comparison path only when it has seen that
+stage change inside a cycle. An extra event without such an upset therefore
+always fails, and so does a missed one outside a write or a reset. Because
+every rule compares one cycle with the one before, a miss fires once and the
+checker goes on checking.
+
+``make run-tmr_prop`` (the unit test ``tmr_prop``) drives aa_tmr_reg with
+three bits, once with one write enable and once with one per bit, and the
+checker bound. It upsets the cell in pairs one, two and three cycles apart: a
+copy followed by another copy, by the same copy and bit, by a pulse on one
+reset tree and by either comparison stage, a reset tree pulse followed by a
+comparison stage, another tree or the same copy, a comparison stage followed by
+a copy, and a copy upset in a cycle with a write. No other copy is upset in the
+cycle after a tree pulse, because two copies would then be wrong. The bench
+also checks the voted value after every pair, that the checker is armed and
+that events were raised.
+
+The checker was run in one top-level build, on the RTL before the per-copy
+``m_valid`` decode of aa_out, with ``top_campaign`` (3,000 crossings with
+1,732 copy upsets and 1,238 upsets of the disagreement path), ``top_upset_flops``
+(5,109 flips), ``top_resets``, ``top_campaign_vote``, ``top_cover_upset_write``,
+``top_relock_bank``, ``top_swaps``, ``top_counters`` and ``top_strobe``. All
+nine passed and the checker never fired. The reset exception of ``p_counted``
+was added after these runs. It can only pass more cycles, so the runs were not
+repeated for it.
+
+``make tmr_prop-faults`` runs the same bench on copies of the cell with three
+deliberate test bugs and fails unless each is caught by its property:
+
+=============  ==========================================================  ===========
+File           Deliberate test bug                                         Caught by
+=============  ==========================================================  ===========
+aa_tmr_copy.v  a copy refreshes from itself instead of its vote            p_repair
+aa_tmr_reg.v   the comparison leaves out copy 2                            p_counted
+aa_tmr_reg.v   the output is copy 0 instead of the vote                    p_vote
+=============  ==========================================================  ===========
