@@ -46,8 +46,11 @@ EOF
   fi
   echo "equiv: $name written in $(($(date +%s) - start))s" >&2
 
-  # Try the engines in order, by default dprove alone, until one decides
-  if [ -f "$engines" ]; then
+  # Try the engines in order, EQUIV_ENGINES alone when it is set, else the file's or dprove, until
+  # one decides
+  if [ -n "${EQUIV_ENGINES:-}" ]; then
+    commands=("$EQUIV_ENGINES")
+  elif [ -f "$engines" ]; then
     mapfile -t commands < <(grep -v '^[[:space:]]*\(#\|$\)' "$engines")
   else
     commands=("dprove -v")
