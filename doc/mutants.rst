@@ -150,13 +150,25 @@ not plain from the stand-in, a lemma ``dv/mutants/equiv/<id>_lemma_<name>.sv``
 it in the same way before the miter. The row is proved only when its lemmas are
 proved as well.
 
+A proof means little unless the same miter can also fail. ``EQUIV_MITER=<id>``
+runs the miter, engines, lemmas and stand-ins of row ``<id>`` against the
+faults of the rows named on the command line, which should be rows of the same
+file that a bench kills, and ``EQUIV_ENGINES`` replaces the engines for one
+run. Such a run is expected to report a difference, so it ends with a failing
+status.
+
 Results
 -------
 
 The table gives, for every row, its line in the current design, the result of
 its last run on it and the wall-clock time of that run, which includes the
 build of the bench. All rows come from one whole-table run with
-``MUTANT_PARALLEL=2 MUTANT_JOBS=2``, in which every bench passed its baseline.
+``MUTANT_PARALLEL=2 MUTANT_JOBS=2`` on the current design, in which every bench
+passed its baseline. The lines of m07, m09, m11, m15 and m31 to m33 moved when
+aa_ctl, aa_ctl_phase, aa_ctl_regs and aa_out changed for the per-copy output
+valid decode, and every row of those files was run again on the changed files.
+The run reported m30 as a survivor under its earlier waiver, and the table
+gives the verdict recorded since its proof.
 
 Rows m03, m13 and m14 left the table because their lines in
 ``aa_ctl_phase.v`` are gone: the fast-command word is now decoded into a
@@ -171,45 +183,46 @@ disables that register's writes.
 ===  =======  ==================  ====================  ===============  ====================  ====
 Row  Pool     Line                Fault                 Tests            Result                Time
 ===  =======  ==================  ====================  ===============  ====================  ====
-m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         90s
-m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         122s
+m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         230s
+m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         187s
 m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, line gone
-m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  15s
-m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         12s
-m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         12s
-m07  control  aa_ctl.v:208        ``1'b0`` to ``1'b1``  ctl              killed by ctl         18s
-m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         118s
-m09  control  aa_ctl.v:209        ``1'b0`` to ``1'b1``  ctl              killed by ctl         26s
-m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         13s
-m11  control  aa_ctl_phase.v:105  ``1'b1`` to ``1'b0``  ctl              killed by ctl         97s
-m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         44s
+m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  64s
+m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         35s
+m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         33s
+m07  control  aa_ctl.v:211        ``1'b0`` to ``1'b1``  ctl              killed by ctl         46s
+m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         185s
+m09  control  aa_ctl.v:212        ``1'b0`` to ``1'b1``  ctl              killed by ctl         42s
+m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         38s
+m11  control  aa_ctl_phase.v:115  ``1'b1`` to ``1'b0``  ctl              killed by ctl         228s
+m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         112s
 m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
 m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
-m15  control  aa_ctl_regs.v:250   ``&&`` to ``||``      ctl              killed by ctl         12s
-m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        13s
-m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        7s
-m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     7s
-m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        13s
-m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        7s
-m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        9s
-m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        10s
-m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        8s
-m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        18s
-m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        6s
-m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  10s
-m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        7s
-m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     8s
-m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         9s
-m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      10s
-m31  control  aa_out.v:144        ``&&`` to ``||``      ctl              killed by ctl         17s
-m32  control  aa_ctl_regs.v:132   ``&&`` to ``||``      ctl              killed by ctl         18s
-m33  control  aa_ctl_regs.v:92    ``==`` to ``!=``      ctl              killed by ctl         15s
+m15  control  aa_ctl_regs.v:251   ``&&`` to ``||``      ctl              killed by ctl         33s
+m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        26s
+m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        21s
+m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     9s
+m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        30s
+m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        18s
+m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        14s
+m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        30s
+m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        20s
+m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        53s
+m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        20s
+m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  12s
+m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        16s
+m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     10s
+m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         10s
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, equivalent  36s
+m31  control  aa_out.v:138        ``&&`` to ``||``      ctl              killed by ctl         56s
+m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         41s
+m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         29s
 ===  =======  ==================  ====================  ===============  ====================  ====
 
 Survivors
 ---------
 
-Two rows survive their benches.
+Two rows survive their benches, and both are proved equivalent, so no waiver
+is used.
 
 m04 fills the vacated low bit of the I2C read shift register with one instead
 of zero. A read byte is shifted at most seven times before it is reloaded, so
@@ -241,17 +254,33 @@ divider in the phases in which no cluster enters it. The divider is a pipeline
 without enables or feedback, and the results behind it are taken only by
 phase-decoded loads (the slot registers when ``slot_cluster`` names the
 cluster, the output registers at ``output_load``), which fall in the cycles
-that carry a cluster while the phase counts by one. A relock that moves the
-phase can load a stage that carries the idle value, but the output words of
-the crossings in flight are then flushed by the fill counter. The miter
-``m30_miter.sv`` drives the phase of both sides from its own counter and
-compares every port of aa_feat in every cycle. Its one run wrote an AIGER file
-of about 26,000 registers and 485,000 gates after 28 minutes of Yosys on the
-loaded machine, and ABC found a difference in the first frame, because that
-run gave every register of the two sides its own free initial value. The flow
-now starts both sides from zero, as in the m04 proof, but the m30 miter has
-not been run again, so m30 stays waived with the argument above. It is the
-only waived row, so one waiver is left for a further survivor.
+that carry a cluster while the phase counts by one. The miter ``m30_miter.sv``
+drives the phase of both sides from its own counter, which counts by one from
+the first cycle, holds both sides in reset for four cycles and then compares
+every port of aa_feat in every cycle. Both sides start from the same state,
+with every register at zero. Yosys writes an AIGER file of 26,058 registers
+and 342,567 gates in about four minutes, and the first engine of ``m30.abc``
+(``dprove -a``) proves it in 10 seconds. Its phase abstraction unrolls the
+fourteen phases of a crossing into one step, in which every divider stage
+either carries a cluster or idles, and retiming and latch correspondence then
+close the proof. m30 is therefore recorded as equivalent for a phase that
+counts by one.
+
+The proof does not cover a phase jump. At the first lock and at a relock that
+moves the phase, a load can take a stage that carries the idle value, and the
+outputs of the crossings in flight are then flushed by the fill counter, as the
+specification requires. An earlier run of this miter gave every register of
+the two sides its own free initial value and found a difference in the first
+frame, which is why both sides now start from the same state.
+
+To check that this miter can show a difference in the same part of aa_feat,
+``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16`` runs
+it with the fault of m16 instead, which the feat bench kills. Bounded model
+checking passed the first 20 frames at once and was still on frame 21 after
+seven minutes, and ``dprove -a`` on the same file had given no answer after
+four minutes, so this check is still open. The same flow with the m04 miter finds the faults
+of m05 and m10 in frames 21 and 22 (``EQUIV_MITER=m04 dv/mutants/equiv.sh m05
+m10``).
 
 Running in CI
 -------------
@@ -260,23 +289,25 @@ Running in CI
 building the control bench, which generates about 11 MB of C++ in 29 files and
 is built once for its baseline and once for each of its thirteen rows, and the
 store bench, built once for its baseline and once for each of its three rows.
-A control row's fault changes two to six of the generated files. Before the
-build options above, Verilator grouped the files into two compile units and a
-row recompiled about half of the bench at ``-O2``.
+The fault of m04, for example, changes two of the 29 generated files. Before
+the build options above, Verilator grouped the files into two compile units, so
+a row recompiled at least half of the bench at ``-O2``.
 
-Both runs below were made with ``MUTANT_PARALLEL=2 MUTANT_JOBS=2 make mutants``
-under one of the three shared build slots, on 8 cores shared with other builds,
-from an empty ``build/mutants`` (so with an empty ccache), on the same RTL.
-The time is the runner's own total.
+The runs below were made with ``MUTANT_PARALLEL=2 MUTANT_JOBS=2 make mutants``
+under one of the shared build slots, on 8 cores shared with other builds,
+each from an empty ``build/mutants`` and so with an empty ccache. The first two
+ran on the same RTL, before the per-copy output valid decode, and the third on
+the current design. The time is the runner's own total.
 
-==========================  ==============  ============  ============  =================
-Build options               Load average    Time          Control rows  Result
-==========================  ==============  ============  ============  =================
-grouped, ``-O2``            8 to 11         2,151 s       132 to 341 s  28 killed, 2 survived
-``--output-groups 0 -O1``   13 to 16        646 s         12 to 122 s   28 killed, 2 survived
-==========================  ==============  ============  ============  =================
+==========================  ===========  ============  =============  ==============
+Build options               RTL          Load average  Time           Control rows
+==========================  ===========  ============  =============  ==============
+grouped, ``-O2``            before       8 to 11       2,151 s        132 to 341 s
+``--output-groups 0 -O1``   before       13 to 16      646 s          12 to 122 s
+``--output-groups 0 -O1``   current      10 to 13      1,110 s        29 to 230 s
+==========================  ===========  ============  =============  ==============
 
-In both runs m04 survived as equivalent and m30 as waived, and no row was open.
-The slowest rows are now the store rows m02 and m08 (118 and 122 seconds),
-whose fault in ``aa_wts_swap.v`` changes more of the store bench, and the
-control rows m01 and m11 (90 and 97 seconds).
+Every run killed 28 rows and left m04 and m30 as accepted survivors, with no
+open row. The third run spent longer in four rows (m01, m02, m08 and m11, 185
+to 230 seconds each). m01 took 90 seconds in the second run with the same
+fault on the same file, and the cause was not investigated.
