@@ -86,11 +86,11 @@ a summary.
 Baselines and rows are built alike, with ``--output-groups 0 -CFLAGS -O1``
 added to the bench's Verilator options through ``MUTANT_VSIM_FLAGS``. Verilator
 otherwise concatenates the generated C++ files into one compile unit per build
-job, so a one-line fault changes half of the bench's compile input and ccache
-has nothing to reuse. With one compile unit per generated file a control row
-recompiles only the two or three files that its fault changes. ``-O1`` halves
-the compile time of a generated file against ``-O2`` and leaves the benches'
-checks, seeds and cycle watchdogs as they are.
+job, so a one-line fault changes at least half of the bench's compile input
+and ccache has little to reuse. With one compile unit per generated file a row
+recompiles only the files that its fault changes (two of 29 for m04). ``-O1``
+compiles one of the largest control-bench files in 3.4 seconds against 6.7 at
+``-O2``. Neither option changes the benches' checks, seeds or cycle watchdogs.
 
 =====================  =======  ===============================================
 Variable               Default  Effect
