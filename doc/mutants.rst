@@ -276,9 +276,9 @@ frame, which is why both sides now start from the same state.
 To check that this miter can show a difference in the same part of aa_feat,
 ``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16`` runs
 it with the fault of m16 instead, which the feat bench kills. Bounded model
-checking passed the first 20 frames at once and was still on frame 21 after
-seven minutes, and ``dprove -a`` on the same file had given no answer after
-four minutes, so this check is still open. The same flow with the m04 miter finds the faults
+checking passed the first 20 frames at once and was stopped by the 900-second
+limit on frame 21, and an earlier ``dprove -a`` run on the same file was
+stopped after four minutes without an answer, so this check is still open. The same flow with the m04 miter finds the faults
 of m05 and m10 in frames 21 and 22 (``EQUIV_MITER=m04 dv/mutants/equiv.sh m05
 m10``).
 
