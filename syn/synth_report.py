@@ -9,6 +9,7 @@ from collections import defaultdict
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_R$")
 LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
 COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_copy([012])$")
+VOTE = re.compile(r"^aa_vote\$aa_top\.(.+)$")
 BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
 SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack", "reset_setup_slack", "reset_hold_slack")
 COUNTS = ("setup_violations", "slew_violations", "cap_violations", "fanout_violations",
@@ -149,8 +150,8 @@ def check_sta_log(path):
     return warnings, buffered
 
 
-def expected_copies(path):
-    """Width of every register copy from the elaborated design."""
+def expected_copies(path, pattern=COPY):
+    """Width of every kept register copy or voter from the elaborated design."""
     copies = {}
     module = None
     try:
@@ -161,7 +162,7 @@ def expected_copies(path):
         for line in handle:
             if line.startswith("module "):
                 name = line.split()[1].lstrip("\\")
-                module = name if COPY.match(name) else None
+                module = name if pattern.match(name) else None
             elif module and line.startswith("  wire ") and line.rstrip().endswith(" \\q"):
                 fields = line.split()
                 width = int(fields[fields.index("width") + 1]) if "width" in fields else 1
@@ -169,13 +170,14 @@ def expected_copies(path):
             elif line.startswith("end"):
                 module = None
     if not copies:
-        fail(f"{path} holds no register copies")
+        fail(f"{path} holds no {'register copies' if pattern is COPY else 'kept voters'}")
     return copies
 
 
 def netlist_copies(path):
-    """Flop count of every module and how often each module is instantiated."""
+    """Flop and cell count of every module and how often each module is instantiated."""
     flops = defaultdict(int)
+    cells = defaultdict(int)
     latches = 0
     uses = defaultdict(int)
     defined = set()
@@ -195,13 +197,15 @@ def netlist_copies(path):
             if not match or module is None:
                 continue
             kind = match.group(1).lstrip("\\")
+            if kind.endswith("_ASAP7_75t_R"):
+                cells[module] += 1
             if FLOP.match(kind):
                 flops[module] += 1
             elif LATCH.match(kind):
                 latches += 1
             elif not kind.endswith("_ASAP7_75t_R"):
                 uses[kind] += 1
-    return flops, uses, defined, latches
+    return flops, cells, uses, defined, latches
 
 
 def unit_of(name):
@@ -278,7 +282,7 @@ def main():
 
     # Copy count of every protected register
     expected = expected_copies(args.rtlil)
-    flops, uses, defined, latches = netlist_copies(args.netlist)
+    flops, cells, uses, defined, latches = netlist_copies(args.netlist)
     if latches or latch_count:
         fail(f"the netlist holds {max(latches, latch_count)} latches")
     groups = defaultdict(dict)
@@ -325,9 +329,21 @@ def main():
     total_bits = sum(unit[1] for unit in per_unit.values())
     total_found = sum(unit[2] for unit in per_unit.values())
     print(f"  {'all':<5} {len(groups):9d} {total_bits:7d} {total_found:7d} {3 * total_bits:8d}")
+
+    # Kept voters, which synthesis would otherwise share between copies
+    votes = expected_copies(args.rtlil, VOTE)
+    for module, width in sorted(votes.items()):
+        path = VOTE.match(module).group(1)
+        if module not in defined or uses[module] != 1:
+            print(f"synth: voter {path} is not a kept cell of its own in the netlist")
+            errors += 1
+        elif cells[module] < width:
+            print(f"synth: voter {path} has {cells[module]} cells for {width} bits")
+            errors += 1
+    print(f"synth: {len(votes)} kept voters of {sum(votes.values())} bits")
     if errors:
         fail(f"{errors} copy count errors")
-    print("synth: every protected register keeps three copies of its width in flops")
+    print("synth: every protected register keeps three copies of its width in flops, every voter its own cells")
 
 
 if __name__ == "__main__":
