@@ -1,0 +1,38 @@
+# ASAP7 placement and routing of one unit
+PNR_UNIT ?= aa_out
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Read every source of the default build and let the front end keep the unit and what it instantiates
+AA_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+AA_LIST    := $(shell cd $(AA_ROOT) && awk 'function rd(f,  l){while((getline l < f)>0){if(l ~ /^-f /){rd(substr(l,4))}else{print l}}} BEGIN{rd("rtl/aa_top.f")}')
+AA_FILES   := $(filter-out rtl/aa_top.v,$(filter %.v,$(AA_LIST)))
+AA_INCDIRS := $(patsubst +incdir+%,%,$(filter +incdir+%,$(AA_LIST)))
+
+export VERILOG_FILES        = $(addprefix $(AA_ROOT)/,$(AA_FILES))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(AA_ROOT)/,$(AA_INCDIRS))
+export SDC_FILE             = $(AA_ROOT)/syn/pnr/constraint.sdc
+
+# Front end and mapping as for the full design
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+export ABC_AREA           = 1
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+
+# Slow corner for setup, fast corner for hold, both timed at the end
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Write the corner slacks and the routing state after the final extraction
+export POST_FINAL_REPORT_TCL = $(AA_ROOT)/syn/pnr/final.tcl
+export PNR_RESULT           ?= $(WORK_HOME)/$(PNR_UNIT)_pnr.txt
