@@ -91,8 +91,8 @@ top_bc0_header      a header bit flipped at BC0 on each link in turn            
 top_misalign        wrong BC at BC0, recovery by BC0 and by resync              misalignment offset and clearing
 top_mask_tp         masked links with faults, test pattern on four links        mask over test pattern
 top_bank_i2c        parts of both banks written over I2C and read back, swaps   bank writes and reads over I2C
-top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, blocked window
-                    swap with a resync at phase 0 and at phase 5
+top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, refused write to
+                    swap with a resync at phase 0 and at phase 5                the active bank
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
@@ -401,8 +401,9 @@ The points hit fewer than ten times in that run were raised afterwards by
 ``top_cover_control`` and by 30 instead of 24 writes in
 ``top_cover_upset_write``. ``cov_out_late_slot`` was added for the late output
 slot after a relock at phase 13. Each test was run alone in an instrumented
-build (``make run-top_cover_control COVERAGE=1``, ``make
-run-top_cover_upset_write COVERAGE=1``), and both passed. Added to the counts
+build of the design with the ``m_valid`` terms and kept vote cells (``make
+run-top_cover_control COVERAGE=1``, ``make run-top_cover_upset_write
+COVERAGE=1``), and both passed. Added to the counts
 above, every ``top`` point now has at least ten top-level hits and every other
 point at least ten hits. The whole instrumented list has not been run again.
 
@@ -416,7 +417,7 @@ cov_ctl_bank_write_refused                    20  top_cover_control
 cov_ctl_relock                                27  top_cover_control
 cov_ctl_missing_strobe                        10  top_cover_control
 cov_ctl_bad_fast_command                      10  top_cover_control
-cov_out_late_slot                             10  top_cover_control
+cov_out_late_slot                             11  top_cover_control
 cov_tb_upset_on_write                         10  top_cover_upset_write
 ====================================  ==========  =================================
 
@@ -440,10 +441,10 @@ build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
 cover modules carry no line or branch point, because ``dv/coverage/coverage.vlt``
 turns line coverage off for ``dv/``, and the model is C code that Verilator
 does not instrument. The extra build time is therefore spent on the RTL's own
-points, and narrowing the options further would drop RTL points. One
-instrumented top-level build (``make top-build COVERAGE=1 JOBS=2``, scan not
-included) took 1,305 s in a shared slot at a load average of 7 to 12, with a
-peak of 2.4 GB.
+points, and narrowing the options further would drop RTL points. Two
+instrumented top-level builds (``make top-build COVERAGE=1 JOBS=2``, scan not
+included) in a shared slot took 1,305 s at a load average of 7 to 12 and
+1,860 s at about 11, each with a peak of 2.5 GB.
 
 ==========================================  ==========  ============
 Measurement (``JOBS=2``, loaded machine)    Plain       Instrumented
@@ -519,14 +520,20 @@ The following points are known weak:
 * a hardware reset is started only at phase 4 of the crossing grid,
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
-  results given in the README.
+  results given in the README,
+* no top-level test aims an I2C bank write at the blocked window after a swap.
+  The window lasts ten crossings (140 cycles) and one byte takes about 1,800
+  cycles on the bus, so a write started after the swap, as in ``top_swaps``,
+  commits after the window and is accepted. The refusal inside the window is
+  checked by the aa_wts bench, and the campaign can reach it only by chance.
 
 Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys jobs of ``dv/formal`` in ``build/formal``,
-two at a time, and prints one line per job with its engine, its depth or
-``unbounded``, its result and its wall-clock time. Each job has a time-out,
+three at a time unless ``FORMAL_PARALLEL`` says otherwise, and prints one line
+per job with its engine, its depth or ``unbounded``, its result and its
+wall-clock time. Each job has a time-out of 1,200 seconds (``FORMAL_LIMIT``),
 and the target fails unless every job passes: a failed, unknown, timed-out or
 broken proof fails it. A proof harness instantiates the unit, drives its inputs
 freely, models its neighbours only as far as this specification promises, and
@@ -543,20 +550,21 @@ crossing to the next that the harness leaves out.
 =========================================================================  ============  ============  =================  ======  ============
 Property                                                                   Unit          Engine        Depth              Result  Time
 =========================================================================  ============  ============  =================  ======  ============
-single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    2 s, 1 s
-no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    30 s
-cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    83 s
-ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    236 s, 126 s
-header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    9 s
-every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    19 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    315 s
+single upset outvoted at once, copy repaired in one cycle, counted once    aa_tmr_reg    abc pdr       unbounded          pass    1 s, 1 s
+no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    21 s
+cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    47 s
+ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
+header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
+every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
 =========================================================================  ============  ============  =================  ======  ============
 
-The times are wall-clock times of one ``make formal`` run with three jobs at a
-time, on a machine shared with other builds at a load average of about 11 on
-eight cores, which took 5 minutes 15 seconds in all. An earlier run at a load
-average of about 24 took 17 minutes 37 seconds, and its crossing slot proof
-took 1,056 seconds of its 1,200-second limit. The aa_tmr_reg times are for one
+The times are wall-clock times of one ``make formal`` run with two jobs at a
+time (``FORMAL_PARALLEL=2``), on a machine shared with a synthesis run, the
+upset campaign and the mutant table, which took 7 minutes 44 seconds in all. An
+earlier run with three jobs at a time at a load average of about 24 took
+17 minutes 37 seconds, and its crossing slot proof took 1,056 seconds of its
+time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
 
@@ -602,7 +610,9 @@ What each job drives and checks:
   energy and lower rank. It also checks on their own that the kept clusters come
   first, that no kept cluster is lost or duplicated, that energies never rise
   along the words, that an incomplete fill sends four zero words, and that the
-  words are held with ``m_valid`` low through cycle 153.
+  words are held with ``m_valid`` low through cycle 153. All three phase copies
+  carry the same phase, the lock copies are held set and the late-slot copies
+  clear, so the relock at old phase 13 is left to the crossing slot proof.
 * The bank history is proved on aa_wts_swap with the phase as aa_ctl drives it:
   the lock and relocks may move the phase to 1 in any cycle, a swap command
   comes in the cycle after a taken strobe, and arm and disarm writes come at any
@@ -614,7 +624,8 @@ What each job drives and checks:
   write in the same cycle, and bank writes must be blocked while a swap is
   armed and while a crossing in flight still reads the inactive bank.
 * The crossing slot is proved on aa_ctl_phase together with aa_out, which
-  decodes its output enables from the phase copies. Strobes, fast-command words,
+  decodes its output enables and each copy of ``m_valid`` from the phase, lock
+  and late-slot copies of aa_ctl_phase. Strobes, fast-command words,
   ``BC0_PRESET``, ``ORBIT_LAST``, the cluster results, the sideband, the quality
   threshold and the bank are free in every cycle, and hardware reset acts only at
   the start. No other register reaches the phase, the fill counter or the
