@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no
-part in it and worked concrete cases through it. A second review of the plan
-added cases 15 to 18. Each of these failed on the plan as first written. Cases
-19 to 38 were found later in the RTL and in the upset campaign, and each names
+Cases 1 to 14 were found by working concrete cases through the architecture
+before design work, and cases 15 to 18 by a second pass over it. Each of these
+failed on the architecture as first written. Cases
+19 to 45 were found later in the RTL and in the upset campaign, and each names
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
@@ -304,10 +304,14 @@ of the form ``run-<name>``.
    * - 36
      - A glitch on one ``m_valid`` decode followed by an upset of another
        ``m_valid`` copy in the next cycle raises ``m_valid`` outside the output
-       slot. ``m_data`` is not affected. Found by make campaign.
-     - moderate
-     - none yet, listed as a known issue
-     - make campaign
+       slot, or drops it in the slot. ``m_data`` is not affected. Found by make
+       campaign (5 pulses in 151,000 crossings), and top_campaign_valid failed
+       59 assertions in 2,000 crossings on the registered copies.
+     - serious
+     - ``m_valid`` is held in no register. Each output copy decodes its own
+       term from its own votes of the phase, lock and late-slot copies, and the
+       port is the majority of the three terms.
+     - top_glitch_valid_upset, top_campaign_valid, make campaign
    * - 37
      - The campaign drew glitches off the crossing grid, so two glitches could
        land in one crossing, which the fault model excludes, and it never drew
@@ -325,3 +329,60 @@ of the form ``run-<name>``.
        the property and proof check only readers of crossings started since the
        last phase jump.
      - make formal (aa_wts_swap), top_relock_bank
+   * - 39
+     - One voted reset cleared the staging copies and output registers of
+       aa_out together. A glitch on it in the output load cycle gave four zero
+       words with ``m_valid`` high.
+     - serious
+     - Each output copy resets from its own vote of the three reset trees.
+     - top_campaign_valid and make campaign (glitch point on each copy's reset)
+   * - 40
+     - Synthesis found the three repair voters of the output copies equal to the
+       port voter and kept one cell per bit, so one glitch on that cell between
+       loads would be written into all three copies.
+     - serious
+     - Every vote of aa_out is a kept ``aa_vote`` cell, and the synthesis
+       summary fails when a kept voter is merged or shared.
+     - make synth (voter check), make pnr (synthesis of aa_out alone)
+   * - 41
+     - The register checker failed in every cycle after an upset of a
+       comparison stage dropped an event that the specification lets it drop,
+       and failed once on copy upsets in consecutive cycles across a crossing
+       boundary. It stopped long campaigns at the assertion limit.
+     - minor (checker)
+     - The checker compares every copy load and every correction event with
+       exact one-cycle rules and excuses a comparison-path upset only when it
+       has seen that stage change.
+     - run-tmr_prop, make tmr_prop-faults, make campaign
+   * - 42
+     - The register file showed the receiver's ``MISALIGN`` offset unmasked.
+       It read zero for an aligned link only because aa_rx cleared it.
+     - minor
+     - aa_ctl_regs reads the offset of an aligned link as zero, with an
+       assertion.
+     - run-ctl
+   * - 43
+     - With an asynchronous release of ``rst`` the reset trees can leave reset
+       one cycle apart. A strobe in that cycle is taken by one copy only, so
+       the lock waits for the next strobe and one correction is counted.
+     - minor
+     - The reset section states the effect and asks for a synchronous release
+       or no strobe in that cycle.
+     - none (a unit probe only)
+   * - 44
+     - The comparison stages that carry corrections to the upset counters have
+       no reset, so a reset of one edge just after power-up counts a
+       correction.
+     - minor
+     - The reset section asks for ``rst`` to be sampled high at least seven
+       times after power-up. A short later reset can still leave one event in
+       flight (listed as a known issue).
+     - none (a unit probe only)
+   * - 45
+     - Staged weight rows, requantization shifts, the header bank bit and the
+       test-pattern link words hold copies of configuration once, so by the
+       letter of the data rule they were control without three copies.
+     - minor (specification)
+     - The specification counts a copy of a constant taken for one beat or one
+       crossing as data, because a flip there reaches only that crossing.
+     - none

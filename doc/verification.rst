@@ -59,13 +59,20 @@ Command                   Effect
 ``make run-top_NAME``     builds if needed and runs one test
 ``make campaign``         runs all 200,000 crossings of the upset and glitch
                           campaign, outside CI
+``make upset-sweep``      flips every bank bit once, in ``SWEEP_PARTS``
+                          processes (2 by default), outside CI
 ========================  ======================================================
 
 A run prints its progress and ends with ``PASS NAME`` or ``FAIL NAME``. A
 failure stops with ``$fatal``. The first ten mismatches are printed with the
 crossing number and all four words, expected and seen. The options
 ``+seed=N``, ``+crossings=N`` (campaign) and ``+clusters=N`` (accuracy) change
-the fixed defaults.
+the fixed defaults. ``+accuracy_csv=PATH`` names the accuracy table, which
+is otherwise written per run under ``build/top``. ``+bank_bits=0`` makes
+``top_upset_flops`` flip every bank bit, and ``+flip_parts=N +flip_part=K``
+makes it take every Nth flip starting at K. ``+edge_check`` compares
+``m_valid`` and ``m_data`` with the model 2 ps before every clock edge, which
+``top_glitch_valid`` and ``top_glitch_valid_upset`` do by default.
 
 Tests
 -----
@@ -119,6 +126,16 @@ top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          
                     in all at phase 13, ten bank writes refused because the     after a relock at phase 13
                     bank is active and ten because a swap is armed, ten
                     armed swaps with a resync at phase 0 or at another phase
+top_glitch_valid\_  for every phase and every ordered pair of copies, a glitch  one glitch and one upset on the
+upset               on the ``m_valid`` term of one copy across the edge that    ``m_valid`` path
+                    ends the phase, with each bit of the other copy's phase,
+                    lock and late-slot copies flipped in that cycle or the
+                    next, the port compared 2 ps before every edge
+top_campaign_valid  in every crossing one glitch on the ``m_valid`` term or     no ``m_valid`` outside the output
+                    the output enable of one copy and, in the same or the      slot, no corrupted word
+                    next cycle, one upset of a control flop of another copy
+                    under aa_out, the phase unit or the reset synchronizers,
+                    2,000 crossings
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -143,15 +160,22 @@ aa_out for one clock period:
   wrong across one clock edge,
 * a staging copy or an output register copy, spoiled at any edge or at its own
   load edge,
-* the staging or output enable of one copy, inverted across one edge.
+* the staging or output enable of one copy, inverted across one edge,
+* the ``m_valid`` term of one copy and the reset of one copy's staging and
+  output registers, each held wrong across one edge.
 
-A further point on one ``m_valid`` decode is used by a directed test only.
+Every crossing of the campaign draws its point from all ten. Its I2C traffic
+writes bank constants in bursts of 8 bytes and the registers from
+``LINK_MASK`` through ``TP_CELLS`` in one burst, arms two swaps in every
+rotation of seven turns, and reads ``STATUS`` and four counters.
 
 Every output word is compared with the model and must not change between
 ``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
 must lie between the number of upsets into the banks and that number plus the
-synchronizer upsets, because a synchronizer upset resets one copy of every
-group. ``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
+synchronizer upsets, because two synchronizer upsets in consecutive crossings
+can set both chains of one synchronizer for a cycle and reset one copy of
+every group. A glitch on an ``m_valid`` term is not counted, because the term
+holds no state. ``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
 same way, because the testbench does not tell their copies apart.
 
 The CI test runs 3,000 crossings. ``make campaign`` runs all 200,000, which

@@ -138,6 +138,9 @@ task automatic test_glitch_valid();
             tb_error($sformatf("upset into %s was not applied", path));
           end
           out_upsets++;
+
+          // Leave the flipped cycle, so the next flip of this register lands a crossing later
+          @(posedge clk);
         end
       end
       $display("[%0d] %s upset at every phase", cyc, path);

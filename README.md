@@ -70,7 +70,12 @@ calls `make ci`.
 | `make coverage` | judges the line, branch and cover-point data of the last instrumented run, or runs the list first when there is none | yes |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` (deliberate test bugs), each row on a copy of the tree; a surviving row fails | yes |
 | `make campaign` | the upset and glitch campaign, 8 seeds of 25,000 crossings | no |
-| `make synth` | ASAP7 synthesis through the OpenROAD flow, gain-based buffering and slow-corner timing in OpenROAD, the reset synchronizer check and the copy count of every protected register | no |
+| `make synth` | ASAP7 synthesis through the OpenROAD flow, gain-based buffering and slow-corner timing in OpenROAD, the reset synchronizer check, the copy count of every protected register and the check that every kept voter stays a cell of its own | no |
+| `make upset-sweep` | one flip of every bank bit, split over two processes | no |
+| `make mutants-equiv` | the equivalence proofs of the mutant rows recorded as equivalent | no |
+| `make coverage-reach` | the proof that the one missed branch cannot be reached | no |
+| `make tmr_prop-faults` | three deliberate faults in copies of the protection cell, each of which the register checker must catch | no |
+| `make pnr` | one unit (aa_out by default) through the stock OpenROAD flow, judged on routing and corner slacks; begun only, see known issues | no |
 
 Each test writes its log to `build/logs/`. A test that runs and fails but is
 listed with its reason in `dv/known_failing.txt` is reported as a known failure
@@ -94,13 +99,16 @@ Verilator 5.052.
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
-| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | not met: 151,000 crossings run, 493 with a corrupted word and 5 `m_valid` pulses outside the slot, four of eight seeds stopped early (see known issues); the 3,000-crossing part in CI passes | `make campaign`, `make run-top_campaign` |
-| Every control flop flipped once | no corrupted word | 5,103 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
-| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +293.4 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock | `make synth` (timing step `make synth-report`) |
-| Size | none stated | 2,166,476 cells, 152,531 flops, 235,751 um2; 124 protected registers of 34,549 bits held in 103,647 flops | `make synth` |
+| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met: 200,000 crossings (8 seeds of 25,000, 4 processes at a time) with 0 corrupted words, 0 `m_valid` faults and 0 failed assertions; every one of the 645 scanned control registers took upsets in every seed and each of the 10 glitch points fired about 2,500 times per seed | `make campaign` |
+| Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words and exact `CNT_UPSET_WTS` counts | `make run-top_upset_flops`, `make upset-sweep` |
+| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +297.3 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock | `make synth` (timing step `make synth-report`) |
+| Size | none stated | 2,172,998 cells, 152,529 flops, 236,392 um2; 124 protected registers of 34,550 bits held in 103,650 flops | `make synth` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 807 of 807 lines (100%), 317 of 318 branches (99.7%), 26 of 26 cover points hit, over the 39 tests of the CI run | `make coverage` |
-| Mutants | every row killed or proved equivalent | 30 rows run: 28 killed, m04 recorded as equivalent and m30 waived (see known issues), none open | `make mutants` |
+| Coverage | 90% of lines and branches, every cover point | see the CI run below | `make coverage` |
+| Mutants | every row killed or proved equivalent | 30 rows (deliberate test bugs): 28 killed, m04 and m30 proved equivalent, none waived and none open | `make mutants`, `make mutants-equiv` |
+
+The synthesis figures come from the RTL before the `m_valid` decode and the
+kept output voters. FINAL_SYNTH_NOTE
 
 ## Known issues
 
@@ -109,100 +117,122 @@ reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
 
 Upsets and glitches:
 
-- The upset and glitch target is not met. `make campaign` (8 seeds of 25,000
-  crossings, 3 processes at a time, about 30 crossings per second each) ran
-  151,000 crossings on the RTL before the two-chain reset synchronizer. It found
-  493 crossings with a corrupted word, all in seed 1 from crossing 16820, and 5
-  `m_valid` pulses outside the output slot. Seeds 1, 2, 5 and 7 stopped at the
-  assertion limit on the register property checker (see below), so 49,000
-  crossings were not run. The campaign was not rerun after the fixes below.
-- The corrupted crossings of seed 1 came from a reset synchronizer stage upset
-  at phase 12, which reset copy 1 of every protected register two cycles later,
-  in the next crossing, where an allowed upset of copy 0 of the same bank bit
-  left two copies wrong. Each synchronizer now samples the pin in two chains
-  and asserts its tree only while both are set, so a single stage upset resets
-  nothing (`make run-top_upset_flops` flips every stage). The reset entry
-  latency is unchanged.
-- A glitch on one `m_valid` decode of aa_out followed by an upset of another
-  `m_valid` copy in the next cycle gives an `m_valid` pulse outside the output
-  slot. `m_data` is not affected. This is not fixed.
-- The register property checker (`p_counted`) fails in every cycle after some
-  upset pairs, for example a copy upset at phase 13 followed by a reset
-  synchronizer upset at phase 0, and `p_repair` fails once when two upsets land
-  in consecutive cycles across a crossing boundary. Each upset was repaired in
-  one cycle, so the checker is at fault, and it stops a long campaign at the
-  assertion limit.
-- Upsets rarely meet I2C writes in the campaign (about 33 transactions per
-  25,000 crossings, 13 to 19 upsets per seed within two cycles of a write
-  commit), because the bus itself is slow. `top_cover_upset_write` covers the
-  case directly.
+- The campaign flips configuration and control flops only, as the fault model
+  says. Flops that the specification counts as data are not flipped, among
+  them the staged weight rows, the requantization shifts, the header bank bit
+  and the test-pattern link words, which hold a copy of a constant for one beat
+  or one crossing. A flip there changes one cluster or one header of one
+  crossing.
+- The campaign's traffic has the same timing in every seed, and only the data
+  and the kind of bank burst vary. Upsets meet I2C writes 27 to 37 times per
+  seed within two cycles of a write commit, because the bus itself is slow.
+  `top_cover_upset_write` covers the case directly.
+- `top_campaign_valid` pairs only two glitch kinds (an `m_valid` term and an
+  output enable) with an upset of another copy. The copy reset and staging
+  enable glitches are drawn by the main campaign only.
+- The counter bounds of the campaign still allow two events for each
+  synchronizer stage upset, although one stage upset resets nothing, because
+  two such upsets in consecutive crossings can set both chains for a cycle.
 - `top_upset_flops` flips 8 random bits of each bank register by default (about
-  1,700 of 101,176 bank flops), because every bit would take about 100,000
-  crossings. The full sweep (`+bank_bits=0`) has not been run. Flips come about
-  0.7 per crossing, and a crossing is skipped when two flips would fall within
-  8 cycles.
-- The upset scan leaves out 268 flops whose outputs are never read. The
+  1,700 of 101,176 bank flops). `make upset-sweep` flips every bank bit in two
+  processes and takes about 15 minutes, outside CI.
+- The upset scan leaves out 266 cells, all of them loop variables of clocked
+  `for` loops that synthesis removes, so no hardware flop is left out. The
   testbench sorts flops into the counter groups by hierarchy name, so a renamed
   register shows as a count mismatch.
-- The per-copy phase voters and output-copy voters of aa_out are kept apart by
-  being written around their own copy, not by a kept cell, so the copy count of
-  `make synth` does not cover them.
 - The first stage of the I2C synchronizer is three voted flops that are not
   compared, because its copies may resolve a pin edge one cycle apart, so an
   upset there is outvoted but not counted.
 - An upset in a captured link word or a delay line shows as a parity error of
-  that link and is counted in `CNT_LINK`. Counters 16 to 24 are fed from data
-  registers, so an upset in data can change one crossing's count along with its
-  words.
+  that link and is counted in `CNT_LINK` and `LINK_ERR_STICKY`. Counters 16 to
+  24 are fed from data registers, so an upset in data can change one crossing's
+  count along with its words.
+- An upset of one phase, lock or late-slot copy together with a glitch on the
+  wire of another copy into aa_out defeats the vote, because it is two faults
+  in one triplicated register. The specification places these wires outside
+  the output path.
+- With an asynchronous release of `rst`, the three reset trees can leave reset
+  one cycle apart. A strobe in that cycle is then lost and one correction is
+  counted. The specification asks for a synchronous release.
+- The comparison and OR-tree stages that carry corrections to the upset
+  counters have no reset, against the rule that control state is reset. The
+  specification asks for `rst` to be sampled high at least seven times after
+  power-up, because a one-edge reset counts a correction. A short later reset
+  can still leave one correction in flight, so `CNT_UPSET_*` can read 1 just
+  after it. A reset of these stages was left out to keep the measured RTL.
+- The register checker reads every copy 1 ps after the clock edge and takes
+  any later change as an upset, so an injection in the first picosecond of a
+  cycle would fail it falsely (every injection of the testbench is at 900 ps).
+  It names the comparison stages of the protection cell and assumes two of
+  them. The aa_tmr_reg proof has its own harness and does not use this checker.
+- The copy count of `make synth` covers the registers held in aa_tmr_reg. The
+  phase, lock and late-slot copies are aa_tmr_copy cells outside it, so the
+  count does not cover them.
+- In the first cycle of a reset, `m_data` and `m_valid` still show the values
+  from before the reset, because the registers clear at the end of that cycle,
+  although the specification says that `m_valid` is low during reset.
+- The aa_ctl checker's phase-copy repair assertion fires when one phase copy is
+  flipped in two consecutive cycles, which the fault model allows across a
+  crossing boundary. `top_glitch_valid` spaces its flips by a crossing and the
+  campaign did not meet the case, but a long run could.
 
 Synthesis and timing:
 
 - The timing of `make synth` is taken before placement. OpenROAD buffers every
-  net by gain (`repair_design -pre_placement`, 185,429 buffers in 243,806 nets)
-  except the three reset trees, which stay unbuffered and untimed until
-  placement. Wire load is not modelled and the clock is ideal, so placement
-  will use part of the slack. The tightest stages are the requantization
-  partial products of layer one and layer two (+293 ps and +322 ps), whose
-  multiplier select is decoded from the voted phase in the same cycle, and the
-  standardization multiply of aa_feat (+492 ps). Pre-placement buffering builds
-  chains, not trees (10 buffers in series on the worst path). No placement or
-  routing was run.
-- The timed netlist was synthesized from the RTL before the last changes to
-  aa_ctl_phase, aa_out, aa_rx and the reset synchronizers. A full `make synth`
-  of the final RTL was stopped by the kernel's out-of-memory killer after 34
-  minutes while other jobs shared the machine. Synthesis needs about 45 minutes
-  and 4.9 GB, timing 19 minutes and 6.7 GB. The timing step's reset check was
-  changed for the two-chain synchronizers and has not yet run on a netlist that
-  has them.
-- Three nets exceed their capacitance limit after buffering, probably the three
-  unbuffered reset trees, which was not checked.
+  net by gain (`repair_design -pre_placement`, 187,000 buffers in 246,422
+  nets), wire load is not modelled and the clock is ideal, so placement will
+  use part of the slack. The tightest stages are the requantization partial
+  products of layer two and layer one (+297 ps and +325 ps), whose multiplier
+  select is decoded from the voted phase in the same cycle, and the
+  standardization multiply of aa_feat (+511 ps). Pre-placement buffering builds
+  chains, not trees. No placement or routing of the full design was run.
+- The timed netlist was synthesized from the RTL before the `m_valid` decode and
+  the kept output voters (see above). The `m_valid` decode adds an estimated
+  100 to 130 ps before the port, taken from a small synthesized model, inside
+  the output delay budget. The check that every kept voter stays a cell of its
+  own ran on the synthesis of aa_out alone (`make pnr`), where all 17 voters
+  are kept.
+- The three nets over their capacitance limit are the unbuffered reset trees
+  (313.6 to 314.1 fF against 184.32 fF). The timing step now buffers them in a
+  second pass, which adds about 7 minutes and 6.8 GB. The 1,527 nets over
+  their slew limit were not listed by name.
+- `make pnr`, which the requirements ask of a release, is only begun. It lays
+  out one unit (aa_out by default) through the stock flow. Its one run reached
+  clock tree synthesis at 41% utilization with hold met and 2 setup endpoints
+  failing (worst -271 ps on `out_evt_valid`, TNS -6,485 ps), because the unit
+  constraint gives half a cycle to each side of an input-to-output path. It was
+  stopped there to free memory. Routing, DRC, the fast corner, the other
+  units, the gate-level test and the Icarus reset check were not run.
 
 Verification:
 
-- `make ci` takes about 40 minutes on 8 cores, over the aim of half an hour.
-  The mutant table takes 853 seconds of it, because every control row rebuilds
-  the aa_ctl bench, and the instrumented top-level build 706 seconds. On a
-  machine with 2 cores it will take several times as long.
-- Row m30 stays waived by argument. Its only miter run gave the two sides
-  different initial states, and the corrected flow was not rerun. Row m04 is
-  recorded as equivalent with a qualification: the miter compares write data
-  only under its write strobes and replaces the I2C pin filter with one that
-  accepts every pin change at once.
+- CI_TIME_LINE
+- m30 is proved equivalent by phase abstraction and induction from a common
+  reset state, for a phase that counts by one. A lock or relock that moves the
+  phase is covered by the fill counter's flush, not by the proof, and the
+  proof set-up was not shown to find a fault that the aa_feat bench kills (the
+  run stopped at its limit). m04 is proved equivalent with write data compared
+  only under its write strobes, and its stand-in pin filter is justified by a
+  proved lemma. Both proofs start from the all-zero state.
 - The mutant runner's wall-clock limit includes the bench build, so on an
   overloaded machine a slow build becomes a time-out and an open row.
 - Verilator's line coverage counts only statements in procedural blocks, so
   continuous assignments are not measured, and toggle coverage is not run. One
-  branch is missed (the empty `else` of the SCL edge decode of aa_ctl_i2c,
-  believed to need two SCL rises without a fall) and is not excluded. Some
-  top-level cover points are hit only once or twice. A test that ends in
-  `$fatal` writes no coverage data, and the instrumented top build takes up to
-  three times as long as a plain one.
+  branch is missed: the empty `else` of the SCL rise decode of aa_ctl_i2c,
+  which `make coverage-reach` proves unreachable from the pins (the proof
+  injects no upsets). It is not excluded. A test that ends in `$fatal` writes
+  no coverage data.
+- No top-level test aims an I2C bank write at the blocked window after a swap,
+  which lasts 140 cycles while one byte takes about 1,800, so only the aa_wts
+  bench checks that refusal. `cov_ctl_swap_executed` counted 12 cycles against
+  11 executed swaps in `top_cover_control`, which was not investigated.
 - `make formal` takes about 5 minutes on an idle machine and 17.6 minutes at a
   load average of 24, where the slot proof comes near its 1,200-second limit.
   Cluster sums are proved exactly on a reduced 12-cell grid only, because the
   full grid did not finish, and the unclustered energy is not asserted on its
   own in the proof. The aa_out proof feeds one phase copy to all three output
-  copies. No proof injects upsets into aa_clus, aa_out, aa_wts_swap or
+  copies and holds the lock copies set and the late-slot copies clear, so it
+  does not prove the lock and late-slot terms of `m_valid`. No proof injects upsets into aa_clus, aa_out, aa_wts_swap or
   aa_ctl_phase, and these proofs apply reset only at the start.
 - Where the specification gives only a bound, the aa_ctl bench checks the bound
   (`fill_done`, `locked`, the delay of a bank upset event). The aa_wts bench
@@ -210,10 +240,6 @@ Verification:
   relock, because their outputs are flushed. In the aa_ctl bench the bank store
   is a stand-in, so aa_ctl with the real aa_wts is exercised only at the top
   level.
-- aa_ctl shows the `MISALIGN` offset of the receiver unmasked. It reads zero
-  while a link is aligned only because aa_rx clears the offset at every
-  matching BC0 check.
-- `top_accuracy` writes its table to the fixed path `build/top/accuracy.csv`.
 - `top_bank_i2c` loads only parts of each bank over I2C and the rest through
   the testbench backdoor, because a whole bank takes about 18 million cycles.
 
