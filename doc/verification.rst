@@ -350,9 +350,10 @@ Coverage results
 
 The figures below come from the instrumented test run of one ``.ci/run`` of
 ``make ci`` on 8 cores (``TEST_PARALLEL=6``, ``JOBS=4``), judged by ``make
-coverage``. All 39 tests passed and none was listed as failing, so every test
+coverage``. All 43 tests passed and none was listed as failing, so every test
 left its data. Every check of the target passed: all lines, all branches but
-one, all 26 cover points, and every ``top`` point from a top-level test.
+one, all 27 cover points at least ten times, and every ``top`` point from a
+top-level test.
 
 ========  ==============  ======  ===============  ======
 Unit      Lines           %       Branches         %
@@ -360,16 +361,16 @@ Unit      Lines           %       Branches         %
 aa_cal    31 of 31        100.0   14 of 14         100.0
 aa_clus   93 of 93        100.0   24 of 24         100.0
 common    86 of 86        100.0   20 of 20         100.0
-aa_ctl    141 of 141      100.0   81 of 82         98.8
+aa_ctl    143 of 143      100.0   83 of 84         98.8
 aa_exp    51 of 51        100.0   10 of 10         100.0
 aa_feat   211 of 211      100.0   36 of 36         100.0
 aa_l1     12 of 12        100.0   4 of 4           100.0
 aa_l23    17 of 17        100.0   10 of 10         100.0
-aa_out    37 of 37        100.0   20 of 20         100.0
+aa_out    35 of 35        100.0   12 of 12         100.0
 aa_rx     23 of 23        100.0   20 of 20         100.0
 aa_seed   66 of 66        100.0   22 of 22         100.0
 aa_wts    39 of 39        100.0   56 of 56         100.0
-all       807 of 807      100.0   317 of 318       99.7
+all       807 of 807      100.0   311 of 312       99.7
 ========  ==============  ======  ===============  ======
 
 The missed branch is the empty ``else`` of the SCL-rise test in

@@ -101,14 +101,19 @@ set start [clock seconds]
 repair_design -pre_placement
 puts "sta: buffering took [expr {[clock seconds] - $start}] s"
 unset_path_exceptions -from $reset_sources
-set reset_setup [find_timing_paths -from $reset_sources -path_delay max]
-set reset_hold [find_timing_paths -from $reset_sources -path_delay min]
-if {[llength $reset_setup] == 0 || [llength $reset_hold] == 0} {
-  puts "sta: error: no timed path leaves the reset synchronizers"
-  exit 1
+
+# Read each slack before the next search, which frees the path ends of the last one
+set reset_slack {}
+foreach delay {max min} {
+  set reset_ends [find_timing_paths -from $reset_sources -path_delay $delay]
+  if {[llength $reset_ends] == 0} {
+    puts "sta: error: no timed path leaves the reset synchronizers"
+    exit 1
+  }
+  lappend reset_slack [get_property [lindex $reset_ends 0] slack]
 }
-puts $out "reset_setup_slack [format %.1f [expr {[get_property [lindex $reset_setup 0] slack]}]]"
-puts $out "reset_hold_slack [format %.1f [expr {[get_property [lindex $reset_hold 0] slack]}]]"
+puts $out "reset_setup_slack [format %.1f [lindex $reset_slack 0]]"
+puts $out "reset_hold_slack [format %.1f [lindex $reset_slack 1]]"
 puts $out "reset_slew_violations [sta::max_slew_violation_count]"
 puts $out "reset_cap_violations [sta::max_capacitance_violation_count]"
 puts $out "reset_fanout_violations [sta::max_fanout_violation_count]"

@@ -56,8 +56,8 @@ make ci
 ```
 
 which runs lint, elab and formal side by side, then every test with coverage
-on, then the coverage judgement and the mutant table (2,384 seconds on 8 cores
-as measured with `.ci/run`, of which the mutant table took 853).
+on, then the coverage judgement and the mutant table (2,522 seconds on 8 cores
+as measured with `.ci/run`, of which the mutant table took 348).
 `.ci/run` checks the tools, installs ccache and NumPy if they are missing and
 calls `make ci`.
 
@@ -101,14 +101,11 @@ Verilator 5.052.
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met: 200,000 crossings (8 seeds of 25,000, 4 processes at a time) with 0 corrupted words, 0 `m_valid` faults and 0 failed assertions; every one of the 645 scanned control registers took upsets in every seed and each of the 10 glitch points fired about 2,500 times per seed | `make campaign` |
 | Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words and exact `CNT_UPSET_WTS` counts | `make run-top_upset_flops`, `make upset-sweep` |
-| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +297.3 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock | `make synth` (timing step `make synth-report`) |
-| Size | none stated | 2,172,998 cells, 152,529 flops, 236,392 um2; 124 protected registers of 34,550 bits held in 103,650 flops | `make synth` |
+| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +289.7 ps, TNS 0, no failing endpoint, after gain-based buffering with no wire load (see known issues); hold slack +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +1,377.9 ps setup and +224.9 ps hold, and no net over its slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
+| Size | none stated | 2,174,164 cells, 152,526 flops, 236,459 um2; 123 protected registers of 34,549 bits held in 103,647 flops; 17 kept voters of 534 bits, each its own cells | `make synth` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | see the CI run below | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 807 of 807 lines (100%), 311 of 312 branches (99.7%), 27 of 27 cover points hit at least ten times, over the 43 tests of the CI run | `make coverage` |
 | Mutants | every row killed or proved equivalent | 30 rows (deliberate test bugs): 28 killed, m04 and m30 proved equivalent, none waived and none open | `make mutants`, `make mutants-equiv` |
-
-The synthesis figures come from the RTL before the `m_valid` decode and the
-kept output voters. FINAL_SYNTH_NOTE
 
 ## Known issues
 
@@ -179,23 +176,19 @@ Upsets and glitches:
 Synthesis and timing:
 
 - The timing of `make synth` is taken before placement. OpenROAD buffers every
-  net by gain (`repair_design -pre_placement`, 187,000 buffers in 246,422
+  net by gain (`repair_design -pre_placement`, 187,510 buffers in 246,722
   nets), wire load is not modelled and the clock is ideal, so placement will
   use part of the slack. The tightest stages are the requantization partial
-  products of layer two and layer one (+297 ps and +325 ps), whose multiplier
+  products of layer two and layer one (+290 ps and +319 ps), whose multiplier
   select is decoded from the voted phase in the same cycle, and the
   standardization multiply of aa_feat (+511 ps). Pre-placement buffering builds
   chains, not trees. No placement or routing of the full design was run.
-- The timed netlist was synthesized from the RTL before the `m_valid` decode and
-  the kept output voters (see above). The `m_valid` decode adds an estimated
-  100 to 130 ps before the port, taken from a small synthesized model, inside
-  the output delay budget. The check that every kept voter stays a cell of its
-  own ran on the synthesis of aa_out alone (`make pnr`), where all 17 voters
-  are kept.
-- The three nets over their capacitance limit are the unbuffered reset trees
-  (313.6 to 314.1 fF against 184.32 fF). The timing step now buffers them in a
-  second pass, which adds about 7 minutes and 6.8 GB. The 1,527 nets over
-  their slew limit were not listed by name.
+- The main figures are taken with the three reset trees unbuffered. Their
+  drivers are the three nets over the capacitance limit (317.9 fF against
+  184.32 fF), and 1,539 nets are over their slew limit, which were not listed
+  by name. A second pass buffers the reset trees and repairs the design again
+  (30,727 more buffers in 93,654 nets), after which no net is over a limit and
+  the reset paths are timed. That pass adds about 11 minutes at about 6.8 GB.
 - `make pnr`, which the requirements ask of a release, is only begun. It lays
   out one unit (aa_out by default) through the stock flow. Its one run reached
   clock tree synthesis at 41% utilization with hold met and 2 setup endpoints
@@ -206,7 +199,11 @@ Synthesis and timing:
 
 Verification:
 
-- CI_TIME_LINE
+- `make ci` takes about 42 minutes on 8 cores (2,522 seconds), over the aim of
+  half an hour. The instrumented top-level build and the longest top-level
+  tests (`top_cover_upset_write`, `top_bank_i2c`, `top_relock_bank`,
+  `top_cover_control`) take most of it. On a machine with 2 cores it will take
+  several times as long.
 - m30 is proved equivalent by phase abstraction and induction from a common
   reset state, for a phase that counts by one. A lock or relock that moves the
   phase is covered by the fill counter's flush, not by the proof, and the
