@@ -59,30 +59,71 @@ Reset
 
 ``rst`` passes through three reset synchronizers, which drive three reset
 trees. Each synchronizer samples ``rst`` in two chains of two flip-flops and
-asserts its tree only while both chains are set. The block is in reset in every cycle that follows the
-second rising edge of ``clk`` at which ``rst`` is sampled high, until the second
-rising edge at which it is sampled low. Inputs sampled in a cycle in reset are
-ignored. Inputs sampled in the first cycle after reset are taken normally, so a
-strobe in that cycle locks the phase. Hardware reset returns every
-register to its default in the register tables, clears the link delay lines to
-all-zero words, unlocks the phase and clears the fill counter. During reset and
-until the phase locks, ``m_valid`` is low, ``m_data`` is zero, ``i2c_sda_oe`` is
-low and the I2C target ignores the bus. The block has a single clock domain, so
-a reset of one clock domain alone is this hardware reset.
+asserts its tree only while both chains are set. Tree *k* resets copy *k* of
+every protected register, and the copy comparisons and their OR trees are reset
+by tree 0 (see Redundancy). Hardware reset returns every register to its
+default in the register tables, clears the link delay lines to all-zero words,
+unlocks the phase, clears the fill counter and empties the copy comparisons, so
+no correction event is in flight after it and every counter reads 0. Nothing
+relies on the values that registers hold at power-up. The block has a single
+clock domain, so a reset of one clock domain alone is this hardware reset.
 
-After power-up, ``rst`` must be sampled high at least seven times. The copy
-comparisons and their OR trees carry no reset, and this gives them time to
-flush their power-up values before the upset counters leave reset. A later
-reset can be shorter, because the comparison stages then already hold known
-values.
+The table counts rising edges of ``clk`` twice. Edge A0 is the first edge at
+which ``rst`` is sampled high, and A1, A2 and so on follow it. Edge B0 is the
+first later edge at which ``rst`` is sampled low, followed by B1, B2 and so on.
+The cycle after an edge is the cycle that this edge starts.
 
-The six synchronizer chains sample ``rst`` on their own. If ``rst`` is released
-asynchronously, close to a clock edge, the three trees can therefore leave
-reset up to one cycle apart. In that cycle only the copies of the released
-tree run, so a strobe in it is taken by one copy only and outvoted, the phase
-locks at the next strobe, and one correction event can be counted in
-``CNT_UPSET_CTL``. To avoid this, release ``rst`` synchronously to ``clk`` or
-send no strobe in the first cycle after reset.
+================  ===========================================================
+Edge              Effect
+================  ===========================================================
+A0                The first flip-flop of every chain is set. The block runs
+                  normally in the cycle after A0.
+A1                The trees are asserted, and the block is in reset from the
+                  cycle after A1 through the cycle after B0. In every cycle of
+                  reset ``m_valid`` and ``i2c_sda_oe`` are low and ``m_data``
+                  is zero.
+A2 to B1          Every register takes its reset value. Inputs sampled at
+                  these edges are ignored.
+B1                The trees are released. The cycle after B1 is the first
+                  cycle after reset.
+B2                Inputs are taken normally from this edge on. A strobe
+                  sampled at B2 locks the phase, and its link words and
+                  fast-command word are taken. The I2C pin synchronizers take
+                  their first samples of the pins.
+================  ===========================================================
+
+The shortest legal reset has ``rst`` sampled high at two consecutive edges, A0
+and A1, so that B0 is A2. The block is then in reset in the cycles after A1 and
+A2, and its registers take their reset values at A2 and A3. This holds at
+power-up as well, from any state of the registers. A single high sample is not
+a reset, because an asynchronous pulse that short can be missed by some chains
+and reset only some copies. Inputs sampled at A0 and A1 are taken, but what
+they change is cleared at A2 and never reaches the ports.
+
+After reset ``m_valid`` stays low and ``m_data`` zero until the first output
+after the phase locks (see Phase lock and Fill). ``i2c_sda_oe`` stays low until
+the target answers a transfer.
+
+The I2C pin synchronizers and spike filters leave reset with both filtered
+levels high. The target acts on a new pin level at the 33rd edge after the edge
+at which that level is first sampled, when every sample in between agrees, and
+it acts only while the phase is locked, which holds from the second edge after
+the locking strobe on. A START whose SDA fall is first sampled at edge *E*,
+with SCL high, is therefore taken at edge *E* + 33 if the locking strobe was
+sampled at *E* + 31 or earlier. The earliest START after reset has its SDA fall
+sampled at B2, together with the locking strobe, and is taken at B35. Because
+the filters restart high, an SDA line held low from before B2 while SCL is high
+is taken as a START in the same way, and a START whose fall the filter accepts
+before the target is enabled is ignored.
+
+The six synchronizer chains sample ``rst`` on their own. The edges above are
+exact when ``rst`` is synchronous to ``clk``. If ``rst`` is released
+asynchronously, close to a clock edge, the three trees can leave reset up to
+one cycle apart. In that cycle only the copies of the released trees run, so a
+strobe in it is taken by one copy only and outvoted, the phase locks at the
+next strobe, and one correction event can be counted in ``CNT_UPSET_CTL``. To
+avoid this, release ``rst`` synchronously to ``clk`` or send no strobe in the
+first cycle after reset.
 
 Phase lock
 ^^^^^^^^^^
@@ -442,7 +483,9 @@ of its own and decodes its staging enable and its output enable from that vote.
 An upset in one phase copy is therefore outvoted in every decoder and spoils no
 output copy, and a glitch in one decoder spoils only its own copy. Copy *k* also
 resets its staging copy and output register from its own vote of the three
-reset trees. Between loads each output register is rewritten from its own
+reset trees, and while that vote is set it holds its word at the port vote at
+zero and its ``m_valid`` term low. The port is therefore quiet from the first
+cycle of reset, one cycle before the registers clear. Between loads each output register is rewritten from its own
 majority of the three output registers. Every vote of a copy and the two port
 votes are kept cells (aa_vote), so synthesis cannot share one voter among the
 copies.
@@ -473,7 +516,8 @@ Signal                 Decoded by copy *k* from
 =====================  ===================================================================
 staging enable *k*     phase vote equal to 10 + *k*
 output enable *k*      phase vote equal to 13
-``m_valid`` term *k*   phase vote equal to 0 with the lock vote set, or the late-slot vote
+``m_valid`` term *k*   phase vote equal to 0 with the lock vote set, or the late-slot vote,
+                       while the reset vote of copy *k* is clear
 =====================  ===================================================================
 
 The output path is the packing logic, the staging copies and the output
@@ -743,7 +787,9 @@ are also brought out one by one (``phase_copy``, ``locked_copy`` and
 decode per-copy enables from its own vote.
 
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
-register. A single upset in a synchronizer stage never asserts a tree, because
+register. The copy comparisons and the OR-tree stages are held once and are
+reset by tree 0 directly, never by a vote of the trees, so every reset empties
+them together with the counters. A single upset in a synchronizer stage never asserts a tree, because
 the other chain of the same synchronizer stays clear, so it resets nothing and is
 not counted. Without the second chain, such a pulse would reset copy *k* two
 cycles later, in the next crossing, where an allowed upset of another copy of the
@@ -765,7 +811,8 @@ compared.
    * - copy comparisons and the OR tree stages that carry events to the upset
        counters
      - An upset there can only add or drop one counted event, and it never
-       changes a voted value.
+       changes a voted value. They are reset by tree 0, so a reset drops the
+       events in flight.
    * - first stage of the I2C pin synchronizers
      - Held in three copies and voted, but not compared, because the copies may
        resolve a pin edge one cycle apart. Each copy is reloaded from the pin at
