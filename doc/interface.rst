@@ -97,8 +97,9 @@ and A1, so that B0 is A2. The block is then in reset in the cycles after A1 and
 A2, and its registers take their reset values at A2 and A3. This holds at
 power-up as well, from any state of the registers. A single high sample is not
 a reset, because an asynchronous pulse that short can be missed by some chains
-and reset only some copies. Inputs sampled at A0 and A1 are taken, but what
-they change is cleared at A2 and never reaches the ports.
+and reset only some copies. Inputs sampled at A0 act normally. Inputs sampled
+at A1 are taken as well, but what they change is cleared at A2 and never
+reaches the ports.
 
 After reset ``m_valid`` stays low and ``m_data`` zero until the first output
 after the phase locks (see Phase lock and Fill). ``i2c_sda_oe`` stays low until
