@@ -26,6 +26,7 @@ module aa_tmr_reg_prop #(
   logic             written;
   logic             partial_reset;
   logic             full_reset;
+  logic             compare_reset;
 
   assign we_bits       = (WE_W == WIDTH) ? WIDTH'(we) : {WIDTH{we[0]}};
   assign voted         = (copy0 & copy1) | (copy1 & copy2) | (copy0 & copy2);
@@ -35,6 +36,7 @@ module aa_tmr_reg_prop #(
   assign full_reset    = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
                          (rst_tree[0] & rst_tree[2]);
   assign partial_reset = (rst_tree != 3'b000) && (rst_tree != 3'b111);
+  assign compare_reset = rst_tree[0];
 
   // Take every stored value one picosecond after the edge. A testbench upset lands later
   // in the cycle, so the difference to the value seen at the next edge is exactly the upset.
@@ -77,7 +79,7 @@ module aa_tmr_reg_prop #(
     partial_reset_reg <= partial_reset;
     disagree_history  <= {disagree_history[LAG-2:0], disagree};
     written_history   <= {written_history[LAG-2:0], written};
-    reset_history     <= {reset_history[LAG-2:0], full_reset};
+    reset_history     <= {reset_history[LAG-2:0], compare_reset};
     compare_upset_reg <= compare_any != compare_loaded;
     if (full_reset) reset_seen <= 1'b1;
     if (edges != 3'd7) edges <= edges + 3'd1;
@@ -114,11 +116,18 @@ module aa_tmr_reg_prop #(
 
   // Every disagreeing cycle raises exactly one event LAG cycles later. A write in that cycle
   // may hide the event, and an upset of the comparison path may add or drop the one event it
-  // carries. A full reset since that cycle may drop the event, because the counters are
-  // cleared then, so the check holds whether or not the comparison stages are reset.
+  // carries. A reset of tree 0 since that cycle drops the event, because it clears the
+  // comparison stages.
   p_counted :
   assert property (@(posedge clk) disable iff (!checking)
-      event_upset || (mismatch == event_owed) || ((event_optional || event_cleared) && !mismatch));
+      event_upset || (event_cleared ? !mismatch : (mismatch == event_owed) ||
+                                                 (event_optional && !mismatch)));
+
+  // A reset of tree 0 leaves both comparison stages empty, unless an upset lands there
+  p_cleared :
+  assert property (@(posedge clk) disable iff (!checking)
+      compare_reset |=> (!compare_any || (compare_any != compare_loaded)) &&
+                        (!mismatch || (mismatch != mismatch_loaded)));
 
 endmodule
 

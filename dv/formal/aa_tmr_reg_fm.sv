@@ -15,10 +15,10 @@ module aa_tmr_reg_fm #(
     input wire [      1:0] tree_copy
 );
 
-  localparam integer SETTLE = COUNT_DELAY + 2;
+  localparam integer SETTLE = 2;
   localparam integer AGE_W = 5;
 
-  // Reset the whole register for the first cycles
+  // Reset the whole register for the two cycles of the shortest legal reset, from any state
   reg  [AGE_W-1:0] age_reg = {AGE_W{1'b0}};
   wire             settling;
   wire             running;
@@ -97,14 +97,19 @@ module aa_tmr_reg_fm #(
     end
   end
 
-  // Delay the disagreement by the two register levels of the comparison
+  // Delay the disagreement by the two register levels of the comparison, which reset tree 0
+  // empties together with copy 0
   wire                   disagree;
   reg  [COUNT_DELAY-1:0] disagree_reg;
 
   assign disagree = (seen0 != seen1) || (seen1 != seen2);
 
   always @(posedge clk) begin
-    disagree_reg <= {disagree_reg[COUNT_DELAY-2:0], disagree};
+    if (rst_tree[0]) begin
+      disagree_reg <= {COUNT_DELAY{1'b0}};
+    end else begin
+      disagree_reg <= {disagree_reg[COUNT_DELAY-2:0], disagree};
+    end
   end
 
   always @(*) begin
@@ -119,7 +124,8 @@ module aa_tmr_reg_fm #(
         assert ((seen0 == ref_reg) && (seen1 == ref_reg) && (seen2 == ref_reg));
       end
 
-      // Every disagreeing cycle raises exactly one event, a fixed two cycles later
+      // Every disagreeing cycle raises exactly one event, a fixed two cycles later, unless a
+      // reset of tree 0 came in between
       assert (mismatch == disagree_reg[COUNT_DELAY-1]);
     end
   end

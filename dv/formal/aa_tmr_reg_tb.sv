@@ -208,6 +208,7 @@ module aa_tmr_reg_tb;
     // wrong in that cycle.
     for (int gap = 1; gap <= 3; gap++) begin
       scenario("copy then reset tree", COPY, 0, TREE, 1, gap);
+      scenario("copy then comparison reset tree", COPY, 1, TREE, 0, gap);
       scenario("reset tree then same copy", TREE, 2, COPY, 2, gap);
       scenario("copy then other copy", COPY, 0, COPY, 1, gap);
       scenario("copy then same copy", COPY, 2, COPY, 2, gap);

@@ -5,6 +5,7 @@ module aa_or_tree #(
     parameter integer LEVELS = 1
 ) (
     input  wire             clk,
+    input  wire             rst,
     input  wire [WIDTH-1:0] d,
     output wire             q
 );
@@ -26,8 +27,12 @@ module aa_or_tree #(
   // Reduce each group and register it
   integer g;
   always @(posedge clk) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      group_reg[g] <= |padded[g*FANIN+:FANIN];
+    if (rst) begin
+      group_reg <= {GROUPS{1'b0}};
+    end else begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_reg[g] <= |padded[g*FANIN+:FANIN];
+      end
     end
   end
 
@@ -42,6 +47,7 @@ module aa_or_tree #(
           .LEVELS(LEVELS - 1)
       ) u_next (
           .clk(clk),
+          .rst(rst),
           .d  (group_reg),
           .q  (q)
       );

@@ -89,13 +89,15 @@ module aa_tmr_reg #(
 
   // Reduce the comparison in two registered levels of about the square root of the width each
   // The latency is two cycles for every width: a disagreement in cycle t raises mismatch in cycle
-  // t + 2, once per cycle of disagreement.
+  // t + 2, once per cycle of disagreement. The stages are held once and reset from tree 0
+  // directly, so a reset drops the events in flight together with the counters.
   aa_or_tree #(
       .WIDTH (WIDTH),
       .FANIN (COMPARE_FANIN),
       .LEVELS(2)
   ) u_compare (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d  (disagree),
       .q  (mismatch)
   );

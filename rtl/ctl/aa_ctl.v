@@ -179,6 +179,7 @@ module aa_ctl #(
       .FANIN(UPSET_FANIN)
   ) u_reg_upset (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d  ({upset_i2c_reg, upset_counters, upset_regs}),
       .q  (upset_reg_group)
   );
@@ -188,6 +189,7 @@ module aa_ctl #(
       .FANIN(UPSET_FANIN)
   ) u_ctl_upset (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d  ({pipe_upset, rx_upset, upset_i2c_ctl, upset_phase}),
       .q  (upset_ctl_group)
   );

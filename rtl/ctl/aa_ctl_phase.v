@@ -175,6 +175,7 @@ module aa_ctl_phase (
       .FANIN(PHASE_COMPARE_FANIN)
   ) u_compare (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d  (phase_disagree),
       .q  (upset[0])
   );
@@ -282,6 +283,7 @@ module aa_ctl_phase (
       .LEVELS(2)
   ) u_slot_compare (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d  (slot_disagree),
       .q  (upset[1])
   );

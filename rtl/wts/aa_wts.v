@@ -289,6 +289,7 @@ module aa_wts (
       .FANIN(4)
   ) u_upset_tree (
       .clk(clk),
+      .rst(rst_tree[0]),
       .d({
         store_mismatch,
         swap_mismatch,
