@@ -120,6 +120,11 @@ module aa_ctl_chk (
   ) |-> !scl_level)
   else $error("SDA drive changed while SCL high");
 
+  // SDA is released in every cycle of reset
+  a_sda_reset :
+  assert property (@(posedge clk) in_reset |-> !i2c_sda_oe)
+  else $error("SDA driven in reset");
+
   // One bank request at a time, each answered in time
   int unsigned wait_cycles;
 

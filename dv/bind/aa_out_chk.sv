@@ -66,6 +66,11 @@ module aa_out_chk (
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) m_valid |=> !m_valid)
   else $error("m_valid held for two cycles");
 
+  // The port is quiet in every cycle of reset, from the first one on
+  a_reset_quiet :
+  assert property (@(posedge clk) in_reset |-> !m_valid && (m_data == '0))
+  else $error("output in reset");
+
   a_valid_locked :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) !locked |-> !m_valid && (m_data == '0))
   else $error("output before the phase locked");

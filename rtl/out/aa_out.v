@@ -89,6 +89,7 @@ module aa_out (
 
   // Output copies and vote
   wire [   NUM_COPIES*`AA_OUT_W-1:0] words;
+  wire [   NUM_COPIES*`AA_OUT_W-1:0] port_words;
   wire [             NUM_COPIES-1:0] valid_terms;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
@@ -287,7 +288,9 @@ module aa_out (
       // Flag new words in the cycle after the output load, which is phase 0
       // once locked, or phase 1 after a relock strobe in phase 13. The term
       // holds no state, so a glitch on it lasts one cycle in one term only.
-      assign valid_term = (own_locked && (own_phase == PH_VALID)) || own_late_slot;
+      // The reset vote holds it low from the first cycle of reset, one cycle
+      // before the lock copies clear.
+      assign valid_term = ((own_locked && (own_phase == PH_VALID)) || own_late_slot) && !copy_reset;
       assign valid_terms[copy] = valid_term;
 
       always @(posedge clk) begin
@@ -321,6 +324,9 @@ module aa_out (
       end
 
       assign words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg;
+
+      // Zero the word at the port vote while the copy is in reset
+      assign port_words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg & {`AA_OUT_W{!copy_reset}};
     end
   endgenerate
 
@@ -329,9 +335,9 @@ module aa_out (
   aa_vote #(
       .WIDTH(`AA_OUT_W)
   ) u_data_vote (
-      .own    (words[0+:`AA_OUT_W]),
-      .other_a(words[2*`AA_OUT_W+:`AA_OUT_W]),
-      .other_b(words[`AA_OUT_W+:`AA_OUT_W]),
+      .own    (port_words[0+:`AA_OUT_W]),
+      .other_a(port_words[2*`AA_OUT_W+:`AA_OUT_W]),
+      .other_b(port_words[`AA_OUT_W+:`AA_OUT_W]),
       .q      (m_data)
   );
 

@@ -264,6 +264,7 @@ module aa_ctl_tb;
       pending.delete();
       ref_model.reset();
       if (i2c_sda_oe !== 1'b0) fail("SDA driven during reset");
+      if (m_valid !== 1'b0 || m_data !== '0) fail("output port not quiet during reset");
     end else begin
       checked_cycles++;
 
@@ -1281,6 +1282,39 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_STROBE, "CNT_STROBE after reset");
   endtask
 
+  // The trees are driven directly here, so two cycles of rst are the shortest legal reset
+  task automatic test_reset_in_acknowledge();
+    bit [7:0] address = {DEVICE, 1'b0};
+    $display("[%0d] test: shortest reset while the target acknowledges", cyc);
+    i2c_start();
+    for (int i = 7; i >= 0; i--) i2c_bit_out(address[i]);
+    wait_cycles(HALF / 2);
+    sda_low = 1'b0;
+    if (i2c_sda_oe !== 1'b1) fail("target not acknowledging before the reset");
+
+    // Reset for two cycles, then strobe in the first cycle after it
+    auto_strobe = 1'b0;
+    @(posedge clk);
+    #1;
+    rst = 1'b1;
+    @(posedge clk);
+    #2;
+    manual_fcmd = FCMD_NOP;
+    strobe_at   = cyc + 1;
+    @(posedge clk);
+    #1;
+    rst = 1'b0;
+    scl_low = 1'b0;
+    wait_cycles(1);
+    auto_strobe = 1'b1;
+    wait_cycles(HALF);
+
+    // Read back every upset counter, which the reset must leave at zero
+    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after a short reset");
+    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG after a short reset");
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after a short reset");
+  endtask
+
   initial begin
     $display("aa_ctl bench: start");
     do_reset(5);
@@ -1305,6 +1339,7 @@ module aa_ctl_tb;
     test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
+    test_reset_in_acknowledge();
     wait_cycles(200);
     $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
