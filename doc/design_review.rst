@@ -4,7 +4,7 @@ Design review
 Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
 failed on the architecture as first written. Cases
-19 to 45 were found later in the RTL and in the upset campaign, and each names
+19 to 47 were found later in the RTL and in the upset campaign, and each names
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
@@ -374,10 +374,10 @@ of the form ``run-<name>``.
        no reset, so a reset of one edge just after power-up counts a
        correction.
      - minor
-     - The reset section asks for ``rst`` to be sampled high at least seven
-       times after power-up. A short later reset can still leave one event in
-       flight (listed as a known issue).
-     - none (a unit probe only)
+     - First the reset section asked for ``rst`` to be sampled high at least
+       seven times after power-up. Case 46 replaces this with a reset of the
+       comparison stages.
+     - see case 46
    * - 45
      - Staged weight rows, requantization shifts, the header bank bit and the
        test-pattern link words hold copies of configuration once, so by the
@@ -386,3 +386,27 @@ of the form ``run-<name>``.
      - The specification counts a copy of a constant taken for one beat or one
        crossing as data, because a flip there reaches only that crossing.
      - none
+   * - 46
+     - A reset of two edges from random power-up state, or a short reset in
+       traffic: the copy comparisons and OR-tree stages kept their values
+       through reset, so a power-up value or a correction in flight was counted
+       after it and a ``CNT_UPSET_*`` counter could read 1.
+     - minor
+     - Every comparison and OR-tree stage is reset by reset tree 0 directly,
+       never by a vote of the trees. The rule of seven samples after power-up
+       is dropped, and the shortest legal reset is two samples of ``rst`` at
+       any time.
+     - top_reset_counters, make formal (aa_tmr_reg), run-tmr_prop, run-ctl
+   * - 47
+     - ``rst`` sampled high just before an output slot: in the first cycle of
+       reset ``m_valid`` and the words from before the reset were still at the
+       port, and SDA stayed driven in an acknowledge slot, because the
+       registers clear one cycle after the trees rise. The specification said
+       the port is quiet during reset.
+     - minor
+     - Each output copy holds its word at the port vote at zero and its
+       ``m_valid`` term low while its own vote of the reset trees is set, and
+       the I2C target releases SDA on the vote of the trees. The reset section
+       gives every edge from the first sample of ``rst`` to the first strobe
+       and START that are taken.
+     - top_reset_ports, run-ctl

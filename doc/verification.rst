@@ -230,7 +230,12 @@ after the locking strobe, a bank upset event reaching ``CNT_UPSET_WTS`` up to
 five cycles late). The aa_wts bench does not check the section buses for
 crossings started before the last relock, because their outputs are flushed.
 In the aa_ctl bench the bank store is a stand-in that returns the address
-XOR 0x5A and refuses on command.
+XOR 0x5A and refuses on command. The bench drives the three reset trees from
+``rst`` directly, so every cycle with ``rst`` high is a cycle of reset, and it
+checks in each of them that ``m_valid`` and ``i2c_sda_oe`` are low and
+``m_data`` is zero. It ends with a reset of two cycles while the target drives
+the acknowledge slot, a strobe in the first cycle after it, and reads of the
+three upset counters, which must read zero.
 
 Coverage
 --------
@@ -252,8 +257,6 @@ Command                    Effect
 ``make coverage-clean``    drops the data, so that the next ``make coverage``
                            runs the list again
 ``make test COVERAGE=1``   runs the test list instrumented, as CI does
-``make coverage-reach``    proves that the one missed branch cannot be reached,
-                           outside CI
 =========================  =====================================================
 
 The top-level binary is rebuilt whenever ``COVERAGE`` changes, so an
@@ -603,7 +606,11 @@ What each job drives and checks:
   copy may differ from it and only in the cycle after its upset, and
   ``mismatch`` must be high exactly two cycles after every cycle in which the
   copies disagree (the two register levels of the copy comparison), so each
-  disagreeing cycle is counted once.
+  disagreeing cycle is counted once. A pulse on reset tree 0 empties the
+  comparison stages, so the reference drops the disagreements of its own
+  cycle and the one before. The harness starts from any register state and
+  asserts all three trees for two cycles only, as the shortest legal reset
+  does. A copy of the comparison tree without its reset fails the proof.
 * aa_clus gets the seeds as aa_seed sends them: valid slots first, distinct
   cells. Seeds, energies, saturation bits, link-error bits and the neighbor
   table hold their value through the neighbor table window (cycles 28 to 41)
@@ -722,14 +729,16 @@ p_repair      every copy loads its own vote, the written bits or, while its rese
               asserted, the reset value
 p_agree       the loaded copies agree, unless one reset tree acted alone in the cycle before
 p_counted     ``mismatch`` equals the disagreement of the copies two cycles earlier
+p_cleared     both comparison stages are empty in the cycle after reset tree 0 was asserted
 ============  ===============================================================================
 
 ``p_counted`` has three exceptions, all from the specification. A
-disagreement in a cycle with a write may go uncounted, and so may one followed
-by a full reset within two cycles, because the reset clears the counters. An
-upset of the first comparison stage in the cycle before, or of the
-``mismatch`` stage in the same cycle, may add or drop the one event it
-carries. The checker excuses the comparison path only when it has seen that
+disagreement in a cycle with a write may go uncounted. A disagreement followed
+within two cycles by a reset of tree 0, which clears the comparison stages,
+must go uncounted. An upset of the first comparison stage in the cycle before,
+or of the ``mismatch`` stage in the same cycle, may add or drop the one event
+it carries, and ``p_cleared`` excuses an upset of a stage in the cycle after
+the reset in the same way. The checker excuses the comparison path only when it has seen that
 stage change inside a cycle. An extra event without such an upset therefore
 always fails, and so does a missed one outside a write or a reset. Because
 every rule compares one cycle with the one before, a miss fires once and the
@@ -738,8 +747,9 @@ checker goes on checking.
 ``make run-tmr_prop`` (the unit test ``tmr_prop``) drives aa_tmr_reg with
 three bits, once with one write enable and once with one per bit, and the
 checker bound. It upsets the cell in pairs one, two and three cycles apart: a
-copy followed by another copy, by the same copy and bit, by a pulse on one
-reset tree and by either comparison stage, a reset tree pulse followed by a
+copy followed by another copy, by the same copy and bit, by a pulse on reset
+tree 1, by a pulse on reset tree 0 (which also clears the comparison stages)
+and by either comparison stage, a reset tree pulse followed by a
 comparison stage, another tree or the same copy, a comparison stage followed by
 a copy, and a copy upset in a cycle with a write. No other copy is upset in the
 cycle after a tree pulse, because two copies would then be wrong. The bench

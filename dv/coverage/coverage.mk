@@ -39,7 +39,7 @@ $(COVERAGE_MODE):
 
 $(TOP_BIN): $(COVERAGE_MODE)
 
-.PHONY: coverage coverage-run coverage-report coverage-clean coverage-reach
+.PHONY: coverage coverage-run coverage-report coverage-clean
 
 # Judge the data of the last instrumented run, or run the list first when there is none
 coverage:
@@ -74,9 +74,3 @@ coverage-report:
 # Drop the data, so the next make coverage runs the list again
 coverage-clean:
 	rm -rf $(COVERAGE_DIR)/data
-
-# Prove that the empty else of the SCL-rise test in the I2C target cannot be reached
-coverage-reach:
-	@mkdir -p $(COVERAGE_DIR)
-	@echo "coverage: proving the I2C SCL-rise else branch unreachable"
-	cd dv/coverage && timeout 600 sby -f -d $(abspath $(COVERAGE_DIR))/reach aa_ctl_i2c_reach.sby

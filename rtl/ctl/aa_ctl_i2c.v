@@ -81,6 +81,7 @@ module aa_ctl_i2c #(
   reg  [               7:0] rdata_next;
 
   // Byte access
+  wire                      reset_voted;
   wire [               7:0] byte_in;
   wire                      access;
   wire                      access_write;
@@ -178,8 +179,9 @@ module aa_ctl_i2c #(
               end
             endcase
           end
-        end else if (bit_reg == BIT_ACK) begin
-          // Sample the acknowledge slot and prefetch read data
+        end else begin
+          // Sample the acknowledge slot and prefetch read data. The bit count
+          // is BIT_ACK here, because BIT_DONE always meets an SCL fall first.
           bit_next = BIT_DONE;
           if (state_reg == ST_READ) begin
             if (sda_level) begin
@@ -356,7 +358,12 @@ module aa_ctl_i2c #(
       .mismatch(upset_reg[2])
   );
 
-  assign i2c_sda_oe = sda_oe_reg;
+  // Release SDA from the first cycle of reset, one cycle before the FSM clears
+  assign reset_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                       (rst_tree[0] & rst_tree[2]);
+  assign i2c_sda_oe = sda_oe_reg && !reset_voted;
+
+  // Drive the register and bank requests
   assign reg_wr     = access && access_write && !bank_space;
   assign reg_rd     = access && !access_write && !bank_space;
   assign reg_addr   = pointer_reg;
