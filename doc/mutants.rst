@@ -154,7 +154,9 @@ A proof means little unless the same miter can also fail. ``EQUIV_MITER=<id>``
 runs the miter, engines, lemmas and stand-ins of row ``<id>`` against the
 faults of the rows named on the command line, which should be rows of the same
 file that a bench kills, and ``EQUIV_ENGINES`` replaces the engines for one
-run. Such a run is expected to report a difference, so it ends with a failing
+run. ``EQUIV_TABLE`` reads the rows from another file in the format of the
+mutant table, so that a planted fault can be run without a row in the mutant
+table. Such a run is expected to report a difference, so it ends with a failing
 status.
 
 Results
@@ -273,14 +275,50 @@ specification requires. An earlier run of this miter gave every register of
 the two sides its own free initial value and found a difference in the first
 frame, which is why both sides now start from the same state.
 
-To check that this miter can show a difference in the same part of aa_feat,
-``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16`` runs
-it with the fault of m16 instead, which the feat bench kills. Bounded model
-checking passed the first 20 frames at once and was stopped by the 900-second
-limit on frame 21, and an earlier ``dprove -a`` run on the same file was
-stopped after four minutes without an answer, so this check is still open. The same flow with the m04 miter finds the faults
-of m05 and m10 in frames 21 and 22 (``EQUIV_MITER=m04 dv/mutants/equiv.sh m05
-m10``).
+No change of line 162 alone can make the two sides differ in this miter. The
+line sets only the value that enters the reciprocal divider in the idle phases,
+and that value is exactly what the proof shows to be unobservable while the
+phase counts by one. To check that the miter and its proof flow can fail at
+all, a fault is planted in the same ``case`` statement instead, on line 158,
+where the cluster 2 branch gives the divider all ones instead of the cluster's
+energy. This is a deliberate test bug. It is kept as row m30p of
+``dv/mutants/equiv/m30_planted.tsv``, in the format of the mutant table, and
+equiv.sh applies it to a copy of ``aa_feat.v`` when ``EQUIV_TABLE`` names that
+table. The runs below use the m30 miter, the same AIGER flow and the same start
+state and reset, and differ only in the engine::
+
+    EQUIV_TABLE=dv/mutants/equiv/m30_planted.tsv EQUIV_MITER=m30 \
+      EQUIV_ENGINES="dprove -v -a" EQUIV_LIMIT=960 dv/mutants/equiv.sh m30p
+    EQUIV_TABLE=dv/mutants/equiv/m30_planted.tsv EQUIV_MITER=m30 \
+      EQUIV_ENGINES="sim3 -F 120 -W 8 -T 600 -v" dv/mutants/equiv.sh m30p
+
+Times are the CPU time of the whole script (Yosys and ABC) and its wall-clock
+time, on a machine at a load average of about 30.
+
+================================  ====================================================  =====  ==========
+Engine                            Result                                                CPU    Wall clock
+================================  ====================================================  =====  ==========
+``dprove -v -a``                  undecided, stopped by the 960-second limit            495 s  29.6 min
+``sim3 -F 120 -W 8 -T 600 -v``    difference, the miter output asserted in frame 35     297 s  18.9 min
+                                  after 3.3 s of random simulation
+================================  ====================================================  =====  ==========
+
+Writing the AIGER file took 277 seconds of CPU time in the second run. Frame 35
+falls in the third crossing of the miter's phase counter, so the difference
+shows at the first output load that can carry a cluster which entered the
+divider after the reset. The miter is therefore not vacuous for a fault in
+this statement. The proof engine
+``dprove -a`` itself did not find the difference within its limit, because its
+bounded check covers only the first 20 frames before it starts induction. m30
+stays recorded as equivalent on the strength of that proof, which ABC reports
+only when it has closed it.
+
+An earlier check ran this miter with the fault of m16
+(``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16``).
+Bounded model checking passed the first 20 frames at once and was stopped by
+the 900-second limit on frame 21. The same flow with the m04 miter finds the
+faults of m05 and m10 in frames 21 and 22 (``EQUIV_MITER=m04
+dv/mutants/equiv.sh m05 m10``).
 
 Running in CI
 -------------

@@ -2,7 +2,7 @@
 # Prove mutant rows equivalent to the committed tree through their miters
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-table=dv/mutants/mutants.tsv
+table=${EQUIV_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_WORK:-build/mutants}/equiv
 limit=${EQUIV_LIMIT:-1800}
 ids=${*:-m04 m30}
