@@ -517,11 +517,26 @@ shifts the pipeline.
 Bank swap
 ^^^^^^^^^
 
-A swap is armed by writing 1 to ``CTRL.ARM``. A bank-swap command in crossing *n*
-while armed makes the other bank active from crossing *n* on, disarms, and
-counts in ``CNT_SWAP``. A bank-swap command while not armed is ignored and
-counted in ``CNT_UNARMED``. Every crossing is computed wholly with the bank that
-was active when it started, whatever later swaps do.
+A swap is armed by writing 1 to ``CTRL.ARM``. The bank-swap command of crossing
+*n* is examined in cycle 1 of the crossing, the cycle after the strobe that
+carried it, and this holds for a relock strobe as well. If a swap is armed in
+that cycle, it executes at the end of cycle 1, once, and everything it changes
+changes at that one edge:
+
+* crossing *n* and every later crossing are computed with the other bank, and
+  the header of each carries that bank in BANK, while crossing *n* - 1 and the
+  crossings before it keep the old bank,
+* ``STATUS.ACTIVE_BANK`` takes the other bank and ``STATUS.ARMED`` clears,
+* the blocked window of the bank rules starts, and
+* ``CNT_SWAP`` counts one, within eight cycles of that edge.
+
+A ``CTRL.ARM`` write that commits at the end of cycle 0 of crossing *n* or
+earlier arms the swap for the command of crossing *n*. A write that commits at
+the end of cycle 1 applies after the command, as listed under concurrent
+requests. A bank-swap command while not armed is ignored. It changes no bank and
+no arm state, and it is counted in ``CNT_UNARMED`` and ``STATUS.UNARMED_SWAP``.
+Every crossing is computed wholly with the bank that was active when it
+started, whatever later swaps do.
 
 I2C target
 ----------

@@ -136,6 +136,9 @@ top_campaign_valid  in every crossing one glitch on the ``m_valid`` term or     
                     next cycle, one upset of a control flop of another copy
                     under aa_out, the phase unit or the reset synchronizers,
                     2,000 crossings
+top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
+boundary            phase 0 of the next crossing, twenty pairs in 40            consecutive cycles across a
+                    crossings of the campaign with I2C traffic and no glitch    crossing boundary
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -445,6 +448,16 @@ cov_ctl_bad_fast_command                      10  top_cover_control
 cov_out_late_slot                             11  top_cover_control
 cov_tb_upset_on_write                         10  top_cover_upset_write
 ====================================  ==========  =================================
+
+``top_cover_control`` executes eleven swaps, and the twelfth hit of
+``cov_ctl_swap_executed`` came from the first clock edge of the run. The tests
+start from random register values, and in that edge the swap event register
+of aa_wts_swap still held a power-up value that voted to one, before any reset
+tree had reached it. No swap executed there, the active bank did not change,
+and ``CNT_SWAP`` does not count before the first lock. The cover points bound
+to aa_ctl and aa_out now count only after the first reset and outside reset, as
+the checkers do. The counts in the tables above were taken before this change
+and have not been measured again.
 
 Cost
 ^^^^

@@ -162,6 +162,7 @@ endmodule
 // Fast commands, strobes and bank access at the control unit
 module aa_cover_ctl (
     input logic                   clk,
+    input logic [            2:0] rst_tree,
     input logic                   s_strobe,
     input logic [ `AA_FCMD_W-1:0] s_fcmd,
     input logic [`AA_PHASE_W-1:0] phase,
@@ -178,23 +179,35 @@ module aa_cover_ctl (
   wire fcmd_valid = ^s_fcmd && s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == '0;
   wire relock = s_strobe && locked && phase != '0 && fcmd_valid && s_fcmd[`AA_FCMD_RESYNC];
 
+  // Count nothing before the first reset or during a reset. The tests start
+  // from random register values, and an event flop that powers up set would
+  // otherwise count a swap that never happened.
+  wire in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                  (rst_tree[0] & rst_tree[2]);
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  wire live = reset_seen && !in_reset;
+
   cov_ctl_swap_with_resync :
-  cover property (@(posedge clk) xs_cmd_swap && xs_cmd_resync && wts_armed);
-  cov_ctl_swap_executed : cover property (@(posedge clk) wts_swapped);
-  cov_ctl_unarmed_swap : cover property (@(posedge clk) wts_unarmed_swap);
-  cov_ctl_bank_write_refused : cover property (@(posedge clk) wts_refused);
-  cov_ctl_bank_read : cover property (@(posedge clk) wts_req && !wts_we);
-  cov_ctl_relock : cover property (@(posedge clk) relock);
+  cover property (@(posedge clk) live && xs_cmd_swap && xs_cmd_resync && wts_armed);
+  cov_ctl_swap_executed : cover property (@(posedge clk) live && wts_swapped);
+  cov_ctl_unarmed_swap : cover property (@(posedge clk) live && wts_unarmed_swap);
+  cov_ctl_bank_write_refused : cover property (@(posedge clk) live && wts_refused);
+  cov_ctl_bank_read : cover property (@(posedge clk) live && wts_req && !wts_we);
+  cov_ctl_relock : cover property (@(posedge clk) live && relock);
   cov_ctl_stray_strobe :
-  cover property (@(posedge clk) s_strobe && locked && phase != '0 && !relock);
-  cov_ctl_missing_strobe : cover property (@(posedge clk) locked && phase == '0 && !s_strobe);
+  cover property (@(posedge clk) live && s_strobe && locked && phase != '0 && !relock);
+  cov_ctl_missing_strobe :
+  cover property (@(posedge clk) live && locked && phase == '0 && !s_strobe);
   cov_ctl_bad_fast_command :
-  cover property (@(posedge clk) s_strobe && locked && phase == '0 && !fcmd_valid);
+  cover property (@(posedge clk) live && s_strobe && locked && phase == '0 && !fcmd_valid);
 endmodule
 
 // Output words at the port
 module aa_cover_out (
     input logic                   clk,
+    input logic [            2:0] rst_tree,
     input logic [`AA_PHASE_W-1:0] phase,
     input logic [  `AA_OUT_W-1:0] m_data,
     input logic                   m_valid
@@ -203,13 +216,21 @@ module aa_cover_out (
   localparam int HDR_NCLUS = 16;
   localparam int HDR_QCUT = 9;
 
-  wire sent = m_valid && m_data[HDR_VALID];
+  // Count nothing before the first reset or during a reset, as at aa_ctl
+  wire in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                  (rst_tree[0] & rst_tree[2]);
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  wire live = reset_seen && !in_reset;
 
-  cov_out_fill_slot : cover property (@(posedge clk) m_valid && m_data == '0);
+  wire sent = live && m_valid && m_data[HDR_VALID];
+
+  cov_out_fill_slot : cover property (@(posedge clk) live && m_valid && m_data == '0);
   cov_out_three_clusters : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd3);
   cov_out_no_cluster : cover property (@(posedge clk) sent && m_data[HDR_NCLUS+:2] == 2'd0);
   cov_out_quality_cut : cover property (@(posedge clk) sent && m_data[HDR_QCUT]);
-  cov_out_late_slot : cover property (@(posedge clk) m_valid && phase != '0);
+  cov_out_late_slot : cover property (@(posedge clk) live && m_valid && phase != '0);
 endmodule
 
 bind aa_cal aa_cover_cal u_cover_cal (.*);
