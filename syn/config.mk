@@ -25,6 +25,11 @@ export ABC_AREA                = 1
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 20000
 
+# Keep every unit as a module too, because the size limit alone dissolves the smaller units into
+# aa_top and the cell statistics then give no size for them
+AA_UNITS := rx cal seed clus feat l1 l23 exp wts out ctl
+export SYNTH_KEEP_MODULES = $(foreach unit,$(AA_UNITS),aa_$(unit)$$aa_top.u_$(unit))
+
 # Slow corner for timing, fast corner for hold
 export CORNER             = WC
 export CORNERS            = WC BC

@@ -8,13 +8,24 @@ SYN_ORFS     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONF
 SYN_RESULTS  = $(SYN_WORK)/results/asap7/aa_top/base
 SYN_REPORTS  = $(SYN_WORK)/reports/asap7/aa_top/base
 
-.PHONY: synth synth-report
+SYN_COUNT    = python3 syn/synth_report.py --stat $(SYN_REPORTS)/synth_stat.txt \
+               --rtlil $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil --netlist $(SYN_RESULTS)/1_2_yosys.v \
+               --copies $(SYN_REPORTS)/aa_copies.txt --units $(SYN_REPORTS)/aa_units.txt
+
+.PHONY: synth synth-count synth-report
 
 synth:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not hold the flow"; exit 1; }
 	@echo "synth: running the flow's synthesis step in $(SYN_WORK)"
 	$(SYN_ORFS) synth
+	$(MAKE) --no-print-directory synth-count SYN_WORK=$(SYN_WORK)
 	$(MAKE) --no-print-directory synth-report SYN_WORK=$(SYN_WORK)
+
+# Count cells per unit and the register copies before timing, so that a lost copy fails early
+synth-count:
+	@test -f $(SYN_REPORTS)/synth_stat.txt || { echo "synth: no cell statistics in $(SYN_REPORTS)"; exit 1; }
+	@echo "synth: cells per unit and copy count of the synthesis results"
+	$(SYN_COUNT) --synthesis-only
 
 # Time the netlist and check it, also on the results of an earlier run
 synth-report:
@@ -28,7 +39,5 @@ synth-report:
 	SYN_LIMIT_REPORT=$(SYN_REPORTS)/aa_limits.txt \
 	  openroad -no_splash -exit syn/sta.tcl > $(SYN_REPORTS)/aa_sta.log 2>&1 || { tail -20 $(SYN_REPORTS)/aa_sta.log; exit 1; }
 	@echo "synth: summary and copy count"
-	python3 syn/synth_report.py --stat $(SYN_REPORTS)/synth_stat.txt --timing $(SYN_REPORTS)/aa_timing.txt \
-	  --sta-log $(SYN_REPORTS)/aa_sta.log --rtlil $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil \
-	  --netlist $(SYN_RESULTS)/1_2_yosys.v --copies $(SYN_REPORTS)/aa_copies.txt \
+	$(SYN_COUNT) --timing $(SYN_REPORTS)/aa_timing.txt --sta-log $(SYN_REPORTS)/aa_sta.log \
 	  --limits $(SYN_REPORTS)/aa_limits.txt | tee $(SYN_REPORTS)/aa_summary.txt; exit $${PIPESTATUS[0]}

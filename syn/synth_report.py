@@ -8,7 +8,8 @@ from collections import defaultdict
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_R$")
 LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
-COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_copy([012])$")
+COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_(?:(\w+)_)?copy([012])$")
+COPY_CELL = "aa_tmr_copy$"
 VOTE = re.compile(r"^aa_vote\$aa_top\.(.+)$")
 BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
 SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack", "reset_setup_slack", "reset_hold_slack")
@@ -18,6 +19,12 @@ RESET_TREES = 3
 LIMIT_HEADER = re.compile(r"^Pin\s+Limit\s+(Cap|Fanout)\s+Slack$")
 LIMIT_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)$")
 UNITS = ["u_ctl", "u_wts", "u_rx", "u_cal", "u_seed", "u_clus", "u_feat", "u_l1", "u_l23", "u_exp", "u_out"]
+UNIT_TABLE = ["rx", "cal", "seed", "clus", "feat", "l1", "l23", "exp", "wts", "out", "ctl"]
+STAT_PREAMBLE = re.compile(r"^\d+(\.\d+)*\. Printing statistics\.$")
+STAT_HEADER = re.compile(r"^\s+(\+-+(Local Count, excluding|Count including) submodules\.|"
+                         r"\|\s+\+-(Local Area, excluding|Area including) submodules\.|\|(\s+\|)?)\s*$")
+STAT_ROW = re.compile(r"^\s+(\d+|-)\s+([\d.]+(?:[eE][-+]?\d+)?|-) ( *)(\S+(?: \S+)*)$")
+STAT_SEQUENTIAL = re.compile(r"^\s+of which used for sequential elements: ([\d.]+) \(([\d.]+|-?nan)%\)$")
 
 
 def fail(text):
@@ -25,26 +32,70 @@ def fail(text):
     sys.exit(1)
 
 
+def parse_modules(path, lines):
+    """Read the module sections ahead of the design hierarchy, refusing any line they do not know."""
+    section_title = re.compile(r"^=== (.+) ===$")
+    module_area = re.compile(r"^\s+Chip area for module '\\?(.+)': ([\d.]+)$")
+    modules = {}
+    section = None
+    group = None
+    for number, line in enumerate(lines):
+        if not line.strip():
+            continue
+        match = section_title.match(line)
+        if match and match.group(1) == "design hierarchy":
+            break
+        if match:
+            section = modules[match.group(1)] = {"cells": 0, "flops": 0, "children": {}}
+            group = None
+            continue
+        if section is None:
+            if STAT_PREAMBLE.match(line):
+                continue
+            fail(f"unparsed line in {path}: {line!r}")
+        if STAT_HEADER.match(line) or STAT_SEQUENTIAL.match(line):
+            continue
+        match = module_area.match(line)
+        if match:
+            section["area"] = float(match.group(2))
+            continue
+        match = STAT_ROW.match(line)
+        if not match:
+            fail(f"unparsed line in {path}: {line!r}")
+        count, _, indent, name = match.groups()
+        if not indent:
+            group = name
+            if name == "cells":
+                section["cells"] = int(count)
+        elif indent == "  " and group == "cells":
+            if FLOP.match(name):
+                section["flops"] += int(count)
+        elif indent == "  " and group == "submodules":
+            section["children"][name] = int(count)
+        else:
+            fail(f"unparsed line in {path}: {line!r}")
+    else:
+        fail(f"{path} has no design hierarchy section")
+    for name, section in modules.items():
+        if "area" not in section:
+            fail(f"{path} gives no area for module {name}")
+    return modules, number
+
+
 def parse_stat(path):
-    """Read the totals of the design hierarchy section, refusing any line it does not know."""
+    """Read the module sections and the design hierarchy section, refusing any line they do not know."""
     try:
         lines = open(path).read().splitlines()
     except OSError as error:
         fail(f"cannot read {path}: {error}")
-    try:
-        start = lines.index("=== design hierarchy ===")
-    except ValueError:
-        fail(f"{path} has no design hierarchy section")
-    header = re.compile(r"^\s+(\+-+Count including submodules\.|\|\s+\+-Area including submodules\.|\|(\s+\|)?)\s*$")
-    counted = re.compile(r"^\s+(\d+|-)\s+([\d.]+(?:[eE][-+]?\d+)?|-)\s+(\S+(?: \S+)*)$")
+    modules, start = parse_modules(path, lines)
     area = re.compile(r"^\s+Chip area for top module '\\aa_top': ([\d.]+)$")
-    sequential = re.compile(r"^\s+of which used for sequential elements: ([\d.]+) \(([\d.]+)%\)$")
     blocks = 0
-    stats = {"types": {}}
+    stats = {"types": {}, "tree": {}, "modules": modules}
     for line in lines[start + 1:]:
         if not line.strip():
             continue
-        if header.match(line):
+        if STAT_HEADER.match(line):
             if "Count including" in line:
                 blocks += 1
             continue
@@ -52,17 +103,19 @@ def parse_stat(path):
         if match:
             stats["area"] = float(match.group(1))
             continue
-        match = sequential.match(line)
+        match = STAT_SEQUENTIAL.match(line)
         if match:
             stats["seq_area"] = float(match.group(1))
             continue
-        match = counted.match(line)
-        if not match:
+        match = STAT_ROW.match(line)
+        if not match or blocks not in (1, 2):
             fail(f"unparsed line in {path}: {line!r}")
-        if blocks < 2:
-            continue
-        count, _, name = match.groups()
-        if name == "cells":
+        count, size, _, name = match.groups()
+        if blocks == 1:
+            if count == "-" or size == "-":
+                fail(f"module {name} has no cell count or area in the design hierarchy of {path}")
+            stats["tree"][name] = (int(count), float(size))
+        elif name == "cells":
             stats["cells"] = int(count)
         elif name.endswith("_ASAP7_75t_R") and count != "-":
             stats["types"][name] = int(count)
@@ -150,7 +203,7 @@ def check_sta_log(path):
     return warnings, buffered
 
 
-def expected_copies(path, pattern=COPY):
+def expected_copies(path, pattern=COPY, prefix=COPY_CELL):
     """Width of every kept register copy or voter from the elaborated design."""
     copies = {}
     module = None
@@ -162,7 +215,12 @@ def expected_copies(path, pattern=COPY):
         for line in handle:
             if line.startswith("module "):
                 name = line.split()[1].lstrip("\\")
-                module = name if pattern.match(name) else None
+                module = None
+                if name.startswith(prefix):
+                    if not pattern.match(name):
+                        fail(f"{path} holds {name}, whose name gives no register and copy number")
+                    module = name
+                    copies[module] = None
             elif module and line.startswith("  wire ") and line.rstrip().endswith(" \\q"):
                 fields = line.split()
                 width = int(fields[fields.index("width") + 1]) if "width" in fields else 1
@@ -171,6 +229,9 @@ def expected_copies(path, pattern=COPY):
                 module = None
     if not copies:
         fail(f"{path} holds no {'register copies' if pattern is COPY else 'kept voters'}")
+    for module, width in copies.items():
+        if width is None:
+            fail(f"{path} gives no output q for {module}")
     return copies
 
 
@@ -215,28 +276,8 @@ def unit_of(name):
     return "top"
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--stat", required=True)
-    parser.add_argument("--timing", required=True)
-    parser.add_argument("--sta-log", required=True)
-    parser.add_argument("--rtlil", required=True)
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--copies", required=True)
-    parser.add_argument("--limits", required=True)
-    parser.add_argument("--paths", type=int, default=15)
-    args = parser.parse_args()
-
-    # Cells, flops and area
-    stats = parse_stat(args.stat)
-    flop_count = sum(count for kind, count in stats["types"].items() if FLOP.match(kind))
-    latch_count = sum(count for kind, count in stats["types"].items() if LATCH.match(kind))
-    print(f"synth: cells {stats['cells']}")
-    print(f"synth: flops {flop_count}")
-    print(f"synth: latches {latch_count}")
-    print(f"synth: area {stats['area']:.1f} um2")
-
-    # Timing
+def report_timing(args):
+    """Print the timing summary, the pins over their limits and the worst paths."""
     warnings, [(buffers, nets), (reset_buffers, reset_nets)] = check_sta_log(args.sta_log)
     timing = parse_timing(args.timing)
     print(f"synth: timing log has {warnings} warnings")
@@ -280,6 +321,99 @@ def main():
     for unit, (slack, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
         print(f"  {unit:<5} {slack:9.1f}  {start} -> {end}")
 
+
+def rolled_up(modules, name, path, totals, parents=()):
+    """Cells, flops and area of a module with every module below it, each counted per instance."""
+    if name in totals:
+        return totals[name]
+    if name not in modules:
+        fail(f"{path} has no section for module {name}")
+    if name in parents:
+        fail(f"{path} nests module {name} in itself")
+    module = modules[name]
+    total = [module["cells"], module["flops"], module["area"]]
+    for child, count in module["children"].items():
+        cells, flops, area = rolled_up(modules, child, path, totals, parents + (name,))
+        total[0] += count * cells
+        total[1] += count * flops
+        total[2] += count * area
+    totals[name] = tuple(total)
+    return totals[name]
+
+
+def unit_table(stats, path):
+    """Cells, flops and area of every unit with its submodules, summed from the module sections."""
+    modules = stats["modules"]
+    totals = {}
+    cells, flops, area = rolled_up(modules, "aa_top", path, totals)
+    if cells != stats["cells"] or stats["tree"].get("aa_top", (None,))[0] != cells:
+        fail(f"the module sections of {path} add up to {cells} cells, its design hierarchy gives "
+             f"{stats['tree'].get('aa_top', ('none',))[0]} for aa_top and {stats['cells']} in all")
+    total_flops = sum(count for kind, count in stats["types"].items() if FLOP.match(kind))
+    if flops != total_flops:
+        fail(f"the module sections of {path} add up to {flops} flops, its design hierarchy gives {total_flops}")
+    if abs(area - stats["area"]) > max(0.01, 1e-6 * stats["area"]):
+        fail(f"the module sections of {path} add up to {area:.3f} um2, its design hierarchy gives "
+             f"{stats['area']:.3f}")
+    rows = []
+    missing = []
+    for unit in UNIT_TABLE:
+        module = f"aa_{unit}$aa_top.u_{unit}"
+        if module not in modules:
+            missing.append(f"aa_{unit}")
+            continue
+        if module in stats["tree"] and stats["tree"][module][0] != modules[module]["cells"]:
+            fail(f"{path} gives {module} {modules[module]['cells']} cells of its own in its section "
+                 f"and {stats['tree'][module][0]} in the design hierarchy")
+        rows.append((f"aa_{unit}", *rolled_up(modules, module, path, totals)))
+    rows.append(("rest", cells - sum(row[1] for row in rows), flops - sum(row[2] for row in rows),
+                 area - sum(row[3] for row in rows)))
+    rows.append(("aa_top", cells, flops, area))
+    lines = [f"{'unit':<8} {'cells':>9} {'flops':>8} {'area um2':>10}"]
+    lines += [f"{name:<8} {count:9d} {flop_count:8d} {size:10.1f}" for name, count, flop_count, size in rows]
+    return lines, missing
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--rtlil", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--copies", required=True)
+    parser.add_argument("--units", required=True)
+    parser.add_argument("--timing")
+    parser.add_argument("--sta-log")
+    parser.add_argument("--limits")
+    parser.add_argument("--synthesis-only", action="store_true")
+    parser.add_argument("--paths", type=int, default=15)
+    args = parser.parse_args()
+    if not args.synthesis_only and not (args.timing and args.sta_log and args.limits):
+        fail("the timing summary, log and limit report are needed unless --synthesis-only is given")
+
+    # Cells, flops and area
+    stats = parse_stat(args.stat)
+    flop_count = sum(count for kind, count in stats["types"].items() if FLOP.match(kind))
+    latch_count = sum(count for kind, count in stats["types"].items() if LATCH.match(kind))
+    print(f"synth: cells {stats['cells']}")
+    print(f"synth: flops {flop_count}")
+    print(f"synth: latches {latch_count}")
+    print(f"synth: area {stats['area']:.1f} um2")
+
+    # Sum the cells, flops and area of every unit
+    units, missing = unit_table(stats, args.stat)
+    with open(args.units, "w") as handle:
+        handle.write("\n".join(units) + "\n")
+    print(f"synth: cells, flops and area of every unit with its submodules, also in {args.units}")
+    for line in units:
+        print(f"  {line}")
+    for unit in missing:
+        print(f"synth: {unit} was not kept as a module, so its cells are counted in the rest")
+
+    if args.synthesis_only:
+        print("synth: timing not read, synthesis results only")
+    else:
+        report_timing(args)
+
     # Copy count of every protected register
     expected = expected_copies(args.rtlil)
     flops, cells, uses, defined, latches = netlist_copies(args.netlist)
@@ -287,7 +421,9 @@ def main():
         fail(f"the netlist holds {max(latches, latch_count)} latches")
     groups = defaultdict(dict)
     for module, width in expected.items():
-        path, copy = COPY.match(module).groups()
+        path, name, copy = COPY.match(module).groups()
+        if name:
+            path = f"{path}.u_{name}"
         groups[path][int(copy)] = (module, width)
     errors = 0
     per_unit = defaultdict(lambda: [0, 0, 0])
@@ -331,7 +467,7 @@ def main():
     print(f"  {'all':<5} {len(groups):9d} {total_bits:7d} {total_found:7d} {3 * total_bits:8d}")
 
     # Kept voters, which synthesis would otherwise share between copies
-    votes = expected_copies(args.rtlil, VOTE)
+    votes = expected_copies(args.rtlil, VOTE, "aa_vote$")
     for module, width in sorted(votes.items()):
         path = VOTE.match(module).group(1)
         if module not in defined or uses[module] != 1:
@@ -341,8 +477,8 @@ def main():
             print(f"synth: voter {path} has {cells[module]} cells for {width} bits")
             errors += 1
     print(f"synth: {len(votes)} kept voters of {sum(votes.values())} bits")
-    if errors:
-        fail(f"{errors} copy count errors")
+    if missing or errors:
+        fail(f"{len(missing)} units not kept as modules, {errors} copy count errors")
     print("synth: every protected register keeps three copies of its width in flops, every voter its own cells")
 
 
