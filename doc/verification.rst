@@ -102,6 +102,19 @@ top_swaps           unarmed, armed and back-to-back swaps, refused writes,      
                     swap with a resync at phase 0 and at phase 5                the active bank
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
+top_reset_counters  the shortest legal reset at power-up from random initial    every register and counter at its
+                    state (seeds 3 and 11, set by ``RESET_SEEDS``), shower      reset value after each reset, upset
+                    traffic, registers, bank B and the active bank changed,     counters zero, no correction in
+                    copy upsets in the three cycles before a shortest reset in  flight across a reset
+                    traffic and an event-path upset in the cycle after it, and
+                    the control space read after each reset
+top_reset_ports     five resets in shower traffic, four of the shortest length  quiet ports from the first cycle of
+                    and one of nine edges, with the target driving SDA, a       reset, a strobe sampled at B1
+                    relock strobe sampled at A1, a BC0 strobe at B1 and a       ignored and one at B2 taken, a START
+                    START falling at B1 or B2, with ``m_valid``, ``m_data``     taken with the lock 31 edges after
+                    and ``i2c_sda_oe`` compared with the Reset section in       its first sample and ignored at 32
+                    every cycle from the rise of ``rst`` to the output of the
+                    locking crossing
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
                     phase 5
 top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC

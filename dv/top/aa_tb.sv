@@ -74,6 +74,7 @@ module aa_tb;
   `include "aa_tb_tests.svh"
   `include "aa_tb_cover.svh"
   `include "aa_tb_glitch.svh"
+  `include "aa_tb_tests_reset.svh"
 
   // Report an error, printing the first few in full
   string first_error_note;
@@ -104,7 +105,7 @@ module aa_tb;
     model = aa_model_new();
     stim_init();
     $display("[%0d] test %s seed %0d", cyc, test_name, seed);
-    if (!known_test(test_name)) begin
+    if (!known_test(test_name) && !known_reset_test(test_name)) begin
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");
     end

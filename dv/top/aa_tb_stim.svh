@@ -319,7 +319,9 @@ task automatic drive_cycle();
     rst = 1'b0;
     reset_fall = cyc;
   end
-  if (rst && cyc == reset_rise + 2) begin
+  // The block enters reset at the second edge that samples rst high, even when
+  // rst has fallen by then
+  if (cyc == reset_rise + 2 && (rst || cyc == reset_fall)) begin
     aa_model_reset(model);
     stim_reset_shadows();
     score_reset();
