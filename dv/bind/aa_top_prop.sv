@@ -20,6 +20,9 @@ module aa_top_prop (
   logic reset_seen;
   logic after_reset;
 
+  // Start the stages clear, because a random power-up value would mark a reset
+  // that rst never asked for
+  initial rst_stage = 2'b00;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
