@@ -376,22 +376,22 @@ aa_wts    39 of 39        100.0   56 of 56         100.0
 all       807 of 807      100.0   311 of 312       99.7
 ========  ==============  ======  ===============  ======
 
-The missed branch is the empty ``else`` of the SCL-rise test in
-``rtl/ctl/aa_ctl_i2c.v`` (line 181), taken when SCL rises while the bit counter
-is past the acknowledge slot. It cannot be reached. The counter takes that
-value at the acknowledge rise and leaves it at the next fall of the filtered
-SCL, and a START, a STOP, the enable going low or a move to the ignore state
-clears it as well. The spike filter accepts a rise only from a filtered low
-level, so its rises and falls come strictly in turn. ``make coverage-reach``
-proves this with SymbiYosys (``abc pdr``, unbounded) on aa_ctl_i2c alone, with
-both pins, the enable and the bank replies free and reset in the first cycle
-only. The proof injects no upsets. One upset cannot reach the branch either,
-because the synchronizer stages, the filter and the FSM are all voted, and the
-aa_tmr_reg proof shows that one upset never changes a voted value. The aa_ctl
-bench drives an SCL spike one cycle shorter than the filter, and single copy
-upsets of the SCL synchronizer, filter and bit counter, into the acknowledge
-slot of a write, and the branch stays at zero there too. The branch is not
-excluded, so the branch figure stays just below 100 percent. aa_top has no
+The one missed branch of this run was the empty ``else`` of the SCL-rise
+decode in ``rtl/ctl/aa_ctl_i2c.v``, taken when SCL rises while the bit counter
+is past the acknowledge slot. It cannot be reached, because the counter leaves
+that value at the next fall of the filtered SCL and the spike filter accepts
+rises and falls strictly in turn. The decode now has no such arm. Its last arm
+is a plain ``else`` that handles the acknowledge slot, and every acknowledge
+takes it. The whole list has not been run instrumented since, so the table
+still shows the figures before this change and before the reset of the
+comparison stages. The aa_ctl bench and the top-level tests ``top_resets``,
+``top_glitch_valid`` and ``top_upset_flops``, run on the changed RTL with
+``make run-ctl COVERAGE=1`` and ``make run-top_<name> COVERAGE=1`` and judged
+by the script of ``make coverage-report`` over those four data files only,
+reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19
+lines and 42 of 42 branches in ``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of
+22 branches of the common cells, whose comparison stages gained the reset
+branch. aa_top has no
 procedural code and so no point of its own.
 
 ====================================  ==========  ==========
