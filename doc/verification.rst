@@ -103,7 +103,7 @@ top_swaps           unarmed, armed and back-to-back swaps, refused writes,      
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
 top_reset_counters  the shortest legal reset at power-up from random initial    every register and counter at its
-                    state (seeds 3 and 11, set by ``RESET_SEEDS``), shower      reset value after each reset, upset
+                    state (seed 7, or each seed of ``RESET_SEEDS``), shower     reset value after each reset, upset
                     traffic, registers, bank B and the active bank changed,     counters zero, no correction in
                     copy upsets in the three cycles before a shortest reset in  flight across a reset
                     traffic and an event-path upset in the cycle after it, and

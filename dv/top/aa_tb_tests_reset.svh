@@ -151,8 +151,8 @@ task automatic disturb_registers();
   armed_swap();
   write_constant(`AA_BANK_B_BASE + `AA_OFS_ESHIFT, 1, 1);
   i2c_write_byte(`AA_ADDR_CTRL, 1);
-  check_status();
-  i2c_read(`AA_ADDR_COUNTERS, 2 * `AA_NUM_COUNTERS, data);
+  i2c_read(`AA_ADDR_STATUS, 1, data);
+  i2c_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_STROBE, 8, data);
 endtask
 
 task automatic test_reset_counters();

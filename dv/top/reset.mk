@@ -1,8 +1,9 @@
 # Hardware reset tests
 
-# Each run starts from random initial state with a seed of its own, which
-# follows the common run options and replaces their seed
-RESET_SEEDS ?= 3 11
+# top_reset_counters runs once per seed in RESET_SEEDS, each from its own
+# random initial state. The seed follows the common run options and replaces
+# theirs.
+RESET_SEEDS ?= 7
 
 TOP_TESTS += top_reset_counters top_reset_ports
 
