@@ -1,0 +1,19 @@
+# Hardware reset tests
+
+# top_reset_counters runs once per seed in RESET_SEEDS, each from its own
+# random initial state. The seed follows the common run options and replaces
+# theirs.
+RESET_SEEDS ?= 7
+
+TOP_TESTS += top_reset_counters top_reset_ports
+
+.PHONY: run-top_reset_counters run-top_reset_ports
+
+run-top_reset_counters: $(TOP_BIN)
+	@set -e; for state_seed in $(RESET_SEEDS); do \
+	  echo "reset_counters: initial state seed $$state_seed"; \
+	  $(TOP_RUN) +verilator+seed+$$state_seed +test=reset_counters +seed=$$state_seed; \
+	done
+
+run-top_reset_ports: $(TOP_BIN)
+	$(TOP_RUN) +test=reset_ports
