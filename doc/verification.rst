@@ -693,6 +693,17 @@ bank of every reader since the last relock, swap, write blocking            ``dv
 phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
 =========================================================================  ===============================
 
+The aa_ctl checker follows the fault model for the phase copies. Where the
+copies disagree at a clock edge, they must agree at the next one, unless the
+cycle between the two edges begins a crossing, because that crossing may hold
+an upset of its own, of any copy. A cycle begins a crossing at phase 0 of a
+locked grid and at a strobe that locks or relocks the phase, which the checker
+decides from ``s_strobe`` and ``s_fcmd`` itself. A copy that is not repaired
+therefore still fails the checker one cycle later. The last case of the aa_ctl
+bench flips each phase copy at phase 13 and again at phase 0 of the next
+crossing, and ``top_phase_copy_boundary`` does the same with the campaign's
+injector at the top level.
+
 The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the
 specification flushes those crossings. The bank checker instead checks every

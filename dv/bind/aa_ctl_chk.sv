@@ -5,6 +5,7 @@ module aa_ctl_chk (
     input logic                   clk,
     input logic [            2:0] rst_tree,
     input logic                   s_strobe,
+    input logic [ `AA_FCMD_W-1:0] s_fcmd,
     input logic [`AA_PHASE_W-1:0] phase,
     input logic [3*`AA_PHASE_W-1:0] phase_copy,
     input logic                   phase_mismatch,
@@ -61,6 +62,26 @@ module aa_ctl_chk (
   ) && phase == 1) || (!locked && phase == 0))
   else $error("phase stepped from %0d to %0d", $past(phase), phase);
 
+  // Mark the cycles that begin a crossing: phase 0 of a locked grid, and a
+  // strobe that locks or relocks. The lock is followed here from the pins,
+  // because the lock output of the unit rises one cycle after the strobe.
+  logic lock_seen;
+  logic fcmd_ok;
+  logic crossing_begins;
+
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      lock_seen <= 1'b0;
+    end else if (s_strobe) begin
+      lock_seen <= 1'b1;
+    end
+  end
+
+  assign fcmd_ok = (^s_fcmd) && (s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == '0);
+  assign crossing_begins = (lock_seen && phase == '0) || (s_strobe && !lock_seen) ||
+                           (s_strobe && lock_seen && phase != '0 && fcmd_ok &&
+                            s_fcmd[`AA_FCMD_RESYNC]);
+
   // A disagreeing phase copy is repaired at the next edge and flagged two edges later
   logic copies_differ;
 
@@ -68,8 +89,12 @@ module aa_ctl_chk (
                          (phase_copy[`AA_PHASE_W+:`AA_PHASE_W] !=
                           phase_copy[2*`AA_PHASE_W+:`AA_PHASE_W]);
 
+  // The fault model allows one upset per crossing, so the copies may disagree
+  // in the next cycle only when that cycle begins a crossing and can hold an
+  // upset of its own. An unrepaired copy still fires one cycle later.
   a_phase_copy_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |=> !copies_differ)
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      copies_differ |=> !copies_differ || crossing_begins)
   else $error("phase copies still disagree one cycle after an upset");
 
   a_phase_copy_flag :
@@ -156,6 +181,7 @@ bind aa_ctl aa_ctl_chk u_ctl_chk (
     .clk              (clk),
     .rst_tree         (rst_tree),
     .s_strobe         (s_strobe),
+    .s_fcmd           (s_fcmd),
     .phase            (phase),
     .phase_copy       (phase_copy),
     .phase_mismatch   (u_phase.upset[0]),

@@ -165,6 +165,8 @@ int fixed_upset_index = -1;
 int fixed_upset_element;
 int fixed_upset_bit;
 int fixed_upset_cycle;
+int fixed_upset_cycle_odd = -1;
+int fixed_upset_draws;
 bit fixed_glitch;
 int fixed_glitch_kind;
 int fixed_glitch_copy;
@@ -181,6 +183,7 @@ function automatic void fixed_faults_load();
     void'($value$plusargs("upset_element=%d", fixed_upset_element));
     void'($value$plusargs("upset_bit=%d", fixed_upset_bit));
     void'($value$plusargs("upset_cycle=%d", fixed_upset_cycle));
+    void'($value$plusargs("upset_cycle_odd=%d", fixed_upset_cycle_odd));
     for (int index = 0; index < upset_targets; index++) begin
       if (aa_tb_upset_path(index) == fixed_upset_path) fixed_upset_index = index;
     end
@@ -189,6 +192,9 @@ function automatic void fixed_faults_load();
     end
     $display("[%0d] fixed upset %s[%0d] bit %0d at phase %0d", cyc, fixed_upset_path, fixed_upset_element,
              fixed_upset_bit, fixed_upset_cycle);
+    if (fixed_upset_cycle_odd >= 0) begin
+      $display("[%0d] fixed upset of every second crossing at phase %0d", cyc, fixed_upset_cycle_odd);
+    end
   end
   if ($value$plusargs("glitch_kind=%d", fixed_glitch_kind)) begin
     fixed_faults = 1;
@@ -204,11 +210,16 @@ function automatic void fixed_faults_load();
   end
 endfunction
 
-// Replace the drawn upset cycle by the fixed one, -1 for none
+// Replace the drawn upset cycle by the fixed one, -1 for none. With
+// +upset_cycle_odd every second crossing takes that phase instead, so phase 13
+// and phase 0 put two upsets in consecutive cycles across a crossing boundary.
 function automatic int fixed_upset_draw(int drawn);
   if (valid_pairs) return -1;
   if (fixed_upset_path == "") return drawn;
-  return (fixed_upset_index < 0) ? -1 : fixed_upset_cycle;
+  fixed_upset_draws++;
+  if (fixed_upset_index < 0) return -1;
+  if (fixed_upset_cycle_odd >= 0 && fixed_upset_draws % 2 == 0) return fixed_upset_cycle_odd;
+  return fixed_upset_cycle;
 endfunction
 
 // Replace the drawn glitch by the fixed one, returning -1 for none

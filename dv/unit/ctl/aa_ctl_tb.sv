@@ -1241,6 +1241,38 @@ module aa_ctl_tb;
     $asserton(0, u_out.u_out_chk);
   endtask
 
+  // Flip one phase copy at phase 13 and again at phase 0 of the next crossing.
+  // The fault model allows this pair because each upset falls in its own crossing.
+  task automatic flip_phase_copy(int copy);
+    case (copy)
+      0: u_dut.u_phase.u_phase_copy0.value_reg = u_dut.u_phase.u_phase_copy0.value_reg ^ 4'd1;
+      1: u_dut.u_phase.u_phase_copy1.value_reg = u_dut.u_phase.u_phase_copy1.value_reg ^ 4'd1;
+      default: u_dut.u_phase.u_phase_copy2.value_reg = u_dut.u_phase.u_phase_copy2.value_reg ^ 4'd1;
+    endcase
+    ref_model.upset(2);
+  endtask
+
+  // Keep every checker on, because Verilator ignores the scope of $assertoff
+  // and would turn off the aa_ctl checker as well.
+  task automatic test_phase_copy_boundary();
+    $display("[%0d] test: one phase copy upset in consecutive cycles across a crossing boundary",
+             cyc);
+    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    for (int copy = 0; copy < 3; copy++) begin
+      wait_phase(13);
+      flip_phase_copy(copy);
+      wait_cycles(1);
+      if (phase !== 4'd0) fail($sformatf("phase %0d after the first upset, expected 0", phase));
+      flip_phase_copy(copy);
+      wait_cycles(1);
+      if (phase_copy[3:0] !== phase_copy[7:4] || phase_copy[7:4] !== phase_copy[11:8])
+        fail($sformatf("phase copy %0d not repaired after the second upset", copy));
+      if (phase !== 4'd1) fail($sformatf("phase %0d after the second upset, expected 1", phase));
+    end
+    wait_cycles(20);
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after consecutive phase copy upsets");
+  endtask
+
   task automatic test_reset_mid_transaction();
     bit ack;
     bit [7:0] value;
@@ -1305,6 +1337,7 @@ module aa_ctl_tb;
     test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
+    test_phase_copy_boundary();
     wait_cycles(200);
     $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
