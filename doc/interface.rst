@@ -520,14 +520,14 @@ Bank swap
 A swap is armed by writing 1 to ``CTRL.ARM``. The bank-swap command of crossing
 *n* is examined in cycle 1 of the crossing, the cycle after the strobe that
 carried it, and this holds for a relock strobe as well. If a swap is armed in
-that cycle, it executes at the end of cycle 1, once, and everything it changes
-changes at that one edge:
+that cycle, it executes once, at the end of cycle 1:
 
 * crossing *n* and every later crossing are computed with the other bank, and
   the header of each carries that bank in BANK, while crossing *n* - 1 and the
   crossings before it keep the old bank,
-* ``STATUS.ACTIVE_BANK`` takes the other bank and ``STATUS.ARMED`` clears,
-* the blocked window of the bank rules starts, and
+* ``STATUS.ACTIVE_BANK`` takes the other bank and ``STATUS.ARMED`` clears at
+  that edge,
+* the blocked window of the bank rules starts at that edge, and
 * ``CNT_SWAP`` counts one, within eight cycles of that edge.
 
 A ``CTRL.ARM`` write that commits at the end of cycle 0 of crossing *n* or
