@@ -219,9 +219,9 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input               its 
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
-aa_ctl,   ctl            I2C, fast commands, counters, glitches and         a reference written from the
-aa_out                   resets                                             specification,
-                                                                            ``dv/unit/ctl/aa_ctl_ref.sv``
+aa_ctl,   ctl            I2C, fast commands, counters, glitches, resets,    a reference written from the
+aa_out                   phase copy upsets in consecutive cycles across a   specification,
+                         crossing boundary                                  ``dv/unit/ctl/aa_ctl_ref.sv``
 ========  =============  =================================================  ===================================
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
