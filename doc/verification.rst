@@ -232,9 +232,9 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input               its 
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
-aa_ctl,   ctl            I2C, fast commands, counters, glitches and         a reference written from the
-aa_out                   resets                                             specification,
-                                                                            ``dv/unit/ctl/aa_ctl_ref.sv``
+aa_ctl,   ctl            I2C, fast commands, counters, glitches, resets,    a reference written from the
+aa_out                   phase copy upsets in consecutive cycles across a   specification,
+                         crossing boundary                                  ``dv/unit/ctl/aa_ctl_ref.sv``
 ========  =============  =================================================  ===================================
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
@@ -712,6 +712,17 @@ header, reference order, kept clusters first, none lost or doubled         ``dv/
 bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
 phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
 =========================================================================  ===============================
+
+The aa_ctl checker follows the fault model for the phase copies. Where the
+copies disagree at a clock edge, they must agree at the next one, unless the
+cycle between the two edges begins a crossing, because that crossing may hold
+an upset of its own, of any copy. A cycle begins a crossing at phase 0 of a
+locked grid and at a strobe that locks or relocks the phase, which the checker
+decides from ``s_strobe`` and ``s_fcmd`` itself. A copy that is not repaired
+therefore still fails the checker one cycle later. The last case of the aa_ctl
+bench flips each phase copy at phase 13 and again at phase 0 of the next
+crossing, and ``top_phase_copy_boundary`` does the same with the campaign's
+injector at the top level.
 
 The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the
