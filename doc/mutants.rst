@@ -214,7 +214,7 @@ m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed 
 m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        16s
 m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     10s
 m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         10s
-m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, equivalent  36s
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      36s
 m31  control  aa_out.v:138        ``&&`` to ``||``      ctl              killed by ctl         56s
 m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         41s
 m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         29s
@@ -265,7 +265,7 @@ and 342,567 gates in about four minutes, and the first engine of ``m30.abc``
 (``dprove -a``) proves it in 10 seconds. Its phase abstraction unrolls the
 fourteen phases of a crossing into one step, in which every divider stage
 either carries a cluster or idles, and retiming and latch correspondence then
-close the proof. m30 is therefore recorded as equivalent for a phase that
+close the proof. The proof holds for a phase that
 counts by one.
 
 The proof does not cover a phase jump. At the first lock and at a relock that
@@ -309,9 +309,10 @@ shows at the first output load that can carry a cluster which entered the
 divider after the reset. The miter is therefore not vacuous for a fault in
 this statement. The proof engine
 ``dprove -a`` itself did not find the difference within its limit, because its
-bounded check covers only the first 20 frames before it starts induction. m30
-stays recorded as equivalent on the strength of that proof, which ABC reports
-only when it has closed it.
+bounded check covers only the first 20 frames before it starts induction.
+Because the proof set-up was not shown to fail on a fault of line 162 itself,
+m30 is waived with that reason, although ``dprove -a`` closes its proof. It is
+one of the two waivers the mutant table allows.
 
 An earlier check ran this miter with the fault of m16
 (``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16``).
