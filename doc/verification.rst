@@ -126,7 +126,7 @@ top_accuracy        100,000 clusters from the model's shower generator with     
                     random_s1 weights, then ``dv/scripts/accuracy.py``
 top_campaign        one register-copy or synchronizer upset and one output      no corrupted word, upset counters
                     glitch per crossing, 3,000 crossings in CI
-top_upset_flops     one flip of every scanned control flop in a busy crossing,   which flops corrupt an output word
+top_upset_flops     one flip of every scanned control flop in a busy crossing,    which flops corrupt an output word
                     a sample of the bank bits
 top_relock_bank     relocks that move the phase next to armed swaps, with a     bank of every crossing across a
                     different weight set in each bank                           relock
@@ -145,7 +145,7 @@ upset               on the ``m_valid`` term of one copy across the edge that    
                     lock and late-slot copies flipped in that cycle or the
                     next, the port compared 2 ps before every edge
 top_campaign_valid  in every crossing one glitch on the ``m_valid`` term or     no ``m_valid`` outside the output
-                    the output enable of one copy and, in the same or the      slot, no corrupted word
+                    the output enable of one copy and, in the same or the       slot, no corrupted word
                     next cycle, one upset of a control flop of another copy
                     under aa_out, the phase unit or the reset synchronizers,
                     2,000 crossings
