@@ -385,10 +385,11 @@ is a plain ``else`` that handles the acknowledge slot, and every acknowledge
 takes it. The whole list has not been run instrumented since, so the table
 still shows the figures before this change and before the reset of the
 comparison stages. The aa_ctl bench and the top-level tests ``top_resets``,
-``top_glitch_valid`` and ``top_upset_flops``, run on the changed RTL with
-``make run-ctl COVERAGE=1`` and ``make run-top_<name> COVERAGE=1`` and judged
-by the script of ``make coverage-report`` over those four data files only,
-reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19
+``top_counters``, ``top_bank_i2c``, ``top_cover_control``,
+``top_upset_flops``, ``top_glitch_valid``, ``top_glitch_valid_upset`` and
+``top_campaign_valid``, run on the changed RTL with ``make run-ctl
+COVERAGE=1`` and ``make run-top_<name> COVERAGE=1`` and judged by the script of
+``make coverage-report`` over those nine data files only, reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19
 lines and 42 of 42 branches in ``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of
 22 branches of the common cells, whose comparison stages gained the reset
 branch. aa_top has no
