@@ -376,24 +376,24 @@ aa_wts    39 of 39        100.0   56 of 56         100.0
 all       807 of 807      100.0   311 of 312       99.7
 ========  ==============  ======  ===============  ======
 
-The one missed branch of this run was the empty ``else`` of the SCL-rise
-decode in ``rtl/ctl/aa_ctl_i2c.v``, taken when SCL rises while the bit counter
-is past the acknowledge slot. It cannot be reached, because the counter leaves
-that value at the next fall of the filtered SCL and the spike filter accepts
-rises and falls strictly in turn. The decode now has no such arm. Its last arm
-is a plain ``else`` that handles the acknowledge slot, and every acknowledge
-takes it. The whole list has not been run instrumented since, so the table
-still shows the figures before this change and before the reset of the
-comparison stages. The aa_ctl bench and the top-level tests ``top_resets``,
-``top_counters``, ``top_bank_i2c``, ``top_cover_control``,
-``top_upset_flops``, ``top_glitch_valid``, ``top_glitch_valid_upset`` and
-``top_campaign_valid``, run on the changed RTL with ``make run-ctl
-COVERAGE=1`` and ``make run-top_<name> COVERAGE=1`` and judged by the script of
-``make coverage-report`` over those nine data files only, reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19
-lines and 42 of 42 branches in ``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of
-22 branches of the common cells, whose comparison stages gained the reset
-branch. aa_top has no
-procedural code and so no point of its own.
+The one missed branch of this run was the empty ``else`` of the SCL-rise decode
+in ``rtl/ctl/aa_ctl_i2c.v``, taken when SCL rises while the bit counter is past
+the acknowledge slot. It cannot be reached, because the counter leaves that
+value at the next fall of the filtered SCL and the spike filter accepts rises
+and falls strictly in turn. The decode now has no such arm. Its last arm is a
+plain ``else`` that handles the acknowledge slot, and every acknowledge takes
+it. The whole list has not been run instrumented since, so the table still
+shows the figures before this change and before the reset of the comparison
+stages. The aa_ctl bench and the top-level tests ``top_resets``,
+``top_counters``, ``top_bank_i2c``, ``top_cover_control``, ``top_upset_flops``,
+``top_glitch_valid``, ``top_glitch_valid_upset`` and ``top_campaign_valid``,
+run on the changed RTL with ``make run-ctl COVERAGE=1`` and ``make
+run-top_<name> COVERAGE=1`` and judged by the script of ``make
+coverage-report`` over those nine data files only, reached 143 of 143 lines and
+84 of 84 branches of aa_ctl (19 of 19 lines and 42 of 42 branches in
+``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of 22 branches of the common cells,
+whose comparison stages gained the reset branch. aa_top has no procedural code
+and so no point of its own.
 
 ====================================  ==========  ==========
 Cover point                           All tests   Top level
