@@ -25,17 +25,20 @@ TOP_TESTS  :=
 -include $(sort $(wildcard dv/top/*.mk))
 -include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk))
 
+# Unit benches spend their time in the C++ build rather than in the run, so they compile
+# at -O1 and one object per generated file. The mutant rows build them the same way and
+# reuse the unchanged objects through ccache.
+UNIT_BUILD_FLAGS := --output-groups 0 -CFLAGS -O1
+$(addprefix run-,$(UNIT_TESTS)): VSIM_FLAGS += $(UNIT_BUILD_FLAGS)
+
 .PHONY: all ci lint elab test unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# Everything CI runs, lint, elaboration and proofs side by side, then the tests
-# with coverage on, the judgement of their coverage data and the mutant table
+# Everything CI runs: the tests with coverage on, beside lint, elaboration, the proofs
+# and the mutant table, then the judgement of the coverage data, sized from the cores
 ci:
-	$(MAKE) -j 6 lint elab formal
-	TEST_PARALLEL=6 JOBS=4 $(MAKE) test COVERAGE=1
-	$(MAKE) coverage
-	MUTANT_PARALLEL=4 MUTANT_JOBS=2 $(MAKE) mutants
+	dv/scripts/ci.sh
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -59,9 +62,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build clean"
 
 # Self-checking unit and top-level tests
-# The top-level build and the unit benches first, then the top-level runs
+# The top-level build first, then every test, the longest ones first so that none of
+# them starts last. The unit benches follow the long tests, so in make ci they find the
+# objects of the mutant baselines in ccache.
+TEST_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_relock_bank top_cover_control \
+             top_random top_upset_flops top_campaign
+TEST_ORDER = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TOP_TESTS))) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
+
 test:
-	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build) $(UNIT_TESTS) $(if $(TOP_TESTS),-- $(TOP_TESTS))
+	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build --) $(TEST_ORDER)
 
 run-top_build: $(if $(TOP_TESTS),top-build)
 

@@ -2,8 +2,11 @@
 mode prove
 timeout 1200
 
+# Merge the register copies that signal correspondence proves equal from reset before
+# PDR starts. The proof injects no upsets, so the three copies of every register are
+# equal, and merging them cuts the PDR time to about a third.
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 verilog_defaults -add -formal -I rtl/common

@@ -11,14 +11,13 @@ work=${MUTANT_WORK:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
 limit=${MUTANT_LIMIT:-900}
 jobs=${MUTANT_JOBS:-2}
-optimize=${MUTANT_OPT:--O1}
 begin=$(date +%s)
 
-# Build every bench with one C++ file per generated file, because Verilator otherwise groups
-# them into one file per build job, and a one-line fault then misses ccache for half the bench.
-# Compile at -O1, which takes half the time of -O2 on the generated files. Baselines and rows
-# are built alike, so the copies share every unchanged object.
-vsim_extra="--output-groups 0 -CFLAGS $optimize"
+# Build the benches exactly as the instrumented test run does (one object per generated file
+# at -O1, see UNIT_BUILD_FLAGS), so that baselines, rows and the test run share every
+# unchanged object through ccache. Coverage counters do not change a bench's verdict.
+coverage=${MUTANT_COVERAGE:-1}
+vsim_extra=${MUTANT_VSIM_FLAGS:-}
 
 # Copy the snapshot into a fresh folder
 copy_tree() {
@@ -35,8 +34,8 @@ copy_tree() {
 # Run one bench in a copy and print pass, killed, build error, time-out or no verdict
 run_test() {
   local dir=$1 test=$2 log=$1/$2.log rc
-  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" MUTANT_VSIM_FLAGS="$vsim_extra" \
-    "run-$test") >"$log" 2>&1
+  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" COVERAGE="$coverage" \
+    MUTANT_VSIM_FLAGS="$vsim_extra" "run-$test") >"$log" 2>&1
   rc=$?
 
   # Judge only what the bench printed after its build, which announces itself with "<test>: running"
@@ -114,20 +113,23 @@ export -f copy_tree run_test run_baseline run_row run_job
 # Snapshot the committed tree once, so every row of this run sees the same files
 mkdir -p "$work"
 
-# Share compiled objects between the copies, because a row changes only a few generated files
-if command -v ccache >/dev/null 2>&1; then
-  export OBJCACHE=ccache CCACHE_DIR=$root/$work/ccache CCACHE_BASEDIR=$root/$work
+# Share compiled objects between the copies, because a row changes only a few generated files.
+# A cache set up by the caller (make ci) is kept, so the rows also reuse the test run's objects.
+if [ -n "${OBJCACHE:-}" ] && [ -n "${CCACHE_DIR:-}" ]; then
+  echo "mutants: compiling through $OBJCACHE in $CCACHE_DIR, base $CCACHE_BASEDIR"
+elif command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/$work/ccache CCACHE_BASEDIR=$root
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   echo "mutants: compiling through ccache in $CCACHE_DIR"
 else
   echo "mutants: ccache not found, every copy compiles in full"
 fi
-echo "mutants: building every bench with $vsim_extra"
+echo "mutants: building every bench with COVERAGE=$coverage${vsim_extra:+ and $vsim_extra}"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
 raw=$tree.raw
-export work limit jobs vsim_extra tree baseline raw
+export work limit jobs coverage vsim_extra tree baseline raw
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 
