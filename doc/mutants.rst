@@ -80,17 +80,24 @@ row is applied to its own copy in ``build/mutants/<id>``, waits for its bench's
 baseline, and runs its tests in order until one does not pass. Baselines and
 rows share the ``MUTANT_PARALLEL`` slots. When ``ccache`` is on the path, every
 copy compiles through one cache in ``build/mutants/ccache``, which the
-baselines fill. The runner prints one line per run, one result line per row and
-a summary.
+baselines fill. Under ``make ci`` the runner keeps the cache that ``make ci``
+sets up in ``build/ccache`` for the whole run, so the copies and the test run
+share their objects. The runner prints one line per run, one result line per
+row and a summary.
 
-Baselines and rows are built alike, with ``--output-groups 0 -CFLAGS -O1``
-added to the bench's Verilator options through ``MUTANT_VSIM_FLAGS``. Verilator
-otherwise concatenates the generated C++ files into one compile unit per build
-job, so a one-line fault changes at least half of the bench's compile input
-and ccache has little to reuse. With one compile unit per generated file a row
-recompiles only the files that its fault changes (two of 29 for m04). ``-O1``
-compiles one of the largest control-bench files in 3.4 seconds against 6.7 at
-``-O2``. Neither option changes the benches' checks, seeds or cycle watchdogs.
+Baselines and rows are built exactly as the instrumented test run builds the
+unit benches, with ``COVERAGE=1`` and the unit build options
+``--output-groups 0 -CFLAGS -O1`` (``UNIT_BUILD_FLAGS`` in the Makefile).
+Verilator otherwise concatenates the generated C++ files into one compile unit
+per build job, so a one-line fault changes at least half of the bench's compile
+input and ccache has little to reuse. With one compile unit per generated file a
+row recompiles only the files that its fault changes (two of 29 for m04).
+``-O1`` compiles one of the largest control-bench files in 3.4 seconds against
+6.7 at ``-O2``. Because the options and the tree are those of the test run, a
+baseline whose bench the test run has built already finds every object in the
+cache. Neither the options nor the coverage counters change the benches'
+checks, seeds or cycle watchdogs. ``MUTANT_COVERAGE=0`` builds the copies
+without coverage, and ``MUTANT_VSIM_FLAGS`` adds Verilator options.
 
 =====================  =======  ===============================================
 Variable               Default  Effect
@@ -98,7 +105,7 @@ Variable               Default  Effect
 ``MUTANT_PARALLEL``    4        baseline and row runs at a time
 ``MUTANT_JOBS``        2        compile jobs of each run
 ``MUTANT_LIMIT``       900      wall-clock limit of one test run in seconds
-``MUTANT_OPT``         -O1      C++ optimization of every build
+``MUTANT_COVERAGE``    1        build the copies with coverage, as the test run
 ``MUTANT_IDS``         all      rows to run, for example ``"m01 m02"``
 ``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
 =====================  =======  ===============================================

@@ -581,7 +581,7 @@ cluster sums plus unclustered energy equal the total, seed ring sums       aa_cl
 ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
 header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
 every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s (*)
 =========================================================================  ============  ============  =================  ======  ============
 
 The times are wall-clock times of one ``make formal`` run with two jobs at a
@@ -592,6 +592,17 @@ earlier run with three jobs at a time at a load average of about 24 took
 time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
+
+(*) The crossing slot proof now runs ABC's signal correspondence (``scorr``)
+before PDR (engine ``abc scorr; pdr``). Because the harness injects no upsets,
+the three copies of every register of aa_ctl_phase and aa_out are equal from
+reset, and ``scorr`` merges them after proving so by induction. This is sound
+for the safety properties proved here, and the property set is unchanged: all
+17 assertions were proved. Run alone at a load average of about 33, the job took
+509 s wall-clock and 170 s CPU time, against 846 s and 542 s with plain PDR in
+the same hour at a load average of about 20. With ``scorr`` the job still found
+a planted fault in a copy of aa_ctl_phase (``fill_done`` asserted one crossing
+early).
 
 What each job drives and checks:
 
