@@ -31,7 +31,7 @@ TOP_TESTS  :=
 UNIT_BUILD_FLAGS := --output-groups 0 -CFLAGS -O1
 $(addprefix run-,$(UNIT_TESTS)): VSIM_FLAGS += $(UNIT_BUILD_FLAGS)
 
-.PHONY: all ci lint elab test unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint elab test list-unit-tests unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -62,15 +62,17 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build clean"
 
 # Self-checking unit and top-level tests
-# The top-level build first, then every test, the longest ones first so that none of
-# them starts last. The unit benches follow the long tests, so in make ci they find the
-# objects of the mutant baselines in ccache.
-TEST_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_relock_bank top_cover_control \
-             top_random top_upset_flops top_campaign
-TEST_ORDER = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TOP_TESTS))) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
+# The top-level build and the unit benches first, then the top-level runs, the longest
+# ones first so that none of them starts last
+TOP_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_relock_bank top_cover_control \
+            top_random top_upset_flops top_campaign
+TOP_ORDER = $(foreach test,$(TOP_FIRST),$(filter $(test),$(TOP_TESTS))) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
 test:
-	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build --) $(TEST_ORDER)
+	dv/scripts/run_tests.sh $(if $(TOP_TESTS),top_build) $(UNIT_TESTS) $(if $(TOP_TESTS),-- $(TOP_ORDER))
+
+list-unit-tests:
+	@echo $(UNIT_TESTS)
 
 run-top_build: $(if $(TOP_TESTS),top-build)
 

@@ -19,7 +19,7 @@ if [ -n "$memory_jobs" ] && [ "$memory_jobs" -lt "$top_jobs" ]; then
   top_jobs=$((memory_jobs > 2 ? memory_jobs : 2))
 fi
 test_parallel=$cores
-mutant_parallel=$quarter
+mutant_parallel=$half
 formal_parallel=$quarter
 echo "ci: $cores cores, top-level build with $top_jobs jobs, $test_parallel tests," \
   "$mutant_parallel mutant rows and $formal_parallel proofs at a time"
@@ -35,17 +35,33 @@ else
   echo "ci: ccache not found, every bench and mutant copy compiles in full"
 fi
 
-# Start lint, elaboration, the proofs and the mutant table beside the tests
+# Start lint, elaboration and the proofs beside the tests
 dv/scripts/ci_step.sh checks make --no-print-directory -j "$half" FORMAL_PARALLEL="$formal_parallel" \
   lint elab formal &
 checks=$!
-dv/scripts/ci_step.sh mutants env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS=2 \
-  make --no-print-directory mutants &
+
+# Start the mutant table once the test run has built every unit bench, so that the mutant
+# copies find the unchanged objects in ccache and their time limits cover little compiling
+log_dir=$build/logs
+units=$(make --no-print-directory -s list-unit-tests)
+rm -f "$build/ci/tests.done"
+for unit in $units; do rm -f "$log_dir/$unit.result"; done
+(
+  for unit in $units; do
+    while [ ! -f "$log_dir/$unit.result" ] && [ ! -f "$build/ci/tests.done" ]; do
+      sleep 5
+    done
+  done
+  echo "ci: unit benches built, starting the mutant table"
+  dv/scripts/ci_step.sh mutants env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS=2 \
+    make --no-print-directory mutants
+) &
 mutants=$!
 
-# Run the tests with coverage on, the top-level build first
-dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" JOBS="$top_jobs" \
+# Run the tests with coverage on, the top-level build and the unit benches first
+dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" JOBS=2 TOP_JOBS="$top_jobs" \
   make --no-print-directory test COVERAGE=1
+touch "$build/ci/tests.done"
 wait "$checks"
 wait "$mutants"
 

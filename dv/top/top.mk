@@ -15,6 +15,7 @@ TOP_RTL      := $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.vh rtl/*.f rtl/*/*.f)
 TOP_DEPS     := $(TOP_SV) $(TOP_C) $(TOP_CPP) dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt $(wildcard dv/top/*.svh) \
                 $(wildcard dv/model/*.h dv/model/*.svh) $(TOP_RTL)
 TOP_RUN      := $(TOP_BIN) $(VSIM_RUN)
+TOP_JOBS     ?= $(JOBS)
 
 # Campaign split: seeds 1 to CAMPAIGN_SEEDS, each its own run of CAMPAIGN_CROSSINGS
 CAMPAIGN_SEEDS     ?= 8
@@ -38,7 +39,8 @@ upset-scan: $(TOP_SCAN)/upset.vlt
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	@if [ -z "$(TOP_C)" ]; then echo "top: no C model sources in dv/model"; exit 1; fi
-	$(VERILATOR) $(VSIM_FLAGS) -Idv/top -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
+	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -Idv/top -Idv/model \
+	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
 	  rtl/lint/waivers.vlt dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt -f $(RTL_F) $(TOP_SV) $(TOP_C) $(TOP_CPP) \
 	  --top-module aa_tb -Mdir $(TOP_DIR)/obj -o $(CURDIR)/$(TOP_BIN)
 
