@@ -35,9 +35,11 @@ else
   echo "ci: ccache not found, every bench and mutant copy compiles in full"
 fi
 
-# Start lint, elaboration and the proofs beside the tests
-dv/scripts/ci_step.sh checks make --no-print-directory -j "$half" FORMAL_PARALLEL="$formal_parallel" \
-  lint elab formal &
+# Start lint, elaboration and the proofs beside the tests. They run at a raised priority
+# where the system allows it, because the builds beside them would otherwise eat into
+# the wall-clock limits of the proofs. Elsewhere nice warns and runs them as they are.
+dv/scripts/ci_step.sh checks nice -n -5 make --no-print-directory -j "$half" \
+  FORMAL_PARALLEL="$formal_parallel" lint elab formal &
 checks=$!
 
 # Start the mutant table once the test run has built every unit bench, so that the mutant
