@@ -460,6 +460,12 @@ later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
 
+The simulation code of instrumented builds is now compiled at ``-O1``. One
+2.5 MB file of the instrumented top-level bench took 50 s of CPU time at
+``-O1`` against 85 s at ``-O2``, and the aa_exp bench ran its sweep in the
+same time at both levels (2.2 s of CPU time on average over two runs each).
+The run time of the top-level tests at the two levels was not compared.
+
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
 ``rtl/``, and the 27 cover points. The testbench, the bound checkers and the
