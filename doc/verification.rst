@@ -460,11 +460,18 @@ later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
 
-The simulation code of instrumented builds is now compiled at ``-O1``. One
-2.5 MB file of the instrumented top-level bench took 50 s of CPU time at
-``-O1`` against 85 s at ``-O2``, and the aa_exp bench ran its sweep in the
-same time at both levels (2.2 s of CPU time on average over two runs each).
-The run time of the top-level tests at the two levels was not compared.
+The top-level bench keeps ``-O2`` for its simulation code, while the unit
+benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``), because their time goes into
+the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
+time at ``-O1`` against 85 s at ``-O2``, and a whole instrumented top-level
+build at ``-O1`` (``make top-build COVERAGE=1 JOBS=2``, scan reused) took
+1,290 s of CPU time and 22 minutes at a load average of 15 to 20. The aa_exp
+bench ran its sweep in the same time at both levels (2.2 s of CPU time on
+average over two runs each), but with that ``-O1`` build ``top_bc0_header`` and
+``top_link_errors`` took 39 s and 41 s of CPU time at a load average of 18,
+against 21.5 s and 25.8 s measured earlier at ``-O2`` on an older revision. The
+two levels were not compared on the same revision, so the saving in the build
+was not taken.
 
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in

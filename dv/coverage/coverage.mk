@@ -19,9 +19,7 @@ ifeq ($(COVERAGE),1)
 $(shell mkdir -p $(COVERAGE_DIR)/data)
 # Build the one-time setup code without optimization. It registers every coverage point
 # in one function, which gcc takes over twenty minutes to optimize for the top level.
-# Compile the simulation code at -O1, which took about 40% less compile time than -O2 on a
-# top-level file and ran the aa_exp bench as fast.
-VSIM_FLAGS := $(subst -CFLAGS "-O2",-MAKEFLAGS "OPT_FAST=-O1",$(VSIM_FLAGS)) $(COVERAGE_FLAGS)
+VSIM_FLAGS := $(subst -CFLAGS "-O2",-MAKEFLAGS "OPT_FAST=-O2",$(VSIM_FLAGS)) $(COVERAGE_FLAGS)
 VSIM_RUN   += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
 TOP_RUN    += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
 endif
