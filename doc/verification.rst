@@ -490,6 +490,19 @@ later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
 
+The top-level bench keeps ``-O2`` for its simulation code, while the unit
+benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``), because their time goes into
+the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
+time at ``-O1`` against 85 s at ``-O2``, and a whole instrumented top-level
+build at ``-O1`` (``make top-build COVERAGE=1 JOBS=2``, scan reused) took
+1,290 s of CPU time and 22 minutes at a load average of 15 to 20. The aa_exp
+bench ran its sweep in the same time at both levels (2.2 s of CPU time on
+average over two runs each), but with that ``-O1`` build ``top_bc0_header`` and
+``top_link_errors`` took 39 s and 41 s of CPU time at a load average of 18,
+against 21.5 s and 25.8 s measured earlier at ``-O2`` on an older revision. The
+two levels were not compared on the same revision, so the saving in the build
+was not taken.
+
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
 ``rtl/``, and the 27 cover points. The testbench, the bound checkers and the
@@ -611,7 +624,7 @@ cluster sums plus unclustered energy equal the total, seed ring sums       aa_cl
 ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
 header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
 every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s (*)
 =========================================================================  ============  ============  =================  ======  ============
 
 The times are wall-clock times of one ``make formal`` run with two jobs at a
@@ -622,6 +635,19 @@ earlier run with three jobs at a time at a load average of about 24 took
 time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
+
+(*) The crossing slot proof now runs ABC's signal correspondence (``scorr``)
+before PDR (engine ``abc scorr; pdr``). Because the harness injects no upsets,
+the three copies of every register of aa_ctl_phase and aa_out are equal from
+reset, and ``scorr`` merges them after proving so by induction. This is sound
+for the safety properties proved here, and the property set is unchanged: all
+17 assertions were proved. Run alone at a load average of about 33, the job took
+509 s wall-clock and 170 s CPU time, against 846 s and 542 s with plain PDR in
+the same hour at a load average of about 20. After the later changes to
+aa_ctl_phase and aa_out it passed in 475 s wall-clock and 157 s CPU time at a
+load average of about 20. With ``scorr`` the job still found
+a planted fault in a copy of aa_ctl_phase (``fill_done`` asserted one crossing
+early).
 
 What each job drives and checks:
 
