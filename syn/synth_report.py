@@ -20,7 +20,8 @@ LIMIT_HEADER = re.compile(r"^Pin\s+Limit\s+(Cap|Fanout)\s+Slack$")
 LIMIT_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)$")
 UNITS = ["u_ctl", "u_wts", "u_rx", "u_cal", "u_seed", "u_clus", "u_feat", "u_l1", "u_l23", "u_exp", "u_out"]
 UNIT_TABLE = ["rx", "cal", "seed", "clus", "feat", "l1", "l23", "exp", "wts", "out", "ctl"]
-STAT_PREAMBLE = re.compile(r"^\d+(\.\d+)*\. Printing statistics\.$")
+STAT_PREAMBLE = re.compile(r"^(\d+(\.\d+)*\. Printing statistics\.|"
+                           r"Found gzip magic in file `[^']+', decompressing using zlib\.)$")
 STAT_HEADER = re.compile(r"^\s+(\+-+(Local Count, excluding|Count including) submodules\.|"
                          r"\|\s+\+-(Local Area, excluding|Area including) submodules\.|\|(\s+\|)?)\s*$")
 STAT_ROW = re.compile(r"^\s+(\d+|-)\s+([\d.]+(?:[eE][-+]?\d+)?|-) ( *)(\S+(?: \S+)*)$")
