@@ -23,7 +23,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(sort $(wildcard dv/unit/*/bench.mk))
 -include $(sort $(wildcard dv/top/*.mk))
--include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk))
+-include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk dv/gate/*.mk))
 
 .PHONY: all ci lint elab test unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

@@ -31,9 +31,14 @@ module aa_tb;
   assign i2c_scl = scl_drive;
   assign i2c_sda = sda_drive & ~i2c_sda_oe;
 
+  // A netlist has the default device address and no parameter
+`ifdef AA_TB_GATE
+  aa_top dut (
+`else
   aa_top #(
       .I2C_ADDR(DEVICE_ADDR)
   ) dut (
+`endif
       .clk        (clk),
       .rst        (rst),
       .s_strobe   (s_strobe),
@@ -72,7 +77,11 @@ module aa_tb;
   `include "aa_tb_banks.svh"
   `include "aa_tb_inject.svh"
   `include "aa_tb_tests.svh"
+`ifdef AA_TB_GATE
+  `include "aa_tb_gate.svh"
+`else
   `include "aa_tb_cover.svh"
+`endif
   `include "aa_tb_glitch.svh"
 
   // Report an error, printing the first few in full
@@ -104,7 +113,11 @@ module aa_tb;
     model = aa_model_new();
     stim_init();
     $display("[%0d] test %s seed %0d", cyc, test_name, seed);
+`ifdef AA_TB_GATE
+    if (!known_gate_test(test_name)) begin
+`else
     if (!known_test(test_name)) begin
+`endif
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");
     end

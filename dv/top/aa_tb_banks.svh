@@ -88,6 +88,9 @@ endtask
 task automatic load_bank_backdoor(bit bank);
   int offset;
   int base = bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE;
+`ifdef AA_TB_GATE
+  tb_error("a netlist has no bank backdoor");
+`else
   if (bank_constants.first(offset)) begin
     do begin
       dut.u_wts.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
@@ -96,6 +99,7 @@ task automatic load_bank_backdoor(bit bank);
       end
     end while (bank_constants.next(offset));
   end
+`endif
   $display("[%0d] loaded %0d constants into bank %s through the backdoor", cyc, bank_constants.size(),
            bank ? "B" : "A");
 endtask
@@ -201,6 +205,7 @@ function automatic void reader_cycle(bit [READERS-1:0] reader_bank);
   end
 endfunction
 
+`ifndef AA_TB_GATE
 initial begin
   if ($test$plusargs("reader_check")) reader_check = 1;
   forever begin
@@ -209,3 +214,4 @@ initial begin
     if (reader_check && !rst && tb_locked) reader_cycle(dut.u_wts.u_swap.reader_bank);
   end
 end
+`endif

@@ -1,0 +1,34 @@
+// Gate-level test
+
+// Random, shower and full traffic with the reset banks, because a netlist has
+// no bank backdoor and a whole bank over I2C takes millions of cycles
+task automatic test_gate_random();
+  int crossings;
+  bit [7:0] data[$];
+  if (!$value$plusargs("crossings=%d", crossings)) crossings = 300;
+  bc0_every = 97;
+  link_error_percent = 1;
+  wait_locked();
+  for (int block = 0; block < 3; block++) begin
+    payload_mode = (block == 0) ? PAY_RANDOM : (block == 1) ? PAY_SHOWER : PAY_FULL;
+    $display("[%0d] block %0d of 3: %0d crossings, %0d mismatches so far", cyc, block + 1, crossings / 3,
+             mismatches);
+    run_crossings(crossings / 3);
+    queue_crossing(0, '0, fcmd_word($urandom_range(1), 1, $urandom_range(1), 0), '0);
+  end
+
+  // Read the status and every counter; the model checks each byte
+  link_error_percent = 0;
+  payload_mode = PAY_EMPTY;
+  bc0_every = 0;
+  run_crossings(20);
+  $display("[%0d] reading STATUS and the counters", cyc);
+  i2c_read(`AA_ADDR_STATUS, 1, data);
+  i2c_read(`AA_ADDR_COUNTERS, 2 * `AA_NUM_COUNTERS, data);
+endtask
+
+`AA_TB_TEST(gate_random, 2000000)
+
+function automatic bit known_gate_test(string name);
+  return name == "gate_random";
+endfunction
