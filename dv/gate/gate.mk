@@ -56,5 +56,5 @@ gate-reset: gate-inputs
 	  $(GATE_MODELS) $(GATE_DESIGN) dv/gate/aa_gate_reset_tb.v > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_DIR)/reset_build.log | tail -n 30; exit 1; }
 	@echo "gate: running the reset bench, log in $(GATE_DIR)/reset.log"
-	set -o pipefail; $(VVP) -n $(GATE_DIR)/reset.vvp +counters=$(GATE_COUNTERS) 2>&1 | tee $(GATE_DIR)/reset.log
+	set -o pipefail; stdbuf -oL $(VVP) -n $(GATE_DIR)/reset.vvp +counters=$(GATE_COUNTERS) 2>&1 | tee $(GATE_DIR)/reset.log
 	@grep -q "PASS gate_reset" $(GATE_DIR)/reset.log

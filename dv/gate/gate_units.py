@@ -105,10 +105,17 @@ def main():
         print(f"gate units: {unit} is kept as {kept[unit]}, {cells(reachable(kept[unit], modules), modules)} cells",
               flush=True)
 
+    # A unit left as a black box by its synthesis runs as RTL as it stands
+    open_units = {child for child in instances(modules["aa_top"]) if child.startswith("aa_") and child not in modules}
+    for unit in sorted(open_units):
+        print(f"gate units: {unit} is not in the netlist", flush=True)
+
     # Replace each named unit by a wrapper around its RTL
     replaced = {}
     for short in args.units:
         unit = f"aa_{short}"
+        if unit in open_units:
+            continue
         if unit not in kept:
             sys.exit(f"gate units: {unit} is not kept as a module of its own; kept: {' '.join(sorted(kept))}")
         if re.search(rf"^\s*{unit}\s*#\(", top_text, re.MULTILINE):
@@ -119,10 +126,14 @@ def main():
     netlist_modules = dict(modules)
     for name in replaced:
         netlist_modules[name] = [modules[name][0], "endmodule\n"]
+    missing = open_units - {f"aa_{short}" for short in args.units}
+    if missing:
+        sys.exit(f"gate units: {' '.join(sorted(missing))} not in the netlist and not named to run as RTL")
     needed = reachable("aa_top", netlist_modules)
     gates = cells(needed - set(replaced), netlist_modules)
     with open(args.out, "w") as out:
-        out.write(f"// {args.netlist} with RTL for {' '.join(sorted(replaced.values()))}, by gate_units.py\n")
+        rtl_units = ' '.join(f"aa_{short}" for short in args.units)
+        out.write(f"// {args.netlist} with RTL for {rtl_units}, by gate_units.py\n")
         for name in order:
             if name not in needed:
                 continue
@@ -130,7 +141,7 @@ def main():
                 out.writelines(wrapper(name, replaced[name], modules[name]))
             else:
                 out.writelines(modules[name])
-    print(f"gate units: RTL for {' '.join(sorted(replaced.values()))}; {gates} cells remain as gates", flush=True)
+    print(f"gate units: RTL for {rtl_units}; {gates} cells remain as gates", flush=True)
 
 
 if __name__ == "__main__":
