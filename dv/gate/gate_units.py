@@ -11,37 +11,52 @@ PORT = re.compile(r"^\s*(input|output|inout)\b\s*(\[[^\]]*\])?\s*(\\\S+|[A-Za-z_
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
 
 
+class Module:
+    def __init__(self, header):
+        self.header = [header]
+        self.header_done = header.rstrip().endswith(";")
+        self.ports = []
+        self.children = set()
+        self.cells = 0
+
+
 def read_modules(path):
     modules = {}
     order = []
-    name = None
-    lines = []
+    module = None
     with open(path) as netlist:
         for line in netlist:
-            if name is None:
+            if module is None:
                 match = HEADER.match(line)
                 if match:
                     name = match.group(1)
-                    lines = [line]
+                    module = Module(line)
                 continue
-            lines.append(line)
             if line.startswith("endmodule"):
-                modules[name] = lines
+                modules[name] = module
                 order.append(name)
-                name = None
-    if name is not None:
+                module = None
+                continue
+            if not module.header_done:
+                module.header.append(line)
+                module.header_done = line.rstrip().endswith(";")
+                continue
+            match = PORT.match(line)
+            if match:
+                module.ports.append((match.group(1), match.group(2) or "", match.group(3)))
+                continue
+            match = INSTANCE.match(line)
+            if match and match.group(1) not in KEYWORDS:
+                module.children.add(match.group(1))
+                module.cells += 1
+    if module is not None:
         sys.exit(f"gate units: module {name} has no endmodule")
+    for module in modules.values():
+        module.cells -= sum(1 for child in module.children if child in modules)
     return modules, order
 
 
-def instances(lines):
-    for line in lines[1:]:
-        match = INSTANCE.match(line)
-        if match and match.group(1) not in KEYWORDS:
-            yield match.group(1)
-
-
-def reachable(top, modules):
+def reachable(top, modules, replaced=()):
     seen = set()
     stack = [top]
     while stack:
@@ -49,33 +64,24 @@ def reachable(top, modules):
         if name in seen:
             continue
         seen.add(name)
-        stack.extend(child for child in instances(modules[name]) if child in modules)
+        if name not in replaced:
+            stack.extend(child for child in modules[name].children if child in modules)
     return seen
 
 
 def cells(names, modules):
-    return sum(1 for name in names for child in instances(modules[name]) if child not in modules)
+    return sum(modules[name].cells for name in names)
 
 
-def wrapper(name, unit, lines):
-    header = []
-    for line in lines:
-        header.append(line)
-        if line.rstrip().endswith(";"):
-            break
-    ports = []
-    for line in lines:
-        match = PORT.match(line)
-        if match:
-            ports.append((match.group(1), match.group(2) or "", match.group(3)))
-    if not ports:
+def wrapper(name, unit, module):
+    if not module.ports:
         sys.exit(f"gate units: no ports found in {name}")
     text = ["// RTL of the unit in place of its netlist\n"]
-    text += header
-    for direction, width, port in ports:
+    text += module.header
+    for direction, width, port in module.ports:
         text.append(f"  {direction} {width + ' ' if width else ''}{port};\n")
     text.append(f"  {unit} u_rtl (\n")
-    text.append(",\n".join(f"      .{port.lstrip(chr(92))}({port} )" for _, _, port in ports))
+    text.append(",\n".join(f"      .{port.lstrip(chr(92))}({port} )" for _, _, port in module.ports))
     text.append("\n  );\nendmodule\n")
     return text
 
@@ -97,7 +103,7 @@ def main():
 
     # Find the units kept as modules of their own below aa_top
     kept = {}
-    for child in set(instances(modules["aa_top"])):
+    for child in modules["aa_top"].children:
         match = re.match(r"^\\(aa_\w+)\$aa_top\.u_(\w+)$", child)
         if match and child in modules:
             kept[match.group(1)] = child
@@ -106,7 +112,7 @@ def main():
               flush=True)
 
     # A unit left as a black box by its synthesis runs as RTL as it stands
-    open_units = {child for child in instances(modules["aa_top"]) if child.startswith("aa_") and child not in modules}
+    open_units = {child for child in modules["aa_top"].children if child.startswith("aa_") and child not in modules}
     for unit in sorted(open_units):
         print(f"gate units: {unit} is not in the netlist", flush=True)
 
@@ -122,25 +128,26 @@ def main():
             sys.exit(f"gate units: the RTL top level sets parameters of {unit}, so it cannot stand in")
         replaced[kept[unit]] = unit
 
-    # Write every module still reached from aa_top
-    netlist_modules = dict(modules)
-    for name in replaced:
-        netlist_modules[name] = [modules[name][0], "endmodule\n"]
+    # Write every module still reached from aa_top, copying the netlist text
     missing = open_units - {f"aa_{short}" for short in args.units}
     if missing:
         sys.exit(f"gate units: {' '.join(sorted(missing))} not in the netlist and not named to run as RTL")
-    needed = reachable("aa_top", netlist_modules)
-    gates = cells(needed - set(replaced), netlist_modules)
-    with open(args.out, "w") as out:
-        rtl_units = ' '.join(f"aa_{short}" for short in args.units)
+    needed = reachable("aa_top", modules, replaced)
+    gates = cells(needed - set(replaced), modules)
+    rtl_units = " ".join(f"aa_{short}" for short in args.units)
+    with open(args.out, "w") as out, open(args.netlist) as netlist:
         out.write(f"// {args.netlist} with RTL for {rtl_units}, by gate_units.py\n")
-        for name in order:
-            if name not in needed:
-                continue
-            if name in replaced:
-                out.writelines(wrapper(name, replaced[name], modules[name]))
-            else:
-                out.writelines(modules[name])
+        for name in replaced:
+            out.writelines(wrapper(name, replaced[name], modules[name]))
+        copying = False
+        for line in netlist:
+            if not copying:
+                match = HEADER.match(line)
+                copying = bool(match) and match.group(1) in needed and match.group(1) not in replaced
+            if copying:
+                out.write(line)
+                if line.startswith("endmodule"):
+                    copying = False
     print(f"gate units: RTL for {rtl_units}; {gates} cells remain as gates", flush=True)
 
 
