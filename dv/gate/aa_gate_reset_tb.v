@@ -5,7 +5,7 @@
 module aa_gate_reset_tb;
 
   localparam HALF_PERIOD = 893;
-  localparam RESET_CYCLES = 16;
+  localparam RESET_SAMPLES = 2;
   localparam I2C_HALF = 100;
   localparam I2C_SETUP = 50;
   localparam [6:0] DEVICE_ADDR = 7'h2C;
@@ -275,19 +275,21 @@ module aa_gate_reset_tb;
     s_fcmd = 8'h80;
     scl_drive = 1'b1;
     sda_drive = 1'b1;
-    $display("[0] reset held for %0d cycles from unknown state", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
+    $display("[0] shortest reset, %0d high samples, from unknown state", RESET_SAMPLES);
 
-    // Check the outputs from the end of reset on
-    #(HALF_PERIOD / 2);
-    $display("[%0d] end of reset: m_valid %b, i2c_sda_oe %b, m_data %h", cycle, m_valid, i2c_sda_oe, m_data);
-    outputs_checked = 1'b1;
-
-    // Release reset just after a rising edge
-    @(posedge clk);
+    // Release reset just after the last high sample and check the outputs
+    // from the first cycle of reset on
+    repeat (RESET_SAMPLES) @(posedge clk);
     #100;
     rst = 1'b0;
-    $display("[%0d] reset released", cycle);
+    outputs_checked = 1'b1;
+    #(HALF_PERIOD / 2);
+    $display("[%0d] first cycle of reset: m_valid %b, i2c_sda_oe %b, m_data %h", cycle, m_valid, i2c_sda_oe,
+             m_data);
+    @(posedge clk);
+    #(HALF_PERIOD / 2);
+    $display("[%0d] last cycle of reset: m_valid %b, i2c_sda_oe %b, m_data %h", cycle, m_valid, i2c_sda_oe,
+             m_data);
     i2c_wait(40);
 
     // The unlocked target must ignore the bus
