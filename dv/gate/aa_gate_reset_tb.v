@@ -47,6 +47,7 @@ module aa_gate_reset_tb;
   integer cycle;
   integer errors;
   integer counter_count;
+  integer first_counter;
   integer lock_cycle;
   integer pulses;
   reg     target_may_drive;
@@ -267,6 +268,7 @@ module aa_gate_reset_tb;
     outputs_checked = 1'b0;
     first_known_seen = 1'b0;
     if (!$value$plusargs("counters=%d", counter_count)) counter_count = `AA_NUM_COUNTERS;
+    if (!$value$plusargs("first_counter=%d", first_counter)) first_counter = 0;
 
     // Hold reset from power-up with idle inputs and good link words
     rst = 1'b1;
@@ -320,12 +322,12 @@ module aa_gate_reset_tb;
 
     // Read the counters low byte first
     if (counter_count > 0) begin
-      $display("[%0d] reading %0d counters", cycle, counter_count);
-      i2c_read(`AA_ADDR_COUNTERS, 2 * counter_count);
+      $display("[%0d] reading counters %0d to %0d", cycle, first_counter, first_counter + counter_count - 1);
+      i2c_read(`AA_ADDR_COUNTERS + 2 * first_counter, 2 * counter_count);
       for (index = 0; index < counter_count; index = index + 1) begin
         counter_value = {read_data[2*index+1], read_data[2*index]};
-        expect_byte(`AA_ADDR_COUNTERS + 2 * index, read_data[2*index], 8'h00);
-        expect_byte(`AA_ADDR_COUNTERS + 2 * index + 1, read_data[2*index+1], 8'h00);
+        expect_byte(`AA_ADDR_COUNTERS + 2 * (first_counter + index), read_data[2*index], 8'h00);
+        expect_byte(`AA_ADDR_COUNTERS + 2 * (first_counter + index) + 1, read_data[2*index+1], 8'h00);
       end
       $display("[%0d] counters read", cycle);
     end

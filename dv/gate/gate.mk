@@ -10,6 +10,7 @@ GATE_DIR        = $(CURDIR)/$(BUILD)/gate
 GATE_JOBS      ?= 2
 GATE_CROSSINGS ?= 300
 GATE_COUNTERS  ?= 30
+GATE_FIRST_COUNTER ?= 0
 IVERILOG       ?= iverilog
 VVP            ?= vvp
 
@@ -56,5 +57,6 @@ gate-reset: gate-inputs
 	  $(GATE_MODELS) $(GATE_DESIGN) dv/gate/aa_gate_reset_tb.v > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_DIR)/reset_build.log | tail -n 30; exit 1; }
 	@echo "gate: running the reset bench, log in $(GATE_DIR)/reset.log"
-	set -o pipefail; stdbuf -oL $(VVP) -n $(GATE_DIR)/reset.vvp +counters=$(GATE_COUNTERS) 2>&1 | tee $(GATE_DIR)/reset.log
+	set -o pipefail; stdbuf -oL $(VVP) -n $(GATE_DIR)/reset.vvp +counters=$(GATE_COUNTERS) \
+	  +first_counter=$(GATE_FIRST_COUNTER) 2>&1 | tee $(GATE_DIR)/reset.log
 	@grep -q "PASS gate_reset" $(GATE_DIR)/reset.log
