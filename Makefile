@@ -23,7 +23,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(sort $(wildcard dv/unit/*/bench.mk))
 -include $(sort $(wildcard dv/top/*.mk))
--include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk))
+-include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk dv/gate/*.mk))
 
 # Unit benches spend their time in the C++ build rather than in the run, so they compile
 # at -O1 and one object per generated file. The mutant rows build them the same way and
