@@ -1,23 +1,36 @@
-# Placement and routing of one unit on ASAP7, outside CI
+# Placement and routing of every unit on ASAP7, outside CI
 
-PNR_UNIT   ?= aa_out
+PNR_UNITS  := aa_rx aa_cal aa_seed aa_clus aa_feat aa_l1 aa_l23 aa_exp aa_wts aa_out aa_ctl
+PNR_UNIT   ?=
+PNR_LIST    = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_WORK   ?= $(CURDIR)/$(BUILD)/pnr
 PNR_CORES  ?= 2
-PNR_ORFS    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-              WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_UNIT=$(PNR_UNIT)
-PNR_LOGS    = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
-PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
+PNR_GB     ?= 8
 
-.PHONY: pnr pnr-report
+# Run as many units at once as the cores and the free memory allow, at least one
+PNR_JOBS   ?= $(shell awk -v cores=$$(nproc) -v per=$(PNR_CORES) -v gb=$(PNR_GB) \
+                '/MemAvailable/ {n = int($$2 / 1048576 / gb); c = int(cores / per); \
+                 if (c < n) n = c; if (n < 1) n = 1; print n}' /proc/meminfo)
+PNR_ORFS    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+              WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
-	@echo "pnr: running the flow on $(PNR_UNIT) in $(PNR_WORK)"
-	$(PNR_ORFS) $(PNR_LOGS)/6_report.log
-	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT) PNR_WORK=$(PNR_WORK)
+	@echo "pnr: laying out $(PNR_LIST), $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_LIST))
+	$(MAKE) --no-print-directory pnr-report
 
-# Judge the finished unit, also on the results of an earlier run
+# Record the commit of the sources, then run the flow to its final report
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(PNR_WORK)
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo -modified)" \
+	  > $(PNR_WORK)/$*_commit.txt
+	@echo "pnr: $* started from $$(cat $(PNR_WORK)/$*_commit.txt), log in $(PNR_WORK)/$*_flow.log"
+	@$(PNR_ORFS) PNR_UNIT=$* $(PNR_WORK)/logs/asap7/$*/base/6_report.log > $(PNR_WORK)/$*_flow.log 2>&1 \
+	  && echo "pnr: $* finished" || { echo "pnr: $* flow failed, see $(PNR_WORK)/$*_flow.log"; exit 1; }
+
+# Judge the finished units, also on the results of an earlier run
 pnr-report:
-	python3 syn/pnr/pnr_report.py --unit $(PNR_UNIT) --result $(PNR_WORK)/$(PNR_UNIT)_pnr.txt \
-	  --route-log $(PNR_LOGS)/5_2_route.log --drc $(PNR_REPORTS)/5_route_drc.rpt \
-	  | tee $(PNR_WORK)/$(PNR_UNIT)_summary.txt; exit $${PIPESTATUS[0]}
+	python3 syn/pnr/pnr_report.py --work $(PNR_WORK) $(PNR_LIST)

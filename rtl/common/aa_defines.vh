@@ -8,14 +8,20 @@
 `define AA_LATENCY          140
 
 // Links and cells
+`ifndef AA_NUM_LINKS
 `define AA_NUM_LINKS        12
+`endif
 `define AA_LINK_W           32
 `define AA_LINKS_W          384
 `define AA_CELLS_PER_LINK   4
+`ifndef AA_NUM_CELLS
 `define AA_NUM_CELLS        48
+`endif
 `define AA_CELL_IDX_W       6
 `define AA_CODE_W           7
+`ifndef AA_CODES_W
 `define AA_CODES_W          336
+`endif
 `define AA_DELAY_W          3
 `define AA_DELAYS_W         36
 `define AA_MAX_DELAY        7
@@ -54,7 +60,9 @@
 `define AA_RAW_W            18
 `define AA_E_W              18
 `define AA_E_MAX            18'h3FFFF
+`ifndef AA_ES_W
 `define AA_ES_W             864
+`endif
 `define AA_SUM_W            24
 `define AA_GAIN_W           12
 `define AA_GAIN_FRAC        11

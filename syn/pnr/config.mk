@@ -15,6 +15,11 @@ export VERILOG_FILES        = $(addprefix $(AA_ROOT)/,$(AA_FILES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(AA_ROOT)/,$(AA_INCDIRS))
 export SDC_FILE             = $(AA_ROOT)/syn/pnr/constraint.sdc
 
+# Reduced sizes of the units past 40,000 cells, given as defines of the shared headers
+PNR_SIZE_aa_cal  = AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288
+export PNR_SIZE        = $(if $(PNR_SIZE_$(PNR_UNIT)),$(PNR_SIZE_$(PNR_UNIT)),whole)
+export VERILOG_DEFINES = $(addprefix -D ,$(PNR_SIZE_$(PNR_UNIT)))
+
 # Front end and mapping as for the full design
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

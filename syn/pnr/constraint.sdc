@@ -2,10 +2,120 @@
 set clk_period 1786
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# Split a path between two units evenly, half of the cycle on each side of the port. The
-# minimum delays stand for the shortest logic on the other side of the port.
-set unit_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.50}] -clock core_clock $unit_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $unit_inputs
-set_output_delay -max [expr {$clk_period * 0.50}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
+# Each group below is one kind of net between units in aa_top, with the time in ps after the
+# clock edge by which it is valid at its latest (max) and changes at its earliest (min). The
+# receiving unit sees these as input delays. The driving unit must meet them, so its output
+# delays are the rest of the cycle (max) and the negated earliest change (min). Both sides of
+# a boundary therefore add up to exactly one cycle. A latest arrival is the driver's clock
+# insertion delay, clock-to-output and output buffering, plus its logic after the register
+# where there is any. The earliest arrival is one fast-corner clock-to-output, or more where
+# logic always follows the register.
+set budget_groups {}
+proc budget {outputs inputs latest earliest} {
+  lappend ::budget_groups [list $outputs $inputs $latest $earliest]
+}
+
+# Chip pins, registered outside the core
+budget {} {s_strobe s_fcmd i2c_scl i2c_sda s_link_data} 400 20
+budget {m_data m_valid} {} 1000 20
+budget {i2c_sda_oe} {} 1000 20
+
+# Reset trees from the synchronizers of aa_top, and their vote for aa_rx
+budget {} {rst_tree} 450 20
+budget {} {rst} 550 40
+
+# Voted phase, fanned out to every unit from the copies in aa_ctl
+budget {phase} {phase} 550 40
+
+# Phase, lock and late-slot copies, each a register of aa_ctl
+budget {phase_copy locked_copy late_slot_copy} {phase_copy locked_copy late_slot_copy} 450 20
+
+# Crossing state and commands, voted in aa_ctl
+budget {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} \
+  {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} 650 40
+
+# Link configuration, voted register file fields of aa_ctl
+budget {cfg_link_delay cfg_link_mask cfg_tp_enable cfg_tp_links cfg_tp_cells} \
+  {cfg_link_delay cfg_link_mask cfg_tp_enable cfg_tp_links cfg_tp_cells} 550 40
+
+# Bank access from the I2C target of aa_ctl, decoded from its voted state in the same cycle
+budget {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} \
+  {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} 800 40
+
+# Bank status and read byte, voted in aa_wts
+budget {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_blocked wts_unarmed_swap \
+  wts_refused wts_swapped wts_upset} \
+  {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_blocked wts_unarmed_swap \
+  wts_refused wts_swapped wts_upset} 650 40
+
+# Section buses, voted copies through the bank select of the reading stage
+set sections {cal_gain cal_thr seed_thr seed_nbr clus_nbr feat_offset feat_scale feat_shift
+  l1_weight l1_bias l1_mult l1_shift l2_weight l2_bias l2_mult l2_shift
+  head_weight head_bias head_mult head_shift out_eshift out_qthr out_bank}
+budget $sections $sections 800 40
+
+# Crossing records between pipeline units, each leaving a pipeline register
+set records {rx_codes rx_link_bad rx_bc rx_status
+  cal_energy cal_sat cal_total cal_link_bad cal_bc cal_status
+  seed_idx seed_valid seed_energy seed_sat seed_total seed_link_bad seed_bc seed_status
+  clus_ring clus_valid clus_seed_idx clus_sum clus_sum_r0 clus_sum_r1 clus_sum_r2
+  clus_cnt clus_cnt_r1 clus_cnt_r2 clus_cnt_sat clus_link_err clus_unclustered clus_total
+  clus_energy clus_bc clus_status
+  feat_x feat_valid feat_sat l1_act l1_valid
+  l23_corr l23_quality l23_valid l23_flags exp_energy exp_quality exp_valid exp_flags}
+budget $records $records 450 20
+
+# Layer-one flags, gated by the slot valid register after the clip registers
+budget {l1_flags} {l1_flags} 550 20
+
+# Link events for the counters and status registers of aa_ctl
+budget {rx_link_err rx_misaligned rx_offset rx_upset} {rx_link_err rx_misaligned rx_offset rx_upset} \
+  550 20
+
+# Copy disagreement of the pipeline units, each from its registered comparison tree
+budget {upset} {pipe_upset} 550 20
+
+# Sideband into the delay lines of aa_top, and out of them to aa_exp and aa_out
+budget {sb_energy sb_u sb_v sb_link_err sb_bc sb_status} {} 600 20
+budget {} {sb_energy sb_u sb_v sb_link_err sb_bc sb_status} 450 20
+
+# Output events, combinational from the phase copies through the valid vote of aa_out
+budget {out_evt_valid out_evt_crossing out_evt_clusters} {out_evt_valid out_evt_crossing out_evt_clusters} \
+  850 40
+
+# Apply the groups to the ports of this unit, and stop on a port without a budget
+proc port_groups {ports} {
+  set groups [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+    dict lappend groups $name $port
+  }
+  return $groups
+}
+set unit_inputs [port_groups [all_inputs -no_clocks]]
+set unit_outputs [port_groups [all_outputs]]
+set budgeted [dict create]
+foreach group $budget_groups {
+  lassign $group outputs inputs latest earliest
+  foreach name $inputs {
+    if {[dict exists $unit_inputs $name]} {
+      set ports [dict get $unit_inputs $name]
+      set_input_delay -max $latest -clock core_clock $ports
+      set_input_delay -min $earliest -clock core_clock $ports
+      dict set budgeted $name 1
+    }
+  }
+  foreach name $outputs {
+    if {[dict exists $unit_outputs $name]} {
+      set ports [dict get $unit_outputs $name]
+      set_output_delay -max [expr {$clk_period - $latest}] -clock core_clock $ports
+      set_output_delay -min [expr {-$earliest}] -clock core_clock $ports
+      dict set budgeted $name 1
+    }
+  }
+}
+foreach name [concat [dict keys $unit_inputs] [dict keys $unit_outputs]] {
+  if {![dict exists $budgeted $name]} {
+    error "constraint: port $name has no budget"
+  }
+}

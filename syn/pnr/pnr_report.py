@@ -1,100 +1,138 @@
 #!/usr/bin/env python3
-# Placement and routing summary of one unit
+# Placement and routing table of the units
 
 import argparse
+import os
 import re
 import sys
 
 CORNERS = ("WC", "BC")
 VIOLATIONS = re.compile(r"^\[INFO DRT-\d+\]\s+Number of violations = (\d+)\.?$")
-NOT_RUN = (
-    "the other units and the full design",
-    "the gate-level top-level test of the routed netlist",
-    "the Icarus run from unknown state through reset",
-)
+COUNTS = ("signal_nets", "unrouted_nets", "cells", "flops")
+FIGURES = ("area", "utilization")
+COLUMNS = ("Unit", "Size used", "Cells", "Area (um2)", "Util.", "WC setup (ps)", "WC TNS (ps)",
+           "BC setup (ps)", "BC hold (ps)", "WC hold (ps)", "Unrouted", "DRC", "RTL", "Result")
 
 
-def fail(text):
-    print(f"pnr: FAIL {text}")
-    sys.exit(1)
+class UnitError(Exception):
+    pass
+
+
+def read_lines(path):
+    try:
+        with open(path) as handle:
+            return handle.read().splitlines()
+    except OSError as error:
+        raise UnitError(f"cannot read {path}: {error.strerror}")
 
 
 def parse_result(path):
     """Read the fixed-format file written after the final extraction."""
-    try:
-        lines = open(path).read().splitlines()
-    except OSError as error:
-        fail(f"cannot read {path}: {error}")
-    slacks = {}
-    counts = {}
-    for line in lines:
+    result = {}
+    for line in read_lines(path):
         fields = line.split()
-        if len(fields) == 3 and fields[0] in ("setup_slack", "hold_slack") and fields[1] in CORNERS:
+        if fields and fields[0] == "size" and len(fields) > 1:
+            result["size"] = " ".join(fields[1:])
+        elif len(fields) == 3 and fields[0] in ("setup_slack", "hold_slack", "setup_tns") \
+                and fields[1] in CORNERS:
             if fields[2] == "none":
-                fail(f"{path} has no {fields[0].split('_')[0]} path at corner {fields[1]}")
-            slacks[(fields[0], fields[1])] = float(fields[2])
-        elif len(fields) == 2 and fields[0] in ("signal_nets", "unrouted_nets", "instances", "flops") \
-                and fields[1].isdigit():
-            counts[fields[0]] = int(fields[1])
+                raise UnitError(f"no {fields[0].split('_')[0]} path at corner {fields[1]}")
+            try:
+                result[(fields[0], fields[1])] = float(fields[2])
+            except ValueError:
+                raise UnitError(f"unparsed line {line!r}")
+        elif len(fields) == 2 and fields[0] in COUNTS and fields[1].isdigit():
+            result[fields[0]] = int(fields[1])
+        elif len(fields) == 2 and fields[0] in FIGURES:
+            try:
+                result[fields[0]] = float(fields[1])
+            except ValueError:
+                raise UnitError(f"unparsed line {line!r}")
         else:
-            fail(f"unparsed line in {path}: {line!r}")
-    for check in ("setup_slack", "hold_slack"):
-        for corner in CORNERS:
-            if (check, corner) not in slacks:
-                fail(f"{path} gives no {check} at corner {corner}")
-    for key in ("signal_nets", "unrouted_nets", "instances", "flops"):
-        if key not in counts:
-            fail(f"{path} gives no {key}")
-    return slacks, counts
+            raise UnitError(f"unparsed line {line!r}")
+    keys = [(check, corner) for check in ("setup_slack", "hold_slack", "setup_tns") for corner in CORNERS]
+    for key in keys + list(COUNTS) + list(FIGURES) + ["size"]:
+        if key not in result:
+            name = " at ".join(key) if isinstance(key, tuple) else key
+            raise UnitError(f"result gives no {name}")
+    return result
 
 
 def route_violations(path):
     """Violation count of the last detailed routing iteration."""
-    try:
-        lines = open(path).read().splitlines()
-    except OSError as error:
-        fail(f"cannot read {path}: {error}")
-    found = [int(match.group(1)) for match in map(VIOLATIONS.match, lines) if match]
+    found = [int(match.group(1)) for match in map(VIOLATIONS.match, read_lines(path)) if match]
     if not found:
-        fail(f"{path} gives no violation count")
+        raise UnitError("route log gives no violation count")
     return found[-1]
+
+
+def judge(work, unit):
+    """Return the table row of one unit and the reasons it fails."""
+    logs = os.path.join(work, "logs", "asap7", unit, "base")
+    result_path = os.path.join(work, f"{unit}_pnr.txt")
+    route_log = os.path.join(logs, "5_2_route.log")
+    final_log = os.path.join(logs, "6_report.log")
+    row = [unit] + ["-"] * (len(COLUMNS) - 2) + ["FAIL"]
+    try:
+        row[12] = read_lines(os.path.join(work, f"{unit}_commit.txt"))[0]
+    except (UnitError, IndexError):
+        pass
+    try:
+        if not os.path.exists(final_log):
+            raise UnitError("the flow did not reach its final report")
+        result = parse_result(result_path)
+        if os.path.getmtime(result_path) < os.path.getmtime(route_log):
+            raise UnitError("the result is older than the routing")
+        violations = route_violations(route_log)
+    except (UnitError, OSError) as error:
+        return row, [str(error)]
+
+    row[1:12] = [
+        result["size"], f"{result['cells']:,}", f"{result['area']:,.0f}", f"{result['utilization']:.0f}%",
+        f"{result[('setup_slack', 'WC')]:+.1f}", f"{result[('setup_tns', 'WC')]:.1f}",
+        f"{result[('setup_slack', 'BC')]:+.1f}", f"{result[('hold_slack', 'BC')]:+.1f}",
+        f"{result[('hold_slack', 'WC')]:+.1f}", str(result["unrouted_nets"]), str(violations)]
+    errors = []
+    if result["unrouted_nets"]:
+        errors.append(f"{result['unrouted_nets']} nets are not routed")
+    if violations:
+        errors.append(f"{violations} router DRC violations")
+    for check in ("setup_slack", "hold_slack"):
+        for corner in CORNERS:
+            if result[(check, corner)] < 0:
+                errors.append(f"negative {check.split('_')[0]} slack {result[(check, corner)]:.1f} ps "
+                              f"at corner {corner}")
+    row[13] = "FAIL" if errors else "pass"
+    return row, errors
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True)
-    parser.add_argument("--result", required=True)
-    parser.add_argument("--route-log", required=True)
-    parser.add_argument("--drc", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    # Size and routing
-    slacks, counts = parse_result(args.result)
-    violations = route_violations(args.route_log)
-    print(f"pnr: {args.unit} placed and routed, {counts['instances']} instances with fill and tap cells, "
-          f"{counts['flops']} flops")
-    print(f"pnr: {counts['signal_nets']} signal nets, {counts['unrouted_nets']} without a routed wire")
-    print(f"pnr: {violations} router DRC violations after the last iteration (list in {args.drc})")
-
-    # Slacks at both corners with extracted parasitics and a propagated clock
-    for corner in CORNERS:
-        print(f"pnr: corner {corner} setup slack {slacks[('setup_slack', corner)]:.1f} ps, "
-              f"hold slack {slacks[('hold_slack', corner)]:.1f} ps")
-    for item in NOT_RUN:
-        print(f"pnr: not run: {item}")
+    # Judge every unit, then print one table
+    rows = []
+    failures = []
+    for unit in args.units:
+        print(f"pnr: reading the results of {unit}")
+        row, errors = judge(args.work, unit)
+        rows.append(row)
+        failures += [f"{unit}: {error}" for error in errors]
+    widths = [max(len(str(row[i])) for row in rows + [list(COLUMNS)]) for i in range(len(COLUMNS))]
+    print()
+    for row in [list(COLUMNS), ["-" * width for width in widths]] + rows:
+        print("| " + " | ".join(str(cell).ljust(width) for cell, width in zip(row, widths)) + " |")
+    print()
 
     # Judge against the sign-off rules
-    errors = []
-    if counts["unrouted_nets"]:
-        errors.append(f"{counts['unrouted_nets']} nets are not routed")
-    if violations:
-        errors.append(f"{violations} router DRC violations")
-    for (check, corner), slack in sorted(slacks.items()):
-        if slack < 0:
-            errors.append(f"negative {check.split('_')[0]} slack {slack:.1f} ps at corner {corner}")
-    if errors:
-        fail(", ".join(errors))
-    print(f"pnr: {args.unit} routed without DRC violations and meets setup and hold at both corners")
+    for failure in failures:
+        print(f"pnr: FAIL {failure}")
+    passed = sum(row[-1] == "pass" for row in rows)
+    print(f"pnr: {passed} of {len(rows)} units routed without DRC violations and met setup and hold "
+          f"at both corners")
+    sys.exit(1 if failures else 0)
 
 
 if __name__ == "__main__":
