@@ -77,13 +77,19 @@
 `define AA_RING_0           2'd1
 `define AA_RING_1           2'd2
 `define AA_RING_2           2'd3
+`ifndef AA_RINGS_W
 `define AA_RINGS_W          96
+`endif
+`ifndef AA_NBR_W
 `define AA_NBR_W            2304
+`endif
 `define AA_COORD_W          3
 `define AA_CENTROID_W       6
 
 // Features
+`ifndef AA_NUM_FEAT
 `define AA_NUM_FEAT         24
+`endif
 `define AA_RAW_FEAT_W       16
 `define AA_ACT_W            10
 `define AA_FEATS_W          240
@@ -100,20 +106,40 @@
 `define AA_ACC_W            24
 `define AA_BIAS_W           16
 `define AA_MULT_W           12
+`ifndef AA_L1_N
 `define AA_L1_N             32
+`endif
+`ifndef AA_L1_IN
 `define AA_L1_IN            24
+`endif
 `define AA_L1_LANES         6
+`ifndef AA_L2_N
 `define AA_L2_N             16
+`endif
+`ifndef AA_L2_IN
 `define AA_L2_IN            32
+`endif
 `define AA_L2_LANES         8
 `define AA_HEAD_N           2
+`ifndef AA_HEAD_IN
 `define AA_HEAD_IN          16
+`endif
 `define AA_BEATS            4
+`ifndef AA_L1W_W
 `define AA_L1W_W            6144
+`endif
+`ifndef AA_L2W_W
 `define AA_L2W_W            4096
+`endif
+`ifndef AA_HW_W
 `define AA_HW_W             256
+`endif
+`ifndef AA_L1_ACTS_W
 `define AA_L1_ACTS_W        320
+`endif
+`ifndef AA_L2_ACTS_W
 `define AA_L2_ACTS_W        160
+`endif
 `define AA_CORR_W           16
 `define AA_CORR_FRAC        15
 `define AA_QUAL_W           10

@@ -5,10 +5,11 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
-# Read every source of the default build and let the front end keep the unit and what it instantiates
+# Read the shared blocks and the sources of the unit only, because the front end checks every
+# module it reads, and a reduced size is legal only for the unit it is meant for
 AA_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 AA_LIST    := $(shell cd $(AA_ROOT) && awk 'function rd(f,  l){while((getline l < f)>0){if(l ~ /^-f /){rd(substr(l,4))}else{print l}}} BEGIN{rd("rtl/aa_top.f")}')
-AA_FILES   := $(filter-out rtl/aa_top.v,$(filter %.v,$(AA_LIST)))
+AA_FILES   := $(filter rtl/common/% rtl/$(patsubst aa_%,%,$(PNR_UNIT))/%,$(filter %.v,$(AA_LIST)))
 AA_INCDIRS := $(patsubst +incdir+%,%,$(filter +incdir+%,$(AA_LIST)))
 
 export VERILOG_FILES        = $(addprefix $(AA_ROOT)/,$(AA_FILES))
@@ -17,6 +18,8 @@ export SDC_FILE             = $(AA_ROOT)/syn/pnr/constraint.sdc
 
 # Reduced sizes of the units past 40,000 cells, given as defines of the shared headers
 PNR_SIZE_aa_cal  = AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288
+PNR_SIZE_aa_l1   = AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40
+PNR_SIZE_aa_l23  = AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=32
 export PNR_SIZE        = $(if $(PNR_SIZE_$(PNR_UNIT)),$(PNR_SIZE_$(PNR_UNIT)),whole)
 export VERILOG_DEFINES = $(addprefix -D ,$(PNR_SIZE_$(PNR_UNIT)))
 
