@@ -32,7 +32,7 @@ budget {phase_copy locked_copy late_slot_copy} {phase_copy locked_copy late_slot
 
 # Crossing state and commands, voted in aa_ctl
 budget {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} \
-  {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} 650 40
+  {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} 750 40
 
 # Link configuration, voted register file fields of aa_ctl
 budget {cfg_link_delay cfg_link_mask cfg_tp_enable cfg_tp_links cfg_tp_cells} \
