@@ -30,9 +30,12 @@ budget {phase} {phase} 550 40
 # Phase, lock and late-slot copies, each a register of aa_ctl
 budget {phase_copy locked_copy late_slot_copy} {phase_copy locked_copy late_slot_copy} 450 20
 
-# Crossing state and commands, voted in aa_ctl
-budget {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} \
-  {fill_done xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} 750 40
+# Fill flag, voted in aa_ctl
+budget {fill_done} {fill_done} 650 40
+
+# Crossing state and commands, voted in aa_ctl, where the bunch count needs the most
+budget {xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} \
+  {xs_bc xs_bc_synced xs_cmd_bc0 xs_cmd_resync xs_cmd_link_reset xs_cmd_swap} 750 40
 
 # Link configuration, voted register file fields of aa_ctl
 budget {cfg_link_delay cfg_link_mask cfg_tp_enable cfg_tp_links cfg_tp_cells} \
