@@ -32,6 +32,12 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export ABC_AREA           = 1
 
+# Set the hierarchy options here, because the top Makefile also reads syn/config.mk and exports
+# the keep list of the full design, which names modules that a unit does not have
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+export SYNTH_KEEP_MODULES      =
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
