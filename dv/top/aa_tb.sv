@@ -74,6 +74,7 @@ module aa_tb;
   `include "aa_tb_tests.svh"
   `include "aa_tb_cover.svh"
   `include "aa_tb_glitch.svh"
+  `include "aa_tb_tests_swap.svh"
 
   // Report an error, printing the first few in full
   string first_error_note;

@@ -1147,7 +1147,7 @@ function automatic bit known_test(string name);
     "cover_control",
     "upset_flops",
     "relock_bank": return 1'b1;
-    default: return known_glitch_test(name);
+    default: return known_glitch_test(name) || known_swap_test(name);
   endcase
 endfunction
 

@@ -196,3 +196,15 @@ extern "C" int aa_tb_error_count() { return Verilated::threadContextp()->errorCo
 
 // Keep running past failed assertions, so that each one is charged to its upset
 extern "C" void aa_tb_error_limit(int limit) { Verilated::threadContextp()->errorLimit(limit); }
+
+// Read the low 32 bits of one element, for checks that watch a control register
+extern "C" int aa_tb_upset_value(int index, int element) {
+  if (index < 0 || index >= static_cast<int>(targets.size())) return 0;
+  const Target& target = targets[index];
+  if (element < 0 || element >= target.depth) return 0;
+  const unsigned char* bytes = static_cast<const unsigned char*>(target.data) + element * target.element_bytes;
+  unsigned value = 0;
+  for (int byte = 0; byte < 4 && byte < target.element_bytes; byte++) value |= static_cast<unsigned>(bytes[byte]) << (8 * byte);
+  if (target.bits < 32) value &= (1u << target.bits) - 1u;
+  return static_cast<int>(value);
+}

@@ -1,0 +1,455 @@
+// Bank swap scoreboard and tests
+
+localparam int STATUS_ACTIVE_BANK = 3;
+localparam int STATUS_ARMED = 4;
+localparam int STATUS_WRITE_BLOCKED = 5;
+localparam int STATUS_WRITE_REFUSED = 6;
+
+// A swap the model executed, waiting for the design's bank change and event
+typedef struct {
+  longint strobe;
+  longint index;
+  bit bank;
+  int toggles;
+  int events;
+  int counts;
+} swap_open_t;
+
+swap_open_t swap_open[$];
+longint swap_count_due[longint];
+
+// Tallies of the swap check
+longint swap_commands;
+longint swap_executed;
+longint swap_unarmed;
+longint swap_closed;
+longint swap_toggles;
+longint swap_events;
+longint swap_reset_events;
+longint swap_header_checked;
+longint swap_header_changes;
+longint swap_faults;
+longint swap_last_strobe = -1;
+longint swap_counts;
+longint swap_count_clears;
+int swap_count_latency;
+
+// The three copies of CNT_SWAP, as the upset scan names them
+import "DPI-C" function int aa_tb_upset_value(input int index, input int element);
+int swap_counter_copy[3] = '{-1, -1, -1};
+int swap_counter_value;
+bit swap_counter_ready;
+
+// State carried from cycle to cycle
+bit swap_model_bank;
+bit swap_design_bank;
+longint swap_taken_seen;
+bit swap_header_known;
+bit swap_header_bank;
+longint swap_header_count;
+
+// Self-test mode: faults are counted instead of failing the run
+bit swap_expect_faults;
+
+function automatic void swap_fault(string msg);
+  swap_faults++;
+  if (swap_expect_faults) $display("[%0d] swap check caught: %s", cyc, msg);
+  else tb_error($sformatf("swap check: %s", msg));
+endfunction
+
+// Forget everything in flight and restart from bank A
+function automatic void swap_check_reset();
+  swap_open.delete();
+  swap_count_due.delete();
+  swap_model_bank = 1'b0;
+  swap_design_bank = 1'b0;
+  swap_counter_value = 0;
+  swap_taken_seen = crossings_sent;
+  swap_header_known = 1'b0;
+endfunction
+
+// Record the swap the model made, if any, for a crossing taken in this cycle
+function automatic void swap_model_step();
+  int status;
+  bit model_bank;
+  bit command;
+  if (crossings_sent == swap_taken_seen) return;
+  swap_taken_seen = crossings_sent;
+  status = aa_model_i2c_read(model, `AA_ADDR_STATUS);
+  model_bank = status[STATUS_ACTIVE_BANK];
+  command = s_strobe && fcmd_valid(s_fcmd) && s_fcmd[`AA_FCMD_BANK_SWAP];
+  if (command) swap_commands++;
+  if (model_bank != swap_model_bank) begin
+    swap_open_t entry;
+    if (!command) swap_fault($sformatf("model changed bank in crossing %0d without a swap command", crossing_index));
+    entry.strobe = cyc;
+    entry.index = crossing_index;
+    entry.bank = model_bank;
+    entry.toggles = 0;
+    entry.events = 0;
+    entry.counts = 0;
+    swap_open.push_back(entry);
+    swap_executed++;
+    swap_last_strobe = cyc;
+    swap_model_bank = model_bank;
+  end else if (command) begin
+    swap_unarmed++;
+  end
+  swap_count_due[cyc+LATENCY] = swap_executed;
+endfunction
+
+// Find the copies of CNT_SWAP among the scanned control flops
+function automatic void swap_counter_find();
+  string file = "build/top/scan/upset_targets.txt";
+  int count;
+  void'($value$plusargs("upset_targets=%s", file));
+  count = aa_tb_upset_load(file, "dut");
+  for (int index = 0; index < count; index++) begin
+    for (int copy = 0; copy < 3; copy++) begin
+      if (aa_tb_upset_path(index) == $sformatf("u_ctl.u_counters.g_counter[%0d].u_count.u_copy%0d.value_reg",
+                                               `AA_CNT_SWAP, copy)) begin
+        swap_counter_copy[copy] = index;
+      end
+    end
+  end
+  if (count < 0 || swap_counter_copy[0] < 0 || swap_counter_copy[1] < 0 || swap_counter_copy[2] < 0) begin
+    tb_error($sformatf("swap check: no three copies of CNT_SWAP in the upset scan %s", file));
+  end
+  swap_counter_ready = 1'b1;
+endfunction
+
+// CNT_SWAP as the vote of its three copies
+function automatic int swap_counter_read();
+  int a = aa_tb_upset_value(swap_counter_copy[0], 0);
+  int b = aa_tb_upset_value(swap_counter_copy[1], 0);
+  int c = aa_tb_upset_value(swap_counter_copy[2], 0);
+  return (a & b) | (b & c) | (a & c);
+endfunction
+
+// Match a bank change (0), a swap event (1) or a count (2) of the design with an open swap
+function automatic int swap_match(int what);
+  foreach (swap_open[k]) begin
+    longint age = cyc - swap_open[k].strobe;
+    if (age < 1 || age > XC) continue;
+    if (what == 0 && swap_open[k].toggles == 0) return k;
+    if (what == 1 && swap_open[k].events == 0) return k;
+    if (what == 2 && swap_open[k].counts == 0) return k;
+  end
+  return -1;
+endfunction
+
+// Compare the design's active bank and swap event with the model's swaps
+function automatic void swap_design_step(bit design_bank, bit design_event, int design_count);
+  int slot;
+  if (design_bank != swap_design_bank) begin
+    swap_toggles++;
+    slot = swap_match(0);
+    if (slot < 0) begin
+      swap_fault($sformatf("active bank changed to %0b with no armed swap in the crossing before", design_bank));
+    end else begin
+      swap_open[slot].toggles++;
+      if (design_bank != swap_open[slot].bank) begin
+        swap_fault($sformatf("swap of crossing %0d made bank %0b active, model bank %0b", swap_open[slot].index,
+                             design_bank, swap_open[slot].bank));
+      end
+    end
+    swap_design_bank = design_bank;
+  end
+  if (design_event) begin
+    swap_events++;
+    slot = swap_match(1);
+    if (slot < 0) swap_fault("swap event with no armed swap in the crossing before");
+    else swap_open[slot].events++;
+  end
+
+  // CNT_SWAP counts one per executed swap, or is cleared
+  if (design_count == 0 && swap_counter_value != 0) begin
+    swap_count_clears++;
+  end else if (design_count == swap_counter_value + 1 || (design_count == 16'hFFFF && swap_counter_value == 16'hFFFF)) begin
+    if (design_count != swap_counter_value) begin
+      swap_counts++;
+      slot = swap_match(2);
+      if (slot < 0) begin
+        swap_fault($sformatf("CNT_SWAP counted to %0d with no armed swap in the crossing before", design_count));
+      end else begin
+        swap_open[slot].counts++;
+        if (cyc - swap_open[slot].strobe > swap_count_latency) swap_count_latency = int'(cyc - swap_open[slot].strobe);
+      end
+    end
+  end else if (design_count != swap_counter_value) begin
+    swap_fault($sformatf("CNT_SWAP went from %0d to %0d in one cycle", swap_counter_value, design_count));
+  end
+  swap_counter_value = design_count;
+
+  // Close the swaps whose crossing has ended
+  while (swap_open.size() > 0 && cyc - swap_open[0].strobe > XC) begin
+    swap_open_t entry = swap_open.pop_front();
+    if (entry.toggles != 1 || entry.events != 1 || entry.counts != 1) begin
+      swap_fault($sformatf("swap of crossing %0d (strobe at cycle %0d): %0d bank changes, %0d swap events and %0d counts, expected one each",
+                           entry.index, entry.strobe, entry.toggles, entry.events, entry.counts));
+    end else begin
+      swap_closed++;
+    end
+  end
+  if (swap_open.size() == 0 && design_bank != swap_model_bank) begin
+    swap_fault($sformatf("active bank %0b, model bank %0b", design_bank, swap_model_bank));
+    swap_design_bank = swap_model_bank;
+  end
+endfunction
+
+// The header bank bit of consecutive sent crossings changes exactly when the
+// model swapped an odd number of times between them
+function automatic void swap_header_step();
+  longint due;
+  if (m_valid === 1'b1 && swap_count_due.exists(cyc) && expected_words.exists(cyc) &&
+      expected_words[cyc][`AA_HDR_VALID]) begin
+    longint count = swap_count_due[cyc];
+    bit bank = m_data[`AA_HDR_BANK];
+    if (swap_header_known) begin
+      bit expect_change = ((count - swap_header_count) % 2) != 0;
+      bit seen_change = (bank != swap_header_bank);
+      if (count != swap_header_count) swap_header_checked++;
+      if (seen_change) swap_header_changes++;
+      if (seen_change != expect_change) begin
+        swap_fault($sformatf("header bank went from %0b to %0b across %0d model swaps", swap_header_bank, bank,
+                             count - swap_header_count));
+      end
+    end
+    swap_header_known = 1'b1;
+    swap_header_bank = bank;
+    swap_header_count = count;
+  end
+  while (swap_count_due.first(due) && due <= cyc) swap_count_due.delete(due);
+endfunction
+
+// Look after the stimulus of a cycle and before the scoreboard takes its slot
+initial begin
+  swap_check_reset();
+
+  // Count the power-up value too, which a cover point samples at the first edge
+  #1;
+  if (dut.u_ctl.wts_swapped === 1'b1) swap_reset_events++;
+  forever begin
+    @(posedge clk);
+    #2;
+    if (rst || cyc <= reset_fall + 1) begin
+      if (dut.u_ctl.wts_swapped === 1'b1) swap_reset_events++;
+      swap_check_reset();
+    end else begin
+      if (!swap_counter_ready) begin
+        swap_counter_find();
+        swap_counter_value = swap_counter_read();
+      end
+      swap_model_step();
+      swap_design_step(dut.u_wts.u_swap.active_bank, dut.u_ctl.wts_swapped === 1'b1, swap_counter_read());
+      swap_header_step();
+    end
+  end
+end
+
+final begin
+  $display("swap check: %0d swap commands, %0d armed swaps executed by the model, %0d unarmed", swap_commands,
+           swap_executed, swap_unarmed);
+  $display("swap check: %0d swaps with exactly one bank change, one swap event and one count, %0d bank changes, %0d events, %0d counts (latest %0d cycles after the strobe), %0d clears, %0d event cycles from power-up to the end of reset",
+           swap_closed, swap_toggles, swap_events, swap_counts, swap_count_latency, swap_count_clears, swap_reset_events);
+  $display("swap check: %0d sent headers across a swap compared, %0d header bank changes, %0d faults",
+           swap_header_checked, swap_header_changes, swap_faults);
+end
+
+// Timed bank writes against the blocked window
+
+// Cycles from the call of a one-byte i2c_write to the SCL rise of the data
+// byte's eighth bit: the START, then three whole bytes of nine bits and seven
+// more bits, each bit two half periods after a half period of setup
+localparam longint WINDOW_RISE = I2C_HALF * (2 + 2 * (3 * 9 + 7));
+localparam int WINDOW_LAST = XC * `AA_BLOCK_CROSSINGS;
+localparam int WINDOW_WEIGHT = 40;
+
+bit window_bank;
+int window_refused;
+bit [7:0] window_expect[int];
+
+// Wait for the given cycle, just after its edge
+task automatic wait_cycle(longint target);
+  while (cyc < target) begin
+    @(posedge clk);
+    #2;
+  end
+endtask
+
+// Arm a swap, send it with a crossing strobe and time a one-byte write to the
+// bank that the swap makes inactive, so that the byte is judged the given
+// number of cycles after that strobe. The judging cycle is the testbench's
+// commit cycle, 40 cycles after the first edge with SCL high for the eighth
+// bit. The byte must be refused while the swap is armed and in cycles 1 to
+// 140 after its strobe, and taken from cycle 141 on.
+task automatic window_case(int judged, int weight);
+  bit [7:0] data[$];
+  bit old_bank = window_bank;
+  int addr = (old_bank ? int'(`AA_BANK_B_BASE) : int'(`AA_BANK_A_BASE)) + int'(`AA_OFS_L1W) + weight;
+  bit [7:0] old_value = 8'(aa_model_i2c_read(model, addr));
+  bit [7:0] new_value = old_value ^ 8'h5A;
+  bit taken = judged > WINDOW_LAST;
+  bit acknowledged;
+  longint strobe;
+  longint start;
+  longint refused_before;
+
+  // Arm, and clear the sticky status in the same transaction
+  data = '{8'h01, 8'h00, 8'h02};
+  i2c_write(`AA_ADDR_CTRL, data);
+
+  // Choose the swap strobe on the grid so that the write starts from now on
+  strobe = cyc + WINDOW_RISE + `AA_I2C_COMMIT - judged + 2 * XC;
+  strobe = strobe - (strobe - grid_origin) % XC;
+  start = strobe + judged - `AA_I2C_COMMIT - WINDOW_RISE;
+  $display("[%0d] write to %04h judged in cycle %0d after the swap strobe at cycle %0d, expected %s", cyc, addr,
+           judged, strobe, taken ? "taken" : "refused");
+  fork
+    begin
+      wait_cycle(start);
+      refused_before = i2c_refused;
+      i2c_write_byte(addr, new_value);
+      acknowledged = (i2c_refused == refused_before);
+    end
+    begin
+      wait_cycle(strobe - XC / 2);
+      queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+    end
+  join
+  window_bank = ~old_bank;
+  if (!taken) window_refused++;
+  window_expect[addr] = taken ? new_value : old_value;
+
+  // Check that the plan held, then the acknowledge
+  if (swap_last_strobe != strobe) begin
+    tb_error($sformatf("swap executed at the strobe of cycle %0d, planned %0d", swap_last_strobe, strobe));
+  end
+  if (i2c_last_commit != strobe + judged) begin
+    tb_error($sformatf("write judged in cycle %0d after the strobe, planned %0d", i2c_last_commit - strobe, judged));
+  end
+  if (acknowledged != taken) begin
+    tb_error($sformatf("byte judged in cycle %0d after the swap was %s", judged,
+                       acknowledged ? "acknowledged" : "not acknowledged"));
+  end
+  $display("[%0d] byte judged in cycle %0d after the swap: %s", cyc, judged,
+           acknowledged ? "acknowledged" : "refused");
+endtask
+
+// Check STATUS, CNT_REFUSED and the written byte
+task automatic window_results(int addr);
+  bit [7:0] data[$];
+  int value;
+  i2c_read(`AA_ADDR_STATUS, 1, data);
+  $display("[%0d] STATUS %02h", cyc, (data.size() > 0) ? data[0] : 8'hxx);
+  if (data.size() != 1 || data[0][STATUS_WRITE_REFUSED] != (window_refused > 0) || data[0][STATUS_ARMED] ||
+      data[0][STATUS_WRITE_BLOCKED] || data[0][STATUS_ACTIVE_BANK] != window_bank) begin
+    tb_error($sformatf("STATUS %02h, expected WRITE_REFUSED %0b, not armed or blocked, bank %0b",
+                       (data.size() > 0) ? data[0] : 8'hxx, window_refused > 0, window_bank));
+  end
+  read_counter(`AA_CNT_REFUSED, value);
+  $display("[%0d] CNT_REFUSED %0d, expected %0d", cyc, value, window_refused);
+  if (value != window_refused) tb_error($sformatf("CNT_REFUSED %0d, expected %0d", value, window_refused));
+  i2c_read(addr, 1, data);
+  $display("[%0d] %04h reads %02h, expected %02h", cyc, addr, (data.size() > 0) ? data[0] : 8'hxx,
+           window_expect[addr]);
+  if (data.size() != 1 || data[0] !== window_expect[addr]) begin
+    tb_error($sformatf("%04h reads %02h, expected %02h", addr, (data.size() > 0) ? data[0] : 8'hxx,
+                       window_expect[addr]));
+  end
+endtask
+
+// One armed swap with a bank write judged in the given cycle after its strobe
+task automatic swap_window_test(int judged);
+  int addr;
+  payload_mode = PAY_SHOWER;
+  reader_check = 1;
+  preload_banks("random_s1", "random_s2");
+  wait_locked();
+  window_bank = 1'b0;
+  run_crossings(12);
+  addr = int'(`AA_BANK_A_BASE) + int'(`AA_OFS_L1W) + WINDOW_WEIGHT;
+  window_case(judged, WINDOW_WEIGHT);
+  window_results(addr);
+  run_crossings(12);
+endtask
+
+// First, middle and last cycle of the window, and the first cycle after it
+task automatic test_swap_window_first();
+  swap_window_test(1);
+endtask
+
+task automatic test_swap_window_middle();
+  swap_window_test(WINDOW_LAST / 2);
+endtask
+
+task automatic test_swap_window_last();
+  swap_window_test(WINDOW_LAST);
+endtask
+
+task automatic test_swap_window_after();
+  swap_window_test(WINDOW_LAST + 1);
+endtask
+
+`AA_TB_TEST(swap_window_first, 1000000)
+`AA_TB_TEST(swap_window_middle, 1000000)
+`AA_TB_TEST(swap_window_last, 1000000)
+`AA_TB_TEST(swap_window_after, 1000000)
+
+// Faults planted on the design's swap event, each of which the swap check must report
+longint planted_faults;
+
+task automatic expect_caught(string what);
+  run_crossings(2);
+  if (swap_faults == planted_faults) tb_error($sformatf("swap check did not report a %s", what));
+  $display("[%0d] %s: %0d faults reported", cyc, what, swap_faults - planted_faults);
+  planted_faults = swap_faults;
+endtask
+
+task automatic test_swap_check_faults();
+  longint strobe;
+  payload_mode = PAY_SHOWER;
+  swap_expect_faults = 1;
+  planted_faults = 0;
+  wait_locked();
+  run_crossings(12);
+
+  // A second swap event in the crossing of an armed swap
+  i2c_write_byte(`AA_ADDR_CTRL, 1);
+  strobe = swap_last_strobe;
+  queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+  wait (swap_last_strobe != strobe);
+  wait_cycle(swap_last_strobe + 9);
+  force dut.u_ctl.wts_swapped = 1'b1;
+  wait_cycle(cyc + 1);
+  release dut.u_ctl.wts_swapped;
+  expect_caught("doubled swap event");
+
+  // A swap event without a swap
+  wait_cycle(cyc + 5);
+  force dut.u_ctl.wts_swapped = 1'b1;
+  wait_cycle(cyc + 1);
+  release dut.u_ctl.wts_swapped;
+  expect_caught("swap event without a swap");
+
+  // An armed swap whose event is lost
+  i2c_write_byte(`AA_ADDR_CTRL, 1);
+  strobe = swap_last_strobe;
+  queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+  wait (swap_last_strobe != strobe);
+  force dut.u_ctl.wts_swapped = 1'b0;
+  wait_cycle(swap_last_strobe + XC);
+  release dut.u_ctl.wts_swapped;
+  expect_caught("lost swap event");
+  swap_expect_faults = 0;
+  run_crossings(12);
+endtask
+
+`AA_TB_TEST(swap_check_faults, 2000000)
+
+function automatic bit known_swap_test(string name);
+  case (name)
+    "swap_window_first", "swap_window_middle", "swap_window_last", "swap_window_after", "swap_check_faults": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
