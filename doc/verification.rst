@@ -34,6 +34,8 @@ bank loader         weight sets from ``dv/tests/cases`` over I2C, or through
                     the store's backdoor with the model told of every byte
 scoreboard          ``m_valid`` timing, the zero fill slots, every word of
                     every crossing exactly 140 cycles after its strobe
+swap check          every armed swap of the model against the design's active
+                    bank, swap event, ``CNT_SWAP`` and header bank bit
 injectors           register-copy upsets, reset synchronizer upsets and
                     output-path glitches, all by hierarchical force
 ==================  ===========================================================
@@ -44,6 +46,18 @@ byte's eighth bit. A write that commits at or before cycle 0 of a crossing is
 handed to the model before that crossing. The model decides every
 acknowledge, and the controller compares it with the one it sees. Every byte
 read is compared with the model at the moment its transfer starts.
+
+The swap check runs in every top-level test. For every crossing that the
+model takes, it notes whether the model executed an armed swap. The design's
+active bank (``active_bank`` of aa_wts_swap) must then change to the model's
+bank exactly once in the fourteen cycles after that crossing's strobe, the
+swap event into aa_ctl (``wts_swapped``) must be high in exactly one of them,
+and ``CNT_SWAP``, read as the vote of its three copies through the upset
+scan, must count exactly once in them. A bank change, an event or a count
+outside such a window fails, and so does a ``CNT_SWAP`` step other than one
+up or a clear. Between two consecutive sent crossings the header bank bit
+must change exactly when the model swapped an odd number of times between
+them. The tallies are printed at the end of each run as ``swap check`` lines.
 
 A link with delay *d* presents the payload of crossing *n* + *d* at the strobe
 of crossing *n*, with the header of that crossing, so that every link carries
@@ -131,11 +145,22 @@ upset               on the ``m_valid`` term of one copy across the edge that    
                     ends the phase, with each bit of the other copy's phase,
                     lock and late-slot copies flipped in that cycle or the
                     next, the port compared 2 ps before every edge
-top_campaign_valid  in every crossing one glitch on the ``m_valid`` term or     no ``m_valid`` outside the output
-                    the output enable of one copy and, in the same or the      slot, no corrupted word
-                    next cycle, one upset of a control flop of another copy
-                    under aa_out, the phase unit or the reset synchronizers,
-                    2,000 crossings
+top_campaign_valid  in every crossing one glitch on one point of the output     no ``m_valid`` outside the output
+                    path of one copy (packing logic, packed words, staging      slot, no corrupted word, every
+                    and output copies at any edge and at their load edge,       glitch point paired with an upset
+                    staging and output enables, ``m_valid`` term, copy reset)   of another copy
+                    and, in the same or the next cycle, one upset of a
+                    control flop of another copy under aa_out, the phase
+                    unit or the reset synchronizers, every point, phase and
+                    offset taken in turn, 2,000 crossings
+top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in the first,
+first, _middle,     makes inactive, timed so that the byte is judged in cycle   a middle and the last cycle of
+_last               1, 70 or 140 after the swap strobe, then ``STATUS``,        the blocked window
+                    ``CNT_REFUSED`` and the byte read back
+top_swap_window\_   the same with the byte judged in cycle 141                  bank write taken in the first
+after                                                                           cycle after the window
+top_swap_check\_    a doubled, a spurious and a lost swap event forced on the   the swap check reports each
+faults              event wire into aa_ctl                                      planted fault
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -546,11 +571,18 @@ The following points are known weak:
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
   results given in the README,
-* no top-level test aims an I2C bank write at the blocked window after a swap.
-  The window lasts ten crossings (140 cycles) and one byte takes about 1,800
-  cycles on the bus, so a write started after the swap, as in ``top_swaps``,
-  commits after the window and is accepted. The refusal inside the window is
-  checked by the aa_wts bench, and the campaign can reach it only by chance.
+* the blocked window after a swap is aimed at by ``top_swap_window_first``,
+  ``top_swap_window_middle``, ``top_swap_window_last`` and
+  ``top_swap_window_after``, whose one-byte writes are judged in cycles 1, 70,
+  140 and 141 after the swap strobe. The testbench judges a bank byte in its
+  commit cycle, 40 cycles after the first edge with SCL high for its eighth
+  bit, ahead of a crossing that starts in the same cycle, so it takes cycles 1
+  to 140 as the window. The specification says that a bank byte is judged and
+  commits one cycle later than a control byte and that the window ends at the
+  start of crossing *n* + 10, but not in which cycle the byte is judged or
+  whether a byte judged in cycle 140, the first cycle of crossing *n* + 10, is
+  still inside. The design takes that byte, so ``top_swap_window_last`` fails
+  and is listed in ``dv/known_failing.txt``.
 
 Formal proofs
 -------------

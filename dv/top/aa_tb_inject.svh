@@ -30,10 +30,12 @@ int upset_targets;
 longint upset_last_cycle;
 string upset_last_path;
 
-// Paired faults on the m_valid path. Every crossing glitches one m_valid term
-// or output enable of copy a and upsets one control flop outside copy a that
-// can reach m_valid or the output registers, in the glitch cycle or the next.
-localparam int PAIR_GLITCHES[2] = '{GLITCH_VALID, GLITCH_WORD_ENABLE};
+// Paired faults on the output path. Every crossing glitches one point of the
+// output path and upsets one control flop of another copy that can reach
+// m_valid or the output registers, in the glitch cycle or the next. The pairs
+// come from a list of every legal glitch point, cycle and offset, taken in a
+// new shuffled order each round, so a short run still fills every bin.
+localparam int PAIR_KINDS = 10;
 bit valid_pairs;
 int pair_targets[$];
 int pair_copy[];
@@ -45,6 +47,10 @@ int pair_element;
 int pair_bit;
 bit pair_carry;
 longint pair_bins[int];
+longint pairs_by_kind[int];
+int pair_order[$];
+int pair_rounds;
+int pair_last_upset = -XC;
 
 // m_valid faults seen by watch_valid while valid_watch_run is set
 longint valid_faults;
@@ -338,26 +344,81 @@ function automatic void valid_pairs_load();
   end
 endfunction
 
-// Draw the pair of the coming crossing and return its glitch cycle. Both
-// glitch points hold their net wrong through the edge that ends that cycle.
-// An upset carried past phase 13 lands in the next crossing, which then keeps
-// its own pair out of its first two cycles.
+// Cycles at which a glitch point can act. A load glitch acts at its copy's
+// own load edge, and the copy of a staging load is part of its bin.
+function automatic bit pair_bin_legal(int kind, int cycle, int copy);
+  if (kind == GLITCH_STAGE_LOAD) return cycle == (`AA_T_STAGE0 + copy) % XC;
+  if (kind == GLITCH_WORD_LOAD) return cycle == `AA_T_OUTREG % XC;
+  return 1'b1;
+endfunction
+
+// Every legal bin once, in a new order
+function automatic void pair_refill();
+  for (int kind = 0; kind < PAIR_KINDS; kind++) begin
+    for (int cycle = 0; cycle < XC; cycle++) begin
+      for (int offset = 0; offset < 2; offset++) begin
+        for (int copy = 0; copy < 3; copy++) begin
+          if (kind != GLITCH_STAGE_LOAD && copy > 0) continue;
+          if (pair_bin_legal(kind, cycle, copy)) pair_order.push_back((pair_bin(kind, cycle, offset) << 2) | copy);
+        end
+      end
+    end
+  end
+  pair_order.shuffle();
+  pair_rounds++;
+endfunction
+
+// Copy that a glitch spoils. The packing logic and the packed words are
+// shared, and only the staging copy that loads at the glitched edge takes
+// them, so away from the staging edges the copy is drawn.
+function automatic int pair_glitch_copy(int kind, int cycle, int drawn);
+  int stage = cycle - (`AA_T_STAGE0 % XC);
+  if (kind == GLITCH_STAGE_LOAD) return drawn;
+  if ((kind == GLITCH_PACKED || kind == GLITCH_PACK_LOGIC) && stage >= 0 && stage < 3) return stage;
+  return $urandom_range(2);
+endfunction
+
+// Draw the pair of the coming crossing and return its glitch cycle. An upset
+// carried past phase 13 lands in the next crossing, which then keeps its own
+// pair out of its first two cycles.
 function automatic int pair_draw();
-  int copy = $urandom_range(2);
+  int entry;
+  int bin;
+  int copy;
   int choices[$];
-  pair_kind = PAIR_GLITCHES[$urandom_range(1)];
-  pair_offset = $urandom_range(1);
-  pair_cycle = pair_carry ? $urandom_range(XC - 1, 2) : $urandom_range(XC - 1);
+  if (pair_order.size() == 0) pair_refill();
+
+  // Take the first bin whose upset lands at least two cycles after the last
+  // one, because the aa_ctl checker takes a phase copy upset in the cycle
+  // after another for one that was not repaired
+  foreach (pair_order[k]) begin
+    int cycle = (pair_order[k] >> 3) % XC;
+    int offset = (pair_order[k] >> 2) & 1;
+    if ((!pair_carry || cycle >= 2) && XC + cycle + offset - pair_last_upset >= 2) begin
+      entry = pair_order[k];
+      pair_order[k] = pair_order[0];
+      pair_order[0] = entry;
+      break;
+    end
+  end
+  entry = pair_order.pop_front();
+  bin = entry >> 2;
+  pair_offset = bin % 2;
+  pair_cycle = (bin / 2) % XC;
+  pair_kind = bin / (2 * XC);
+  copy = pair_glitch_copy(pair_kind, pair_cycle, entry & 3);
   pair_carry = (pair_offset == 1) && (pair_cycle == XC - 1);
+  pair_last_upset = pair_cycle + pair_offset;
   foreach (pair_targets[k]) begin
     if (pair_copy[pair_targets[k]] != copy) choices.push_back(pair_targets[k]);
   end
   pair_index = choices[$urandom_range(choices.size() - 1)];
   pair_element = $urandom_range(aa_tb_upset_depth(pair_index) - 1);
   pair_bit = $urandom_range(aa_tb_upset_width(pair_index) - 1);
+  pairs_by_kind[pair_kind]++;
   aa_tb_inject_pkg::glitch_kind = pair_kind;
   aa_tb_inject_pkg::glitch_copy = copy;
-  aa_tb_inject_pkg::glitch_bit = 0;
+  aa_tb_inject_pkg::glitch_bit = $urandom_range(`AA_OUT_W - 1);
   aa_tb_inject_pkg::glitch_wait = 1;
   return pair_cycle;
 endfunction
@@ -369,24 +430,26 @@ task automatic flip_later(int cycles, int index, int element, int bit_index);
   flip_target(index, element, bit_index);
 endtask
 
-// Print the pairs per glitch point, phase and offset, failing on an empty bin
-// or a target that never took an upset
+// Print the pairs per glitch point, phase and offset, failing on an empty
+// legal bin or a target that never took an upset
 function automatic void pair_summary();
-  foreach (PAIR_GLITCHES[k]) begin
-    string line = "";
+  $display("[%0d] %0d pairs in %0d rounds of the bin list", cyc, glitches, pair_rounds);
+  for (int kind = 0; kind < PAIR_KINDS; kind++) begin
+    $display("[%0d]   glitch point %0d: %0d pairs", cyc, kind, pairs_by_kind.exists(kind) ? pairs_by_kind[kind] : 0);
     for (int offset = 0; offset < 2; offset++) begin
+      string line = "";
       for (int cycle = 0; cycle < XC; cycle++) begin
-        int bin = pair_bin(PAIR_GLITCHES[k], cycle, offset);
+        int bin = pair_bin(kind, cycle, offset);
         longint count = pair_bins.exists(bin) ? pair_bins[bin] : 0;
-        line = {line, $sformatf(" %4d", count)};
-        if (count == 0) begin
-          tb_error($sformatf("no pair of glitch point %0d at phase %0d with the upset %0d cycle later",
-                             PAIR_GLITCHES[k], cycle, offset));
+        bit legal = 0;
+        for (int copy = 0; copy < 3; copy++) legal |= pair_bin_legal(kind, cycle, copy);
+        line = {line, legal ? $sformatf(" %4d", count) : "    -"};
+        if (legal && count == 0) begin
+          tb_error($sformatf("no pair of glitch point %0d at phase %0d with the upset %0d cycle later", kind, cycle,
+                             offset));
         end
       end
-      $display("[%0d]   pairs of glitch point %0d, upset %0d cycle later, phase 0 to 13:%s", cyc,
-               PAIR_GLITCHES[k], offset, line);
-      line = "";
+      $display("[%0d]     upset %0d cycle later, phase 0 to 13:%s", cyc, offset, line);
     end
   end
   foreach (pair_targets[k]) begin

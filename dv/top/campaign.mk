@@ -1,7 +1,8 @@
-# m_valid path campaign
+# Output path campaign with paired upsets
 
-# Glitch one m_valid term or output enable and upset another copy of the
-# output, phase or reset control in the same or the next cycle, every crossing
+# Glitch one point of the output path, from the packing logic to the m_valid
+# terms, copy resets and staging enables, and upset a control flop of another
+# copy in the same or the next cycle, every crossing
 VALID_CROSSINGS ?= 2000
 
 TOP_TESTS += top_campaign_valid
