@@ -50,12 +50,12 @@ read is compared with the model at the moment its transfer starts.
 The swap check runs in every top-level test. For every crossing that the
 model takes, it notes whether the model executed an armed swap. The design's
 active bank (``active_bank`` of aa_wts_swap) must then change to the model's
-bank exactly once in the fourteen cycles after that crossing's strobe, the
-swap event into aa_ctl (``wts_swapped``) must be high in exactly one of them,
-and ``CNT_SWAP``, read as the vote of its three copies through the upset
-scan, must count exactly once in them. A bank change, an event or a count
-outside such a window fails, and so does a ``CNT_SWAP`` step other than one
-up or a clear. Between two consecutive sent crossings the header bank bit
+bank at the end of cycle 1 of that crossing and at no other edge, the swap
+event into aa_ctl (``wts_swapped``) must be high in exactly one of the
+fourteen cycles after the strobe, and ``CNT_SWAP``, read as the vote of its
+three copies through the upset scan, must count exactly once within eight
+cycles of that edge. A bank change, an event or a count outside these cycles
+fails, and so does a ``CNT_SWAP`` step other than one up or a clear. Between two consecutive sent crossings the header bank bit
 must change exactly when the model swapped an odd number of times between
 them. The tallies are printed at the end of each run as ``swap check`` lines.
 
@@ -599,6 +599,27 @@ The following points are known weak:
   whether a byte judged in cycle 140, the first cycle of crossing *n* + 10, is
   still inside. The design takes that byte, so ``top_swap_window_last`` fails
   and is listed in ``dv/known_failing.txt``.
+* the swap check was run on the RTL before the final merge, with the bank
+  change allowed anywhere in the fourteen cycles after the strobe, in
+  ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_campaign``
+  and ``top_swap_check_faults``. Every armed swap executed exactly once (11 of
+  11, 5 of 5, 2 of 2 and 1 of 1), with one bank change, one swap event and one
+  count, its count visible three cycles after the strobe, and no unarmed
+  command changed anything. The self-test reported each of its three planted
+  faults. ``top_cover_control`` saw no swap event from the first edge to the
+  end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
+  refused there, and in cycles 141 and 142 taken, as the model expects, while
+  the one judged in cycle 140 was taken against the model. The cycle-exact
+  bank change and the per-case window tests were built on the final RTL and
+  not run before the deadline,
+* ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
+  the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
+  and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
+  corrupted word and no ``m_valid`` outside its slot, but the phase-copy
+  repair assertion of the aa_ctl checker fired once, on upsets of phase copies
+  1 and 2 in phase 13 and phase 0 of the next crossing. The pairing now keeps
+  the upsets of consecutive crossings at least two cycles apart, and that run
+  is not repeated yet.
 
 Formal proofs
 -------------

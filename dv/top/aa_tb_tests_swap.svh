@@ -131,9 +131,9 @@ function automatic int swap_match(int what);
   foreach (swap_open[k]) begin
     longint age = cyc - swap_open[k].strobe;
     if (age < 1 || age > XC) continue;
-    if (what == 0 && swap_open[k].toggles == 0) return k;
+    if (what == 0 && swap_open[k].toggles == 0 && age == 2) return k;
     if (what == 1 && swap_open[k].events == 0) return k;
-    if (what == 2 && swap_open[k].counts == 0) return k;
+    if (what == 2 && swap_open[k].counts == 0 && age >= 2 && age <= 10) return k;
   end
   return -1;
 endfunction
@@ -145,7 +145,7 @@ function automatic void swap_design_step(bit design_bank, bit design_event, int 
     swap_toggles++;
     slot = swap_match(0);
     if (slot < 0) begin
-      swap_fault($sformatf("active bank changed to %0b with no armed swap in the crossing before", design_bank));
+      swap_fault($sformatf("active bank changed to %0b other than at the end of cycle 1 of an armed swap", design_bank));
     end else begin
       swap_open[slot].toggles++;
       if (design_bank != swap_open[slot].bank) begin
@@ -170,7 +170,7 @@ function automatic void swap_design_step(bit design_bank, bit design_event, int 
       swap_counts++;
       slot = swap_match(2);
       if (slot < 0) begin
-        swap_fault($sformatf("CNT_SWAP counted to %0d with no armed swap in the crossing before", design_count));
+        swap_fault($sformatf("CNT_SWAP counted to %0d other than within eight cycles of an armed swap", design_count));
       end else begin
         swap_open[slot].counts++;
         if (cyc - swap_open[slot].strobe > swap_count_latency) swap_count_latency = int'(cyc - swap_open[slot].strobe);
