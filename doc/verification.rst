@@ -601,9 +601,10 @@ The following points are known weak:
   and is listed in ``dv/known_failing.txt``.
 * the swap check was run on the RTL before the final merge, with the bank
   change allowed anywhere in the fourteen cycles after the strobe, in
-  ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_campaign``
-  and ``top_swap_check_faults``. Every armed swap executed exactly once (11 of
-  11, 5 of 5, 2 of 2 and 1 of 1), with one bank change, one swap event and one
+  ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
+  ``top_campaign`` and ``top_swap_check_faults``. Every armed swap executed
+  exactly once (11 of 11, 5 of 5, 2 of 2, 13 of 13 with relocks at every
+  phase, and 1 of 1), with one bank change, one swap event and one
   count, its count visible three cycles after the strobe, and no unarmed
   command changed anything. The self-test reported each of its three planted
   faults. ``top_cover_control`` saw no swap event from the first edge to the
