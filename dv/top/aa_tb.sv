@@ -84,6 +84,7 @@ module aa_tb;
   `include "aa_tb_tests_reset.svh"
 `endif
   `include "aa_tb_glitch.svh"
+  `include "aa_tb_tests_swap.svh"
 
   // Report an error, printing the first few in full
   string first_error_note;
