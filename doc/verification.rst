@@ -610,9 +610,14 @@ The following points are known weak:
   faults. ``top_cover_control`` saw no swap event from the first edge to the
   end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
   refused there, and in cycles 141 and 142 taken, as the model expects, while
-  the one judged in cycle 140 was taken against the model. The cycle-exact
-  bank change and the per-case window tests were built on the final RTL and
-  not run before the deadline,
+  the one judged in cycle 140 was taken against the model,
+* on the final RTL, with the bank change required at the end of cycle 1,
+  ``top_swap_window_first``, ``top_swap_window_middle`` and
+  ``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),
+  ``top_swap_window_last`` failed as listed, and ``top_swap_check_faults``
+  passed (8.3 s) with each planted fault reported. In these runs the swap
+  check counted one swap event at power-up, before the first edge, and none
+  after it. The other swap tests were not run again on the final RTL,
 * ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
   the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
   and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
