@@ -624,8 +624,11 @@ The following points are known weak:
   corrupted word and no ``m_valid`` outside its slot, but the phase-copy
   repair assertion of the aa_ctl checker fired once, on upsets of phase copies
   1 and 2 in phase 13 and phase 0 of the next crossing. The pairing now keeps
-  the upsets of consecutive crossings at least two cycles apart, and that run
-  is not repeated yet.
+  the upsets of consecutive crossings at least two cycles apart. On the final
+  RTL (``make run-top_campaign_valid``, 84.6 s of CPU time) it drew 2,000
+  pairs in nine rounds: 241, 239, 238, 52, 17, 240, 244, 244, 242 and 243 for
+  glitch points 0 to 9, at least 8 in every bin, with no corrupted word, no
+  ``m_valid`` outside its slot and no failed assertion.
 
 Formal proofs
 -------------
