@@ -14,9 +14,11 @@ GATE_FIRST_COUNTER ?= 0
 IVERILOG       ?= iverilog
 VVP            ?= vvp
 
-# Units kept as modules of their own in the netlist that run as RTL instead;
-# empty runs the whole netlist
-GATE_RTL       ?=
+# Units kept as modules of their own in the netlist that run as RTL instead.
+# The whole netlist needs far more than 8 GB in either simulator, so by default
+# aa_ctl, aa_out, the reset synchronizers and the top-level logic run as gates.
+# An empty list runs the whole netlist.
+GATE_RTL       ?= wts rx cal seed clus feat l1 l23 exp
 
 GATE_RTL_LIST   = $(shell awk 'function rd(f,  l){while((getline l < f)>0){if(l ~ /^-f /){rd(substr(l,4))}else{print l}}} BEGIN{rd("$(RTL_F)")}')
 GATE_INCDIRS    = $(patsubst +incdir+%,%,$(filter +incdir+%,$(GATE_RTL_LIST)))
