@@ -80,17 +80,24 @@ row is applied to its own copy in ``build/mutants/<id>``, waits for its bench's
 baseline, and runs its tests in order until one does not pass. Baselines and
 rows share the ``MUTANT_PARALLEL`` slots. When ``ccache`` is on the path, every
 copy compiles through one cache in ``build/mutants/ccache``, which the
-baselines fill. The runner prints one line per run, one result line per row and
-a summary.
+baselines fill. Under ``make ci`` the runner keeps the cache that ``make ci``
+sets up in ``build/ccache`` for the whole run, so the copies and the test run
+share their objects. The runner prints one line per run, one result line per
+row and a summary.
 
-Baselines and rows are built alike, with ``--output-groups 0 -CFLAGS -O1``
-added to the bench's Verilator options through ``MUTANT_VSIM_FLAGS``. Verilator
-otherwise concatenates the generated C++ files into one compile unit per build
-job, so a one-line fault changes at least half of the bench's compile input
-and ccache has little to reuse. With one compile unit per generated file a row
-recompiles only the files that its fault changes (two of 29 for m04). ``-O1``
-compiles one of the largest control-bench files in 3.4 seconds against 6.7 at
-``-O2``. Neither option changes the benches' checks, seeds or cycle watchdogs.
+Baselines and rows are built exactly as the instrumented test run builds the
+unit benches, with ``COVERAGE=1`` and the unit build options
+``--output-groups 0 -CFLAGS -O1`` (``UNIT_BUILD_FLAGS`` in the Makefile).
+Verilator otherwise concatenates the generated C++ files into one compile unit
+per build job, so a one-line fault changes at least half of the bench's compile
+input and ccache has little to reuse. With one compile unit per generated file a
+row recompiles only the files that its fault changes (two of 29 for m04).
+``-O1`` compiles one of the largest control-bench files in 3.4 seconds against
+6.7 at ``-O2``. Because the options and the tree are those of the test run, a
+baseline whose bench the test run has built already finds every object in the
+cache. Neither the options nor the coverage counters change the benches'
+checks, seeds or cycle watchdogs. ``MUTANT_COVERAGE=0`` builds the copies
+without coverage, and ``MUTANT_VSIM_FLAGS`` adds Verilator options.
 
 =====================  =======  ===============================================
 Variable               Default  Effect
@@ -98,7 +105,7 @@ Variable               Default  Effect
 ``MUTANT_PARALLEL``    4        baseline and row runs at a time
 ``MUTANT_JOBS``        2        compile jobs of each run
 ``MUTANT_LIMIT``       900      wall-clock limit of one test run in seconds
-``MUTANT_OPT``         -O1      C++ optimization of every build
+``MUTANT_COVERAGE``    1        build the copies with coverage, as the test run
 ``MUTANT_IDS``         all      rows to run, for example ``"m01 m02"``
 ``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
 =====================  =======  ===============================================
@@ -214,7 +221,7 @@ m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed 
 m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        16s
 m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     10s
 m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         10s
-m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, equivalent  36s
+m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      36s
 m31  control  aa_out.v:138        ``&&`` to ``||``      ctl              killed by ctl         56s
 m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         41s
 m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         29s
@@ -265,7 +272,7 @@ and 342,567 gates in about four minutes, and the first engine of ``m30.abc``
 (``dprove -a``) proves it in 10 seconds. Its phase abstraction unrolls the
 fourteen phases of a crossing into one step, in which every divider stage
 either carries a cluster or idles, and retiming and latch correspondence then
-close the proof. m30 is therefore recorded as equivalent for a phase that
+close the proof. The proof holds for a phase that
 counts by one.
 
 The proof does not cover a phase jump. At the first lock and at a relock that
@@ -309,9 +316,10 @@ shows at the first output load that can carry a cluster which entered the
 divider after the reset. The miter is therefore not vacuous for a fault in
 this statement. The proof engine
 ``dprove -a`` itself did not find the difference within its limit, because its
-bounded check covers only the first 20 frames before it starts induction. m30
-stays recorded as equivalent on the strength of that proof, which ABC reports
-only when it has closed it.
+bounded check covers only the first 20 frames before it starts induction.
+Because the proof set-up was not shown to fail on a fault of line 162 itself,
+m30 is waived with that reason, although ``dprove -a`` closes its proof. It is
+one of the two waivers the mutant table allows.
 
 An earlier check ran this miter with the fault of m16
 (``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16``).

@@ -34,6 +34,8 @@ bank loader         weight sets from ``dv/tests/cases`` over I2C, or through
                     the store's backdoor with the model told of every byte
 scoreboard          ``m_valid`` timing, the zero fill slots, every word of
                     every crossing exactly 140 cycles after its strobe
+swap check          every armed swap of the model against the design's active
+                    bank, swap event, ``CNT_SWAP`` and header bank bit
 injectors           register-copy upsets, reset synchronizer upsets and
                     output-path glitches, all by hierarchical force
 ==================  ===========================================================
@@ -44,6 +46,18 @@ byte's eighth bit. A write that commits at or before cycle 0 of a crossing is
 handed to the model before that crossing. The model decides every
 acknowledge, and the controller compares it with the one it sees. Every byte
 read is compared with the model at the moment its transfer starts.
+
+The swap check runs in every top-level test. For every crossing that the
+model takes, it notes whether the model executed an armed swap. The design's
+active bank (``active_bank`` of aa_wts_swap) must then change to the model's
+bank at the end of cycle 1 of that crossing and at no other edge, the swap
+event into aa_ctl (``wts_swapped``) must be high in exactly one of the
+fourteen cycles after the strobe, and ``CNT_SWAP``, read as the vote of its
+three copies through the upset scan, must count exactly once within eight
+cycles of that edge. A bank change, an event or a count outside these cycles
+fails, and so does a ``CNT_SWAP`` step other than one up or a clear. Between two consecutive sent crossings the header bank bit
+must change exactly when the model swapped an odd number of times between
+them. The tallies are printed at the end of each run as ``swap check`` lines.
 
 A link with delay *d* presents the payload of crossing *n* + *d* at the strobe
 of crossing *n*, with the header of that crossing, so that every link carries
@@ -102,6 +116,19 @@ top_swaps           unarmed, armed and back-to-back swaps, refused writes,      
                     swap with a resync at phase 0 and at phase 5                the active bank
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
+top_reset_counters  the shortest legal reset at power-up from random initial    every register and counter at its
+                    state (seed 7, or each seed of ``RESET_SEEDS``), shower     reset value after each reset, upset
+                    traffic, registers, bank B and the active bank changed,     counters zero, no correction in
+                    copy upsets in the three cycles before a shortest reset in  flight across a reset
+                    traffic and an event-path upset in the cycle after it, and
+                    the control space read after each reset
+top_reset_ports     five resets in shower traffic, four of the shortest length  quiet ports from the first cycle of
+                    and one of nine edges, with the target driving SDA, a       reset, a strobe sampled at B1
+                    relock strobe sampled at A1, a BC0 strobe at B1 and a       ignored and one at B2 taken, a START
+                    START falling at B1 or B2, with ``m_valid``, ``m_data``     taken with the lock 31 edges after
+                    and ``i2c_sda_oe`` compared with the Reset section in       its first sample and ignored at 32
+                    every cycle from the rise of ``rst`` to the output of the
+                    locking crossing
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
                     phase 5
 top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC
@@ -131,11 +158,22 @@ upset               on the ``m_valid`` term of one copy across the edge that    
                     ends the phase, with each bit of the other copy's phase,
                     lock and late-slot copies flipped in that cycle or the
                     next, the port compared 2 ps before every edge
-top_campaign_valid  in every crossing one glitch on the ``m_valid`` term or     no ``m_valid`` outside the output
-                    the output enable of one copy and, in the same or the      slot, no corrupted word
-                    next cycle, one upset of a control flop of another copy
-                    under aa_out, the phase unit or the reset synchronizers,
-                    2,000 crossings
+top_campaign_valid  in every crossing one glitch on one point of the output     no ``m_valid`` outside the output
+                    path of one copy (packing logic, packed words, staging      slot, no corrupted word, every
+                    and output copies at any edge and at their load edge,       glitch point paired with an upset
+                    staging and output enables, ``m_valid`` term, copy reset)   of another copy
+                    and, in the same or the next cycle, one upset of a
+                    control flop of another copy under aa_out, the phase
+                    unit or the reset synchronizers, every point, phase and
+                    offset taken in turn, 2,000 crossings
+top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in the first,
+first, _middle,     makes inactive, timed so that the byte is judged in cycle   a middle and the last cycle of
+_last               1, 70 or 140 after the swap strobe, then ``STATUS``,        the blocked window
+                    ``CNT_REFUSED`` and the byte read back
+top_swap_window\_   the same with the byte judged in cycle 141                  bank write taken in the first
+after                                                                           cycle after the window
+top_swap_check\_    a doubled, a spurious and a lost swap event forced on the   the swap check reports each
+faults              event wire into aa_ctl                                      planted fault
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
 boundary            phase 0 of the next crossing, twenty pairs in 40            consecutive cycles across a
                     crossings of the campaign with I2C traffic and no glitch    crossing boundary
@@ -219,9 +257,9 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input               its 
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
-aa_ctl,   ctl            I2C, fast commands, counters, glitches and         a reference written from the
-aa_out                   resets                                             specification,
-                                                                            ``dv/unit/ctl/aa_ctl_ref.sv``
+aa_ctl,   ctl            I2C, fast commands, counters, glitches, resets,    a reference written from the
+aa_out                   phase copy upsets in consecutive cycles across a   specification,
+                         crossing boundary                                  ``dv/unit/ctl/aa_ctl_ref.sv``
 ========  =============  =================================================  ===================================
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
@@ -379,23 +417,24 @@ aa_wts    39 of 39        100.0   56 of 56         100.0
 all       807 of 807      100.0   311 of 312       99.7
 ========  ==============  ======  ===============  ======
 
-The missed branch is the empty ``else`` of the SCL-rise test in
-``rtl/ctl/aa_ctl_i2c.v`` (line 181), taken when SCL rises while the bit counter
-is past the acknowledge slot. It cannot be reached. The counter takes that
-value at the acknowledge rise and leaves it at the next fall of the filtered
-SCL, and a START, a STOP, the enable going low or a move to the ignore state
-clears it as well. The spike filter accepts a rise only from a filtered low
-level, so its rises and falls come strictly in turn. ``make coverage-reach``
-proves this with SymbiYosys (``abc pdr``, unbounded) on aa_ctl_i2c alone, with
-both pins, the enable and the bank replies free and reset in the first cycle
-only. The proof injects no upsets. One upset cannot reach the branch either,
-because the synchronizer stages, the filter and the FSM are all voted, and the
-aa_tmr_reg proof shows that one upset never changes a voted value. The aa_ctl
-bench drives an SCL spike one cycle shorter than the filter, and single copy
-upsets of the SCL synchronizer, filter and bit counter, into the acknowledge
-slot of a write, and the branch stays at zero there too. The branch is not
-excluded, so the branch figure stays just below 100 percent. aa_top has no
-procedural code and so no point of its own.
+The one missed branch of this run was the empty ``else`` of the SCL-rise decode
+in ``rtl/ctl/aa_ctl_i2c.v``, taken when SCL rises while the bit counter is past
+the acknowledge slot. It cannot be reached, because the counter leaves that
+value at the next fall of the filtered SCL and the spike filter accepts rises
+and falls strictly in turn. The decode now has no such arm. Its last arm is a
+plain ``else`` that handles the acknowledge slot, and every acknowledge takes
+it. The whole list has not been run instrumented since, so the table still
+shows the figures before this change and before the reset of the comparison
+stages. The aa_ctl bench and the top-level tests ``top_resets``,
+``top_counters``, ``top_bank_i2c``, ``top_cover_control``, ``top_upset_flops``,
+``top_glitch_valid``, ``top_glitch_valid_upset`` and ``top_campaign_valid``,
+run on the changed RTL with ``make run-ctl COVERAGE=1`` and ``make
+run-top_<name> COVERAGE=1`` and judged by the script of ``make
+coverage-report`` over those nine data files only, reached 143 of 143 lines and
+84 of 84 branches of aa_ctl (19 of 19 lines and 42 of 42 branches in
+``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of 22 branches of the common cells,
+whose comparison stages gained the reset branch. aa_top has no procedural code
+and so no point of its own.
 
 ====================================  ==========  ==========
 Cover point                           All tests   Top level
@@ -475,6 +514,19 @@ one-time setup code without optimization, while the simulation code keeps
 later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
+
+The top-level bench keeps ``-O2`` for its simulation code, while the unit
+benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``), because their time goes into
+the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
+time at ``-O1`` against 85 s at ``-O2``, and a whole instrumented top-level
+build at ``-O1`` (``make top-build COVERAGE=1 JOBS=2``, scan reused) took
+1,290 s of CPU time and 22 minutes at a load average of 15 to 20. The aa_exp
+bench ran its sweep in the same time at both levels (2.2 s of CPU time on
+average over two runs each), but with that ``-O1`` build ``top_bc0_header`` and
+``top_link_errors`` took 39 s and 41 s of CPU time at a load average of 18,
+against 21.5 s and 25.8 s measured earlier at ``-O2`` on an older revision. The
+two levels were not compared on the same revision, so the saving in the build
+was not taken.
 
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
@@ -562,11 +614,40 @@ The following points are known weak:
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
   results given in the README,
-* no top-level test aims an I2C bank write at the blocked window after a swap.
-  The window lasts ten crossings (140 cycles) and one byte takes about 1,800
-  cycles on the bus, so a write started after the swap, as in ``top_swaps``,
-  commits after the window and is accepted. The refusal inside the window is
-  checked by the aa_wts bench, and the campaign can reach it only by chance.
+* the blocked window after a swap is aimed at by ``top_swap_window_first``,
+  ``top_swap_window_middle``, ``top_swap_window_last`` and
+  ``top_swap_window_after``, whose one-byte writes are judged in cycles 1, 70,
+  140 and 141 after the swap strobe. The testbench judges a bank byte in its
+  commit cycle, 40 cycles after the first edge with SCL high for its eighth
+  bit, ahead of a crossing that starts in the same cycle, so it takes cycles 1
+  to 140 as the window. The specification says that a bank byte is judged and
+  commits one cycle later than a control byte and that the window ends at the
+  start of crossing *n* + 10, but not in which cycle the byte is judged or
+  whether a byte judged in cycle 140, the first cycle of crossing *n* + 10, is
+  still inside. The design takes that byte, so ``top_swap_window_last`` fails
+  and is listed in ``dv/known_failing.txt``.
+* the swap check was run on the RTL before the final merge, with the bank
+  change allowed anywhere in the fourteen cycles after the strobe, in
+  ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
+  ``top_campaign`` and ``top_swap_check_faults``. Every armed swap executed
+  exactly once (11 of 11, 5 of 5, 2 of 2, 13 of 13 with relocks at every
+  phase, and 1 of 1), with one bank change, one swap event and one
+  count, its count visible three cycles after the strobe, and no unarmed
+  command changed anything. The self-test reported each of its three planted
+  faults. ``top_cover_control`` saw no swap event from the first edge to the
+  end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
+  refused there, and in cycles 141 and 142 taken, as the model expects, while
+  the one judged in cycle 140 was taken against the model. The cycle-exact
+  bank change and the per-case window tests were built on the final RTL and
+  not run before the deadline,
+* ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
+  the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
+  and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
+  corrupted word and no ``m_valid`` outside its slot, but the phase-copy
+  repair assertion of the aa_ctl checker fired once, on upsets of phase copies
+  1 and 2 in phase 13 and phase 0 of the next crossing. The pairing now keeps
+  the upsets of consecutive crossings at least two cycles apart, and that run
+  is not repeated yet.
 
 Formal proofs
 -------------
@@ -597,7 +678,7 @@ cluster sums plus unclustered energy equal the total, seed ring sums       aa_cl
 ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
 header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
 every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
-slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s
+slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s (*)
 =========================================================================  ============  ============  =================  ======  ============
 
 The times are wall-clock times of one ``make formal`` run with two jobs at a
@@ -608,6 +689,19 @@ earlier run with three jobs at a time at a load average of about 24 took
 time-out. The aa_tmr_reg times are for one
 write enable and for one enable per bit, and the ring times are for ring 1 and
 ring 2.
+
+(*) The crossing slot proof now runs ABC's signal correspondence (``scorr``)
+before PDR (engine ``abc scorr; pdr``). Because the harness injects no upsets,
+the three copies of every register of aa_ctl_phase and aa_out are equal from
+reset, and ``scorr`` merges them after proving so by induction. This is sound
+for the safety properties proved here, and the property set is unchanged: all
+17 assertions were proved. Run alone at a load average of about 33, the job took
+509 s wall-clock and 170 s CPU time, against 846 s and 542 s with plain PDR in
+the same hour at a load average of about 20. After the later changes to
+aa_ctl_phase and aa_out it passed in 475 s wall-clock and 157 s CPU time at a
+load average of about 20. With ``scorr`` the job still found
+a planted fault in a copy of aa_ctl_phase (``fill_done`` asserted one crossing
+early).
 
 What each job drives and checks:
 
@@ -699,6 +793,17 @@ header, reference order, kept clusters first, none lost or doubled         ``dv/
 bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
 phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
 =========================================================================  ===============================
+
+The aa_ctl checker follows the fault model for the phase copies. Where the
+copies disagree at a clock edge, they must agree at the next one, unless the
+cycle between the two edges begins a crossing, because that crossing may hold
+an upset of its own, of any copy. A cycle begins a crossing at phase 0 of a
+locked grid and at a strobe that locks or relocks the phase, which the checker
+decides from ``s_strobe`` and ``s_fcmd`` itself. A copy that is not repaired
+therefore still fails the checker one cycle later. The last case of the aa_ctl
+bench flips each phase copy at phase 13 and again at phase 0 of the next
+crossing, and ``top_phase_copy_boundary`` does the same with the campaign's
+injector at the top level.
 
 The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the

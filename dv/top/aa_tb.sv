@@ -81,8 +81,10 @@ module aa_tb;
   `include "aa_tb_gate.svh"
 `else
   `include "aa_tb_cover.svh"
+  `include "aa_tb_tests_reset.svh"
 `endif
   `include "aa_tb_glitch.svh"
+  `include "aa_tb_tests_swap.svh"
 
   // Report an error, printing the first few in full
   string first_error_note;
@@ -116,7 +118,7 @@ module aa_tb;
 `ifdef AA_TB_GATE
     if (!known_gate_test(test_name)) begin
 `else
-    if (!known_test(test_name)) begin
+    if (!known_test(test_name) && !known_reset_test(test_name)) begin
 `endif
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");

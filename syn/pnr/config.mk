@@ -5,21 +5,39 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
-# Read every source of the default build and let the front end keep the unit and what it instantiates
+# Read the shared blocks and the sources of the unit only, because the front end checks every
+# module it reads, and a reduced size is legal only for the unit it is meant for
 AA_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 AA_LIST    := $(shell cd $(AA_ROOT) && awk 'function rd(f,  l){while((getline l < f)>0){if(l ~ /^-f /){rd(substr(l,4))}else{print l}}} BEGIN{rd("rtl/aa_top.f")}')
-AA_FILES   := $(filter-out rtl/aa_top.v,$(filter %.v,$(AA_LIST)))
+AA_FILES   := $(filter rtl/common/% rtl/$(patsubst aa_%,%,$(PNR_UNIT))/%,$(filter %.v,$(AA_LIST)))
 AA_INCDIRS := $(patsubst +incdir+%,%,$(filter +incdir+%,$(AA_LIST)))
 
 export VERILOG_FILES        = $(addprefix $(AA_ROOT)/,$(AA_FILES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(AA_ROOT)/,$(AA_INCDIRS))
 export SDC_FILE             = $(AA_ROOT)/syn/pnr/constraint.sdc
 
+# Reduced sizes of the units past 40,000 cells, given as defines of the shared headers
+PNR_SIZE_aa_cal  = AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288
+PNR_SIZE_aa_l1   = AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40
+PNR_SIZE_aa_l23  = AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=32
+PNR_SIZE_aa_clus = AA_NUM_CELLS=8 AA_NUM_LINKS=2 AA_ES_W=144 AA_NBR_W=64 AA_RINGS_W=16
+PNR_SIZE_aa_feat = AA_NUM_CELLS=16 AA_ES_W=288 AA_RINGS_W=32
+PNR_SIZE_aa_wts  = AA_NUM_CELLS=4 AA_NBR_W=16 AA_NUM_FEAT=2 AA_L1_N=2 AA_L1_IN=4 AA_L1W_W=64 \
+                   AA_L2_N=2 AA_L2_IN=4 AA_L2W_W=64 AA_HEAD_IN=2 AA_HW_W=32
+export PNR_SIZE        = $(if $(PNR_SIZE_$(PNR_UNIT)),$(PNR_SIZE_$(PNR_UNIT)),whole)
+export VERILOG_DEFINES = $(addprefix -D ,$(PNR_SIZE_$(PNR_UNIT)))
+
 # Front end and mapping as for the full design
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export ABC_AREA           = 1
+
+# Set the hierarchy options here, because the top Makefile also reads syn/config.mk and exports
+# the keep list of the full design, which names modules that a unit does not have
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+export SYNTH_KEEP_MODULES      =
 
 # Floorplan
 export CORE_UTILIZATION = 40
