@@ -32,3 +32,8 @@ endtask
 function automatic bit known_gate_test(string name);
   return name == "gate_random";
 endfunction
+
+// The swap tests name RTL internals, so the gate build leaves them out
+function automatic bit known_swap_test(string name);
+  return 1'b0;
+endfunction

@@ -84,7 +84,9 @@ module aa_tb;
   `include "aa_tb_tests_reset.svh"
 `endif
   `include "aa_tb_glitch.svh"
+`ifndef AA_TB_GATE
   `include "aa_tb_tests_swap.svh"
+`endif
 
   // Report an error, printing the first few in full
   string first_error_note;
