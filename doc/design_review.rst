@@ -4,7 +4,7 @@ Design review
 Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
 failed on the architecture as first written. Cases
-19 to 47 were found later in the RTL and in the upset campaign, and each names
+19 to 48 were found later in the RTL and in the upset campaign, and each names
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
@@ -404,9 +404,21 @@ of the form ``run-<name>``.
        registers clear one cycle after the trees rise. The specification said
        the port is quiet during reset.
      - minor
-     - Each output copy holds its word at the port vote at zero and its
-       ``m_valid`` term low while its own vote of the reset trees is set, and
-       the I2C target releases SDA on the vote of the trees. The reset section
-       gives every edge from the first sample of ``rst`` to the first strobe
-       and START that are taken.
+     - Each output copy holds its ``m_valid`` term low while its own vote of
+       the reset trees is set, a vote of the three copy reset votes zeroes
+       ``m_data`` after the data vote (see case 48), and the I2C target
+       releases SDA on the vote of the trees. The reset section gives every
+       edge from the first sample of ``rst`` to the first strobe and START
+       that are taken.
      - top_reset_ports, run-ctl
+   * - 48
+     - A glitch on the reset vote of one output copy in phase 13 or 0, with
+       the fix of case 47 gating each copy's word ahead of the data vote: in
+       those phases the copies hold different crossings, so the zeroed copy
+       and the copy still holding the old crossing outvoted the new one and
+       ``m_data`` changed inside the cycle (``top_campaign``, crossing 468).
+     - serious
+     - The copies' words enter the data vote ungated, and ``m_data`` is zeroed
+       after the vote by a kept vote of the three copy reset votes, so a glitch
+       on one of them is outvoted.
+     - top_campaign, top_campaign_valid, top_reset_ports

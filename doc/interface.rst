@@ -484,11 +484,15 @@ of its own and decodes its staging enable and its output enable from that vote.
 An upset in one phase copy is therefore outvoted in every decoder and spoils no
 output copy, and a glitch in one decoder spoils only its own copy. Copy *k* also
 resets its staging copy and output register from its own vote of the three
-reset trees, and while that vote is set it holds its word at the port vote at
-zero and its ``m_valid`` term low. The port is therefore quiet from the first
-cycle of reset, one cycle before the registers clear. Between loads each output register is rewritten from its own
-majority of the three output registers. Every vote of a copy and the two port
-votes are kept cells (aa_vote), so synthesis cannot share one voter among the
+reset trees, and while that vote is set it holds its ``m_valid`` term low. A
+third port vote takes the majority of the three copy reset votes and zeroes
+``m_data`` after the data vote, so the port is quiet from the first cycle of
+reset, one cycle before the registers clear. The gate follows the data vote
+because in phases 13 and 0 the output copies hold different crossings, so a
+reset glitch on one copy ahead of the vote would reach the port. Between loads
+each output register is rewritten from its own majority of the three output
+registers. Every vote of a copy and the three port votes are kept cells
+(aa_vote), so synthesis cannot share one voter among the
 copies.
 
 ======================  =====================  ===========================================

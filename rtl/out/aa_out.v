@@ -89,8 +89,10 @@ module aa_out (
 
   // Output copies and vote
   wire [   NUM_COPIES*`AA_OUT_W-1:0] words;
-  wire [   NUM_COPIES*`AA_OUT_W-1:0] port_words;
   wire [             NUM_COPIES-1:0] valid_terms;
+  wire [             NUM_COPIES-1:0] copy_resets;
+  wire [              `AA_OUT_W-1:0] data_voted;
+  wire                               port_reset;
 
   // Status bits 7:6 carry nothing for the output words. The phase is held at 0
   // until the lock, so the load enables need no lock term, but m_valid does.
@@ -292,6 +294,7 @@ module aa_out (
       // before the lock copies clear.
       assign valid_term = ((own_locked && (own_phase == PH_VALID)) || own_late_slot) && !copy_reset;
       assign valid_terms[copy] = valid_term;
+      assign copy_resets[copy] = copy_reset;
 
       always @(posedge clk) begin
         if (copy_reset) begin
@@ -324,9 +327,6 @@ module aa_out (
       end
 
       assign words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg;
-
-      // Zero the word at the port vote while the copy is in reset
-      assign port_words[`AA_OUT_W*copy+:`AA_OUT_W] = word_reg & {`AA_OUT_W{!copy_reset}};
     end
   endgenerate
 
@@ -335,11 +335,26 @@ module aa_out (
   aa_vote #(
       .WIDTH(`AA_OUT_W)
   ) u_data_vote (
-      .own    (port_words[0+:`AA_OUT_W]),
-      .other_a(port_words[2*`AA_OUT_W+:`AA_OUT_W]),
-      .other_b(port_words[`AA_OUT_W+:`AA_OUT_W]),
-      .q      (m_data)
+      .own    (words[0+:`AA_OUT_W]),
+      .other_a(words[2*`AA_OUT_W+:`AA_OUT_W]),
+      .other_b(words[`AA_OUT_W+:`AA_OUT_W]),
+      .q      (data_voted)
   );
+
+  // Zero the port from the first cycle of reset, one cycle before the output
+  // registers clear. The gate follows the votes because the copies hold
+  // different crossings in phases 13 and 0, so a reset glitch on one copy
+  // ahead of the data vote would reach the port.
+  aa_vote #(
+      .WIDTH(1)
+  ) u_port_reset_vote (
+      .own    (copy_resets[0]),
+      .other_a(copy_resets[2]),
+      .other_b(copy_resets[1]),
+      .q      (port_reset)
+  );
+
+  assign m_data = data_voted & {`AA_OUT_W{!port_reset}};
 
   aa_vote #(
       .WIDTH(1)
