@@ -38,8 +38,10 @@ the block and release 1.0:
   with no DRC violation and positive slacks at both corners, but the other
   eight units are not laid out yet, and aa_seed, aa_feat and aa_wts need size
   parameters before they fit the 40,000-cell limit of a unit layout.
-- Gate level. Both checks ran with nine units as RTL, because the whole
-  netlist does not fit a simulator here. Both ran on the netlist of the RTL before the last change of aa_out.
+- Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
+  because the whole netlist does not fit a simulator here. `make synth` and
+  both checks ran on the RTL before the last change of aa_out and must be run
+  again.
 - CI time. `.ci/run` is over its budget of 30 minutes on 8 cores and 150
   core-minutes of CPU time (see Measured results).
 - One new test, `top_swap_window_last`, fails on a one-cycle gap of the
