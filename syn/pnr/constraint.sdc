@@ -9,7 +9,7 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 # a boundary therefore add up to exactly one cycle. A latest arrival is the driver's clock
 # insertion delay, clock-to-output and output buffering, plus its logic after the register
 # where there is any. The earliest arrival is one fast-corner clock-to-output, or more where
-# logic always follows the register.
+# logic always follows the register, counted from the clock at a register of this unit.
 set budget_groups {}
 proc budget {outputs inputs latest earliest} {
   lappend ::budget_groups [list $outputs $inputs $latest $earliest]
@@ -95,6 +95,12 @@ proc port_groups {ports} {
   }
   return $groups
 }
+# Count the earliest arrivals from the clock pin of one register of the unit, because the
+# launching register sits on the same balanced tree. From the ideal edge, every input of a
+# unit with a deep tree fails hold by the whole insertion delay (255 ps on the link inputs of
+# aa_rx at the slow corner), and the repair runs out of buffers.
+set hold_reference [lindex [all_registers -clock_pins] 0]
+
 set unit_inputs [port_groups [all_inputs -no_clocks]]
 set unit_outputs [port_groups [all_outputs]]
 set budgeted [dict create]
@@ -104,7 +110,7 @@ foreach group $budget_groups {
     if {[dict exists $unit_inputs $name]} {
       set ports [dict get $unit_inputs $name]
       set_input_delay -max $latest -clock core_clock $ports
-      set_input_delay -min $earliest -clock core_clock $ports
+      set_input_delay -min $earliest -clock core_clock -reference_pin $hold_reference $ports
       dict set budgeted $name 1
     }
   }
@@ -112,7 +118,8 @@ foreach group $budget_groups {
     if {[dict exists $unit_outputs $name]} {
       set ports [dict get $unit_outputs $name]
       set_output_delay -max [expr {$clk_period - $latest}] -clock core_clock $ports
-      set_output_delay -min [expr {-$earliest}] -clock core_clock $ports
+      set_output_delay -min [expr {-$earliest}] -clock core_clock -reference_pin $hold_reference \
+        $ports
       dict set budgeted $name 1
     }
   }
