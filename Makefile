@@ -14,8 +14,12 @@ DEFINE_no_exp   := AA_NO_EXP
 DEFINE_no_shape := AA_NO_SHAPE
 
 # Simulation options shared by every bench
+# The one-time setup code (constructors, initial values, the registration of every
+# coverage point) builds without optimization, because gcc spends minutes on it at -O2
+# for the top level while it runs once.
+VSIM_OPT   := -MAKEFLAGS "OPT_FAST=-O2" -MAKEFLAGS "OPT_SLOW=-O0" -MAKEFLAGS "OPT_GLOBAL=-O2"
 VSIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-              -O2 -j $(JOBS) --build-jobs $(JOBS) -CFLAGS "-O2" -Irtl/common
+              -O2 -j $(JOBS) --build-jobs $(JOBS) $(VSIM_OPT) -Irtl/common
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+7
 
 # Test lists, extended by the bench fragments

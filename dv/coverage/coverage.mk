@@ -17,9 +17,7 @@ COVERAGE_UNITS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 # test, because a make variable holding $@ would be expanded too early in TOP_RUN.
 ifeq ($(COVERAGE),1)
 $(shell mkdir -p $(COVERAGE_DIR)/data)
-# Build the one-time setup code without optimization. It registers every coverage point
-# in one function, which gcc takes over twenty minutes to optimize for the top level.
-VSIM_FLAGS := $(subst -CFLAGS "-O2",-MAKEFLAGS "OPT_FAST=-O2",$(VSIM_FLAGS)) $(COVERAGE_FLAGS)
+VSIM_FLAGS += $(COVERAGE_FLAGS)
 VSIM_RUN   += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
 TOP_RUN    += +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/data/$${TEST_NAME:-manual}.dat
 endif

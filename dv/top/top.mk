@@ -17,6 +17,12 @@ TOP_DEPS     := $(TOP_SV) $(TOP_C) $(TOP_CPP) dv/top/aa_tb.vlt $(TOP_SCAN)/upset
 TOP_RUN      := $(TOP_BIN) $(VSIM_RUN)
 TOP_JOBS     ?= $(JOBS)
 
+# Split the generated code into files and functions of a few thousand statements, so that
+# every compile job has work and no single function makes gcc slow. The files are not
+# grouped again, which keeps them the same for any job count and lets ccache reuse the
+# objects whose code did not change.
+TOP_SPLIT    := --output-split 10000 --output-split-cfuncs 2000 --output-groups 0
+
 # Campaign split: seeds 1 to CAMPAIGN_SEEDS, each its own run of CAMPAIGN_CROSSINGS
 CAMPAIGN_SEEDS     ?= 8
 CAMPAIGN_CROSSINGS ?= 25000
@@ -39,7 +45,7 @@ upset-scan: $(TOP_SCAN)/upset.vlt
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	@if [ -z "$(TOP_C)" ]; then echo "top: no C model sources in dv/model"; exit 1; fi
-	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -Idv/top -Idv/model \
+	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) $(TOP_SPLIT) -Idv/top -Idv/model \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
 	  rtl/lint/waivers.vlt dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt -f $(RTL_F) $(TOP_SV) $(TOP_C) $(TOP_CPP) \
 	  --top-module aa_tb -Mdir $(TOP_DIR)/obj -o $(CURDIR)/$(TOP_BIN)
