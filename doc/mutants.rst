@@ -110,6 +110,18 @@ Variable               Default  Effect
 ``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
 =====================  =======  ===============================================
 
+``make ci`` starts the runner together with the test run and sets three more
+variables. ``MUTANT_WAIT_DIR`` names the test run's log folder, and each
+baseline waits until that run has left a result for its bench (or until the
+file ``MUTANT_WAIT_DONE`` marks the end of the test run), so the copies find
+the bench's objects in ccache. ``MUTANT_BASELINE_FROM`` is set only when the
+working tree is exactly the committed one (``git status`` lists no change and
+no untracked file). A baseline then takes a passing result of the test run
+instead of running the bench again, because that run built the same files
+with the same options and seed. A bench that failed or did not run in the
+test run gets its own baseline in a copy as before. No row waits for
+anything other than its bench's baseline.
+
 Every bench prints ``<test>: running`` after its build, and only what follows
 that line is judged. A run is judged as follows.
 

@@ -19,6 +19,12 @@ begin=$(date +%s)
 coverage=${MUTANT_COVERAGE:-1}
 vsim_extra=${MUTANT_VSIM_FLAGS:-}
 
+# A test run beside this one (make ci) names its log folder, the file that marks its end,
+# and whether its verdicts hold for the committed tree
+wait_dir=${MUTANT_WAIT_DIR:-}
+wait_done=${MUTANT_WAIT_DONE:-/nonexistent}
+baseline_from=${MUTANT_BASELINE_FROM:-}
+
 # Copy the snapshot into a fresh folder
 copy_tree() {
   rm -rf "$1"
@@ -55,9 +61,24 @@ run_test() {
 
 # Run one bench without a mutant, because a kill counts only where it passes
 run_baseline() {
-  local test=$1 dir=$work/baseline/$1 outcome
-  copy_tree "$dir"
-  outcome=$(run_test "$dir" "$test")
+  local test=$1 dir=$work/baseline/$1 outcome="" verdict
+
+  # Wait for the bench in a test run beside this one, whose objects the copies then reuse
+  if [ -n "$wait_dir" ]; then
+    while [ ! -f "$wait_dir/$test.result" ] && [ ! -f "$wait_done" ]; do
+      sleep 5
+    done
+  fi
+
+  # Take a passing verdict of that run when it ran the committed tree with these options
+  if [ -n "$baseline_from" ] && read -r verdict _ <"$baseline_from/$test.result" 2>/dev/null &&
+    [ "$verdict" = pass ]; then
+    outcome=pass
+    echo "mutants: baseline $test taken from $baseline_from/$test.result"
+  else
+    copy_tree "$dir"
+    outcome=$(run_test "$dir" "$test")
+  fi
   printf "%s\t%s\n" "$test" "$outcome" >>"$baseline"
   echo "mutants: baseline $test $outcome"
   [ "$outcome" = pass ] && rm -rf "$dir"
@@ -129,7 +150,7 @@ tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
 raw=$tree.raw
-export work limit jobs coverage vsim_extra tree baseline raw
+export work limit jobs coverage vsim_extra tree baseline raw wait_dir wait_done baseline_from
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 

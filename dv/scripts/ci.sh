@@ -8,21 +8,24 @@ build=${BUILD:-build}
 mkdir -p "$build/ci"
 rm -f "$build"/ci/*.step "$build"/ci/*.times
 
-# Size every step from the core count
-half=$(((cores + 1) / 2))
-quarter=$(((cores + 3) / 4))
-top_jobs=$cores
-
-# Hold the top-level build to about 2 GB of free memory per compile job
-memory_jobs=$(awk '/^MemAvailable:/ { printf "%d", $2 / 2000000 }' /proc/meminfo 2>/dev/null)
-if [ -n "$memory_jobs" ] && [ "$memory_jobs" -lt "$top_jobs" ]; then
-  top_jobs=$((memory_jobs > 2 ? memory_jobs : 2))
+# Size every step from the cores, held to about 2 GB of free memory per slot, so that a
+# small machine runs fewer things at once instead of swapping
+slots=$cores
+memory_slots=$(awk '/^MemAvailable:/ { printf "%d", $2 / 2000000 }' /proc/meminfo 2>/dev/null)
+if [ -n "$memory_slots" ] && [ "$memory_slots" -lt "$slots" ]; then
+  slots=$((memory_slots > 2 ? memory_slots : 2))
 fi
-test_parallel=$cores
+half=$(((slots + 1) / 2))
+quarter=$(((slots + 3) / 4))
+top_jobs=$slots
+test_parallel=$slots
 mutant_parallel=$half
 formal_parallel=$quarter
-echo "ci: $cores cores, top-level build with $top_jobs jobs, $test_parallel tests," \
-  "$mutant_parallel mutant rows and $formal_parallel proofs at a time"
+
+# Give every bench build two compile jobs where there are four cores or more
+bench_jobs=$((slots >= 4 ? 2 : 1))
+echo "ci: $cores cores, $slots slots, top-level build with $top_jobs jobs, $test_parallel tests," \
+  "$mutant_parallel mutant rows and $formal_parallel proofs at a time, $bench_jobs jobs per bench build"
 
 # Share compiled objects between the benches of the test run and the mutant copies
 if command -v ccache >/dev/null 2>&1; then
@@ -42,33 +45,35 @@ dv/scripts/ci_step.sh checks nice -n -5 make --no-print-directory -j "$half" \
   FORMAL_PARALLEL="$formal_parallel" lint elab formal &
 checks=$!
 
-# Start the mutant table once the test run has built every unit bench, so that the mutant
-# copies find the unchanged objects in ccache and their time limits cover little compiling
+# Start the mutant table at once. Each bench's baseline waits for that bench in the test
+# run, so the copies find the unchanged objects in ccache and their time limits cover
+# little compiling, and the rows fill the cores while the top-level build runs.
 log_dir=$build/logs
-units=$(make --no-print-directory -s list-unit-tests)
 rm -f "$build/ci/tests.done"
-for unit in $units; do rm -f "$log_dir/$unit.result"; done
-(
-  for unit in $units; do
-    while [ ! -f "$log_dir/$unit.result" ] && [ ! -f "$build/ci/tests.done" ]; do
-      sleep 5
-    done
-  done
-  echo "ci: unit benches built, starting the mutant table"
-  dv/scripts/ci_step.sh mutants env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS=2 \
-    make --no-print-directory mutants
-) &
+for unit in $(make --no-print-directory -s list-unit-tests); do rm -f "$log_dir/$unit.result"; done
+
+# Let the baselines take the test run's verdict when the tree is exactly the committed one,
+# because they would run the same bench on the same files with the same options again
+baseline_from=
+if [ -z "$(git status --porcelain --untracked-files=all 2>/dev/null)" ] &&
+  git rev-parse --verify -q HEAD >/dev/null; then
+  baseline_from=$log_dir
+fi
+dv/scripts/ci_step.sh mutants env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS="$bench_jobs" \
+  MUTANT_WAIT_DIR="$log_dir" MUTANT_WAIT_DONE="$build/ci/tests.done" \
+  MUTANT_BASELINE_FROM="$baseline_from" make --no-print-directory mutants &
 mutants=$!
 
-# Run the tests with coverage on, the top-level build and the unit benches first
-dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" JOBS=2 TOP_JOBS="$top_jobs" \
-  make --no-print-directory test COVERAGE=1
+# Run the tests with coverage on, the top-level build and the unit benches first. The unit
+# benches run at a lower priority, because every top-level test waits for the build.
+dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" TEST_EARLY_NICE=5 JOBS="$bench_jobs" \
+  TOP_JOBS="$top_jobs" make --no-print-directory test COVERAGE=1
 touch "$build/ci/tests.done"
+
+# Judge the coverage data of the tests while the checks and the mutant rows finish
+dv/scripts/ci_step.sh coverage make --no-print-directory coverage
 wait "$checks"
 wait "$mutants"
-
-# Judge the coverage data of the tests
-dv/scripts/ci_step.sh coverage make --no-print-directory coverage
 
 # Summarize every step and fail on any that failed
 failed=0

@@ -77,19 +77,25 @@ is missing. The test command is
 make ci
 ```
 
-It runs the tests with coverage on beside lint, elab and formal, starts the
-mutant table once the test run has built the unit benches, and then judges the
-coverage data. Each step is sized from the number of cores: one top-level
-compile job and one test per core (fewer compile jobs when there is less than
-about 2 GB of free memory per job), half as many mutant runs and a quarter as
-many proofs. The unit benches, the mutant baselines and the mutant rows compile
-through one ccache in `build/ccache`, which starts empty in every run, so a
-mutant copy recompiles only the files that its fault changes. `.ci/run` checks
-the tools, installs ccache and NumPy if they are missing, calls `make ci`, and
-prints the wall time and the CPU time (user plus system of every child) at the
-end. The last measured run took 54 minutes 51 seconds and 180 core-minutes
-on 8 cores, over the budget, with the top-level build alone taking 35 minutes
-(see Known issues).
+It runs the tests with coverage on beside lint, elab, formal and the mutant
+table, and judges the coverage data as soon as the tests end. Each step is
+sized from the number of cores, held to about 2 GB of free memory per core:
+one top-level compile job and one test per core, half as many mutant runs and
+a quarter as many proofs, and two compile jobs per unit bench (one below four
+cores). The unit benches fill the cores while the top-level bench builds, at a
+lower priority so that they do not slow that build down. Every top-level test
+starts as soon as the top-level build ends, ahead of any unit bench still
+queued, and none starts when that build fails. Each bench's mutant baseline
+waits for that bench in the test run and, when the tree is exactly the
+committed one, takes its verdict instead of running it again. The unit
+benches, the mutant baselines and the mutant rows compile through one ccache
+in `build/ccache`, which starts empty in every run, so a mutant copy
+recompiles only the files that its fault changes. `.ci/run` checks the tools,
+installs ccache and NumPy if they are missing, calls `make ci`, and prints the
+wall time and the CPU time (user plus system of every child) at the end. The
+last measured run took 54 minutes 51 seconds and 180 core-minutes on 8 cores,
+over the budget, with the top-level build alone taking 35 minutes, before the
+top-level build was split and the schedule changed (see Known issues).
 
 | Target | What it does | In CI |
 |---|---|---|
