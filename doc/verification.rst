@@ -528,6 +528,35 @@ against 21.5 s and 25.8 s measured earlier at ``-O2`` on an older revision. The
 two levels were not compared on the same revision, so the saving in the build
 was not taken.
 
+The top-level build now splits the generated code (``TOP_SPLIT`` in
+``dv/top/top.mk``) into files of about 10,000 statements and functions of about
+2,000, and compiles every file on its own (``--output-groups 0``). Before,
+Verilator concatenated the files into one compile unit per build job, so with
+``JOBS=2`` the simulation code went into two units of about 41 MB each (28
+and 25 files), each compiled by one job at ``-O2``. With the split, the
+instrumented build of ``make top-build COVERAGE=1 JOBS=2`` generates 103
+simulation files of 82 MB in all and 40 setup files of 15 MB, the coverage
+setup function is cut into pieces of about 4,000 lines, and the file count no
+longer depends on the job count, so ccache can reuse every file that an RTL
+change leaves alone. Plain builds now also compile the setup code at ``-O0``
+(``OPT_SLOW``) and keep ``-O2`` for the simulation code and the Verilator
+runtime, as instrumented builds did already.
+
+Five functions cannot be split, because they are the coroutines of the
+testbench's processes, and they set the floor of the build's wall time. The
+largest has 42,470 lines in a file of 3.3 MB. One scheduling function of
+31,190 lines was not split either. No cold build before and after the split
+was completed on this machine: both were started with ``JOBS=2`` while the
+machine ran at a load average of 30 to 37 with its memory and swap full, and
+they were stopped after the before builds had compiled for about 15 minutes,
+to give the memory back. The Verilator step alone took about 150 s of CPU
+time in each. From the sizes, and from the rate of the earlier measurement
+below (85 s of CPU time for a 2.5 MB file at ``-O2``), the simulation code
+needs about 2,800 s of CPU time, about the same as before, and spreads over
+8 compile jobs in about 6 minutes, with no file above about 2 minutes.
+Simulation speed with the split was not measured (``make run-top_random``
+was not run before and after).
+
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
 ``rtl/``, and the 27 cover points. The testbench, the bound checkers and the

@@ -153,7 +153,7 @@ issues say.
 | Formal proofs | every job proves | 9 of 9 jobs pass in the CI run of the final tree (engines, depths and times in the verification plan) | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 810 of 810 lines and 314 of 314 branches (100%), every cover point hit, the thinnest ten times (`cov_tb_upset_on_write`), over the CI run of the tree before the last aa_out change; that run's judgement failed only because `top_campaign` failed and left no data file | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open (619 s in the final CI run) | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: 54 min 51 s wall and 180 core-minutes (lint, elab and formal 392 s and 12.5 core-minutes, tests 3,289 s and 146 core-minutes with a top-level build of 2,102 s, mutants 619 s and 22 core-minutes), on the tree before the last aa_out change, with layout and gate-level runs sharing the machine for part of the time | `.ci/run` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: 54 min 51 s wall and 180 core-minutes (lint, elab and formal 392 s and 12.5 core-minutes, tests 3,289 s and 146 core-minutes with a top-level build of 2,102 s, mutants 619 s and 22 core-minutes), on the tree before the last aa_out change, with layout and gate-level runs sharing the machine for part of the time; not run again since the top-level build was split and the schedule changed | `.ci/run` |
 
 The synthesis keeps every unit as a module of its own. Its cells, flops and
 area per unit (`make synth`, with the submodules of each unit) are:
@@ -373,11 +373,35 @@ Verification:
   2,102 s, most of it in two large generated C++ files compiled one after the
   other, and the top-level tests cost about 0.7 ms of CPU per simulated cycle
   because the testbench acts at several times in each cycle, each of which
-  evaluates the design again. Splitting the generated code, fewer testbench
-  time points and shorter I2C stretches are the next steps. In that run
+  evaluates the design again. Fewer testbench time points and shorter I2C
+  stretches are the next steps. In that run
   `top_campaign` failed on a fault of the port gating in reset, which was
   fixed afterwards (design review case 48) and passed on its own with the
   other output-path tests; the whole list was not run again.
+- The split of the generated top-level code and the new CI schedule were not
+  measured in a whole `.ci/run`, and no cold top-level build before and after
+  the split was completed, because the machine ran out of memory and swap at a
+  load average of about 35 while they ran. The expected gain in the top-level
+  build is wall time (every file compiles on its own across the jobs), not CPU
+  time, which from the file sizes stays near the 2,532 s of the last CI run.
+  Each split file loads the precompiled header again, which can add CPU time
+  that was not measured either.
+- The five largest functions of the top-level build are the coroutines of the
+  testbench's processes, which Verilator cannot split (the largest has 42,470
+  lines in a 3.3 MB file), and one scheduling function of 31,190 lines was not
+  split by `--output-split-cfuncs` either. They set the floor of the build's
+  wall time on many cores.
+- Simulation speed after the split into functions of about 2,000 statements
+  was not compared with the build before it (`make run-top_random` was not
+  run on both).
+- The mutant table now starts with the tests, so the wall time of its CI step
+  includes the wait for the unit benches. A mutant baseline takes the test
+  run's verdict only when `git status` shows a clean tree; with any local
+  change every baseline runs in its own copy as before.
+- The unit benches run at nice 5 during `make ci`, and the checks at nice -5,
+  so on a machine shared with other work the unit benches and the mutant rows
+  that wait for them finish later. The memory guard of `make ci` reads the
+  free memory once at the start.
 - The proofs' wall-clock limits (900 s in `aa_clus.sby`, `FORMAL_LIMIT` of
   1,200 s) and the mutant limit (900 s) count time lost to machine load. At a
   load average of 30 with swap in use, `aa_clus_ring1` and `aa_ctl_phase` timed
