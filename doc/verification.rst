@@ -540,7 +540,10 @@ setup function is cut into pieces of about 4,000 lines, and the file count no
 longer depends on the job count, so ccache can reuse every file that an RTL
 change leaves alone. Plain builds now also compile the setup code at ``-O0``
 (``OPT_SLOW``) and keep ``-O2`` for the simulation code and the Verilator
-runtime, as instrumented builds did already.
+runtime, as instrumented builds did already. With the ccache settings of
+``make ci``, a split simulation file and a setup file of the instrumented build,
+compiled a second time after their objects were deleted, were both direct
+ccache hits, so ccache still applies with the precompiled headers.
 
 Five functions cannot be split, because they are the coroutines of the
 testbench's processes, and they set the floor of the build's wall time. The
