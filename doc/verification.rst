@@ -555,8 +555,14 @@ they were stopped after the before builds had compiled for about 15 minutes,
 to give the memory back. The Verilator step alone took about 150 s of CPU
 time in each. From the sizes, and from the rate of the earlier measurement
 below (85 s of CPU time for a 2.5 MB file at ``-O2``), the simulation code
-needs about 2,800 s of CPU time, about the same as before, and spreads over
-8 compile jobs in about 6 minutes, with no file above about 2 minutes.
+needs about 2,400 to 2,800 s of CPU time, about the same as before. With
+``JOBS=2`` or 3 the split gains little wall time, because two or three compile
+units already ran side by side, and the build stays near 20 minutes on an idle
+machine. With 8 jobs the files spread evenly, so the compiling should take
+about 5 to 6 minutes after the Verilator step, with no file above about 2
+minutes. The split also lowers the memory of each compile job: the compile of
+the largest split file held about 330 MB after a minute, against 1.4 to 1.7 GB
+for each of the two units of the build before the split at the same point.
 Simulation speed with the split was not measured (``make run-top_random``
 was not run before and after).
 
