@@ -561,8 +561,9 @@ units already ran side by side, and the build stays near 20 minutes on an idle
 machine. With 8 jobs the files spread evenly, so the compiling should take
 about 5 to 6 minutes after the Verilator step, with no file above about 2
 minutes. The split also lowers the memory of each compile job: the compile of
-the largest split file held about 330 MB after a minute, against 1.4 to 1.7 GB
-for each of the two units of the build before the split at the same point.
+the largest split file held about 340 MB after a minute of CPU time, against
+0.7 to 1.7 GB for the compile units of the plain and instrumented builds before
+the split after about the same CPU time.
 Simulation speed with the split was not measured (``make run-top_random``
 was not run before and after).
 
