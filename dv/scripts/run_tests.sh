@@ -27,7 +27,9 @@ run_one() {
     split($2, kernel, /[ms]/)
     printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] + 0.5
   }' "$log_dir/$test.times")
-  echo "$result $(( $(date +%s) - start )) ${cpu:-0}" >"$log_dir/$test.result"
+  # Write the result in one step, because the scheduler and the mutant runner poll for it
+  echo "$result $(( $(date +%s) - start )) ${cpu:-0}" >"$log_dir/$test.result.tmp"
+  mv -f "$log_dir/$test.result.tmp" "$log_dir/$test.result"
   echo "done $test: $result after $(( $(date +%s) - start ))s, ${cpu:-0}s CPU"
 }
 
@@ -56,7 +58,8 @@ for test in "${tests[@]}"; do rm -f "$log_dir/$test.result"; done
 # Record a later target as failed because the build it needs failed
 skip_one() {
   echo "not run: $gate failed, see $log_dir/$gate.log" >"$log_dir/$1.log"
-  echo "fail 0 0" >"$log_dir/$1.result"
+  echo "fail 0 0" >"$log_dir/$1.result.tmp"
+  mv -f "$log_dir/$1.result.tmp" "$log_dir/$1.result"
   echo "done $1: not run, $gate failed"
 }
 
