@@ -549,23 +549,25 @@ Five functions cannot be split, because they are the coroutines of the
 testbench's processes, and they set the floor of the build's wall time. The
 largest has 42,470 lines in a file of 3.3 MB. One scheduling function of
 31,190 lines was not split either. No cold build before and after the split
-was completed on this machine: both were started with ``JOBS=2`` while the
-machine ran at a load average of 30 to 37 with its memory and swap full, and
-they were stopped after the before builds had compiled for about 15 minutes,
-to give the memory back. The Verilator step alone took about 150 s of CPU
-time in each. From the sizes, and from the rate of the earlier measurement
-below (85 s of CPU time for a 2.5 MB file at ``-O2``), the simulation code
-needs about 2,400 to 2,800 s of CPU time, about the same as before. With
-``JOBS=2`` or 3 the split gains little wall time, because two or three compile
-units already ran side by side, and the build stays near 20 minutes on an idle
-machine. With 8 jobs the files spread evenly, so the compiling should take
-about 5 to 6 minutes after the Verilator step, with no file above about 2
-minutes. The split also lowers the memory of each compile job: the compile of
-the largest split file held about 340 MB after a minute of CPU time, against
-0.7 to 1.7 GB for the compile units of the plain and instrumented builds before
-the split after about the same CPU time.
-Simulation speed with the split was not measured (``make run-top_random``
-was not run before and after).
+was completed on this machine. Both were started with ``JOBS=2`` while the
+machine ran at a load average of 30 to 37 with its memory and swap full. The
+builds before the split were stopped while compiling their first two units,
+to give the memory back, and the instrumented build after the split was
+stopped after 11 of its 143 generated files. The Verilator step alone took
+about 150 s of CPU time in each. In that build the largest file (the 3.3 MB
+coroutine) compiled in about 65 s of CPU time, and two RTL files of 2.2 and
+1.7 MB in about 85 s and 80 s. At that rate the simulation code needs about
+2,400 to 3,300 s of CPU time, which is not less than the 2,532 s of the whole
+instrumented build in the last CI run, although the rates of a machine that
+swaps overstate it. With ``JOBS=2`` or 3 the split gains little wall time,
+because two or three compile units already ran side by side. With 8 jobs the
+files spread evenly, so the compiling should take about 5 to 7 minutes after
+the Verilator step, with no file above about 2 minutes. The split also lowers
+the memory of each compile job: the compile of the largest split file held
+about 340 MB after a minute of CPU time, against 0.7 to 1.7 GB for the compile
+units of the plain and instrumented builds before the split after about the
+same CPU time. Simulation speed with the split was not measured
+(``make run-top_random`` was not run before and after).
 
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in

@@ -382,10 +382,12 @@ Verification:
   measured in a whole `.ci/run`, and no cold top-level build before and after
   the split was completed, because the machine ran out of memory and swap at a
   load average of about 35 while they ran. The expected gain in the top-level
-  build is wall time (every file compiles on its own across the jobs), not CPU
-  time, which from the file sizes stays near the 2,532 s of the last CI run.
-  Each split file loads the precompiled header again, which can add CPU time
-  that was not measured either.
+  build is wall time on many cores (every file compiles on its own across the
+  jobs), not CPU time. Per-file rates taken while the machine swapped put the
+  simulation code at 2,400 to 3,300 s of CPU time, against 2,532 s for the
+  whole instrumented build of the last CI run, and each split file loads the
+  110 MB precompiled header again. With 2 or 3 jobs the wall time hardly
+  changes, because that many compile units already ran side by side.
 - The five largest functions of the top-level build are the coroutines of the
   testbench's processes, which Verilator cannot split (the largest has 42,470
   lines in a 3.3 MB file), and one scheduling function of 31,190 lines was not
