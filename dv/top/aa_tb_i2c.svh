@@ -1,7 +1,12 @@
 // I2C bus controller
 
-localparam int I2C_HALF = 100;
-localparam int I2C_SETUP = 50;
+// Shortest bus timing: SCL low and high for 96 cycles each, SDA stable for 48
+// cycles on both sides of every SCL edge and before a START
+localparam int I2C_HALF = 96;
+localparam int I2C_SETUP = 48;
+
+// Longest phase of the irregular timing
+localparam int I2C_SLOWEST = 160;
 
 // A data byte written and waiting for its commit
 typedef struct {
@@ -22,6 +27,7 @@ longint i2c_bytes;
 longint i2c_refused;
 bit i2c_check_reads = 1;
 longint i2c_last_commit = -100;
+bit i2c_irregular = 0;
 
 function automatic void i2c_init();
   scl_drive = 1'b1;
@@ -70,36 +76,59 @@ task automatic i2c_wait(int cycles);
   #2;
 endtask
 
+// Length of one bus phase, its shortest unless the timing is irregular
+function automatic int i2c_time(int shortest);
+  return i2c_irregular ? int'($urandom_range(I2C_SLOWEST, shortest)) : shortest;
+endfunction
+
+// Draw the SCL low phase and the cycle in it at which SDA changes
+function automatic void i2c_low_phase(output int low, output int change);
+  low = i2c_time(I2C_HALF);
+  change = i2c_irregular ? int'($urandom_range(low - I2C_SETUP, I2C_SETUP)) : I2C_SETUP;
+endfunction
+
 task automatic i2c_start();
   sda_drive = 1'b0;
-  i2c_wait(I2C_HALF);
+  i2c_wait(i2c_time(I2C_HALF));
   scl_drive = 1'b0;
 endtask
 
 task automatic i2c_repeated_start();
-  i2c_wait(I2C_SETUP);
+  int low;
+  int change;
+  i2c_low_phase(low, change);
+  i2c_wait(change);
   sda_drive = 1'b1;
-  i2c_wait(I2C_HALF - I2C_SETUP);
+  i2c_wait(low - change);
   scl_drive = 1'b1;
-  i2c_wait(I2C_HALF);
+  i2c_wait(i2c_time(I2C_HALF));
   i2c_start();
 endtask
 
+// Release SDA as soon as the hold after the SCL rise allows, and leave the bus
+// free for the same time before the next START
 task automatic i2c_stop();
-  i2c_wait(I2C_SETUP);
+  int low;
+  int change;
+  i2c_low_phase(low, change);
+  i2c_wait(change);
   sda_drive = 1'b0;
-  i2c_wait(I2C_HALF - I2C_SETUP);
+  i2c_wait(low - change);
   scl_drive = 1'b1;
-  i2c_wait(I2C_HALF);
+  i2c_wait(i2c_time(I2C_SETUP));
   sda_drive = 1'b1;
-  i2c_wait(I2C_HALF);
+  i2c_wait(i2c_time(I2C_SETUP));
 endtask
 
 // One bit driven by the controller; returns the cycle SCL went high
 task automatic i2c_write_bit(bit value, output longint rise);
-  i2c_wait(I2C_SETUP);
+  int low;
+  int change;
+  int high = i2c_time(I2C_HALF);
+  i2c_low_phase(low, change);
+  i2c_wait(change);
   sda_drive = value;
-  i2c_wait(I2C_HALF - I2C_SETUP);
+  i2c_wait(low - change);
   scl_drive = 1'b1;
   rise = cyc;
 
@@ -109,21 +138,25 @@ task automatic i2c_write_bit(bit value, output longint rise);
     i2c_pending.push_back(i2c_queued);
     i2c_queue_armed = 1'b0;
   end
-  i2c_wait(I2C_HALF / 2);
+  i2c_wait(high / 2);
   if (value && i2c_sda_oe) tb_error("target pulls SDA while the controller sends");
-  i2c_wait(I2C_HALF - I2C_HALF / 2);
+  i2c_wait(high - high / 2);
   scl_drive = 1'b0;
 endtask
 
 // One bit driven by the target
 task automatic i2c_read_bit(output bit value);
-  i2c_wait(I2C_SETUP);
+  int low;
+  int change;
+  int high = i2c_time(I2C_HALF);
+  i2c_low_phase(low, change);
+  i2c_wait(change);
   sda_drive = 1'b1;
-  i2c_wait(I2C_HALF - I2C_SETUP);
+  i2c_wait(low - change);
   scl_drive = 1'b1;
-  i2c_wait(I2C_HALF / 2);
+  i2c_wait(high / 2);
   value = i2c_sda;
-  i2c_wait(I2C_HALF - I2C_HALF / 2);
+  i2c_wait(high - high / 2);
   scl_drive = 1'b0;
 endtask
 
@@ -239,4 +272,13 @@ task automatic read_counter(int index, output int value);
   bit [7:0] data[$];
   i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
   value = (data.size() == 2) ? {data[1], data[0]} : -1;
+endtask
+
+// Read consecutive counters in one transfer, each low byte first, so every
+// value comes from the snapshot of its own low-byte read
+task automatic read_counters(int first, int count, output int values[$]);
+  bit [7:0] data[$];
+  values.delete();
+  i2c_read(`AA_ADDR_COUNTERS + 2 * first, 2 * count, data);
+  for (int k = 0; k < count; k++) values.push_back((data.size() == 2 * count) ? {data[2*k+1], data[2*k]} : -1);
 endtask

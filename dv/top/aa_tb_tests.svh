@@ -23,10 +23,15 @@ function automatic bit [`AA_CODES_W-1:0] uniform_codes(bit [6:0] code);
   return codes;
 endfunction
 
+// Append the bytes of a constant, least significant first
+function automatic void push_bytes(ref bit [7:0] data[$], input int bytes, input longint value);
+  for (int k = 0; k < bytes; k++) data.push_back(8'(value >> (8 * k)));
+endfunction
+
 // Write one constant of a bank, least significant byte first
 task automatic write_constant(int addr, int bytes, longint value);
   bit [7:0] data[$];
-  for (int k = 0; k < bytes; k++) data.push_back(8'(value >> (8 * k)));
+  push_bytes(data, bytes, value);
   i2c_write(addr, data);
 endtask
 
@@ -37,21 +42,19 @@ task automatic armed_swap();
   drain_directed();
 endtask
 
-// Read and compare every counter
+// Read and compare every counter in one transfer
 task automatic check_counters();
-  int value;
-  for (int index = 0; index < `AA_NUM_COUNTERS; index++) begin
-    read_counter(index, value);
-    $display("[%0d] counter %0d = %0d", cyc, index, value);
-  end
+  int values[$];
+  read_counters(0, `AA_NUM_COUNTERS, values);
+  foreach (values[index]) $display("[%0d] counter %0d = %0d", cyc, index, values[index]);
 endtask
 
-// Read the control registers the model keeps
+// Read the control registers the model keeps. LINK_ERR_STICKY follows the
+// MISALIGN registers, so one transfer takes both.
 task automatic check_status();
   bit [7:0] data[$];
   i2c_read(`AA_ADDR_STATUS, 1, data);
-  i2c_read(`AA_ADDR_MISALIGN, LINKS, data);
-  i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
+  i2c_read(`AA_ADDR_MISALIGN, `AA_ADDR_LINK_ERR_STICKY + 2 - `AA_ADDR_MISALIGN, data);
 endtask
 
 task automatic test_empty();
@@ -218,6 +221,8 @@ task automatic test_mask_tp();
   payload_mode = PAY_SHOWER;
   bc0_every = 30;
   wait_locked();
+  // Run this test's bus at random timing between the shortest and I2C_SLOWEST
+  i2c_irregular = 1;
   write_constant(`AA_ADDR_LINK_MASK, 2, 12'h021);
   faults[2*0+:2] = ERR_PARITY;
   faults[2*5+:2] = ERR_BC;
@@ -261,6 +266,7 @@ endtask
 
 task automatic test_swaps();
   bit [7:0] data[$];
+  int values[$];
   payload_mode = PAY_SHOWER;
   reader_check = 1;
   wait_locked();
@@ -298,8 +304,7 @@ task automatic test_swaps();
   run_crossings(14);
   i2c_read(`AA_ADDR_STATUS, 1, data);
   read_counter(`AA_CNT_SWAP, test_crossings);
-  read_counter(`AA_CNT_UNARMED, test_crossings);
-  read_counter(`AA_CNT_REFUSED, test_crossings);
+  read_counters(`AA_CNT_UNARMED, 2, values);
 endtask
 
 task automatic test_resets();
@@ -591,6 +596,7 @@ task automatic test_campaign();
   int wts_count;
   int reg_count;
   int ctl_count;
+  int values[$];
   longint others;
   longint low;
   longint high;
@@ -681,10 +687,11 @@ task automatic test_campaign();
   // m_valid term is not counted. The register and control groups are checked
   // together, because the testbench does not tell their copies apart.
   i2c_check_reads = 0;
-  read_counter(`AA_CNT_UPSET_WTS, wts_count);
-  read_counter(`AA_CNT_UPSET_REG, reg_count);
-  read_counter(`AA_CNT_UPSET_CTL, ctl_count);
+  read_counters(`AA_CNT_UPSET_WTS, `AA_CNT_UPSET_CTL - `AA_CNT_UPSET_WTS + 1, values);
   i2c_check_reads = 1;
+  wts_count = values[0];
+  reg_count = values[1];
+  ctl_count = values[2];
   $display("[%0d] CNT_UPSET_WTS %0d, CNT_UPSET_REG %0d, CNT_UPSET_CTL %0d", cyc, wts_count, reg_count, ctl_count);
   low = upsets_copy_wts - upsets_copy_uncertain;
   high = upsets_copy_wts + upsets_event_wts + upsets_sync;
