@@ -59,45 +59,57 @@ task automatic measure_commit(int weight);
   join
 endtask
 
-// Write one weight and flip one copy bit in the cycle before, of, or after its commit edge
-task automatic upset_during_write(int weight, int position, int copy, int shift);
+// Flip one copy bit of a weight in the cycle before, of, or after the edge
+// that commits its write
+task automatic upset_at_commit(int weight, logic [7:0] value, int position, int copy, int shift);
   int offset = int'(`AA_OFS_L1W) + weight;
-  logic [7:0] value = 8'($urandom_range(254)) - 8'd127;
   longint commit;
-  if (value == 8'(dut.u_wts.u_backdoor.read_const(1, offset))) value = value ^ 8'h01;
+  wait_queued(int'(`AA_BANK_B_BASE) + offset, commit);
+
+  // Sample points are in mid-cycle, so a flip at commit delay minus one lands in the cycle
+  // whose closing edge writes the word
+  while (cyc < commit + cover_commit_delay - 1 + longint'(shift)) begin
+    @(posedge clk);
+    #900;
+  end
+  if (aa_tb_upset_flip(cover_weight_copy[copy], 0, `AA_WGT_W * weight + position) == 0) begin
+    tb_error("weight copy upset was not applied");
+  end
+  if (shift == 0) begin
+    cover_upset_on_write = 1'b1;
+    cover_same_cycle++;
+  end else begin
+    cover_other_cycle++;
+  end
+  @(posedge clk);
+  #900;
+  cover_upset_on_write = 1'b0;
+
+  // Check the voted word once the write and the flip have both passed an edge
+  while (cyc < commit + cover_commit_delay) begin
+    @(posedge clk);
+    #900;
+  end
+  if (8'(dut.u_wts.u_backdoor.read_const(1, offset)) !== value) begin
+    tb_error($sformatf("weight %0d reads %02h after its write of %02h with an upset", weight,
+                       8'(dut.u_wts.u_backdoor.read_const(1, offset)), value));
+  end
+endtask
+
+// Write a run of consecutive weights in one transfer and upset each of them at
+// its own commit. Upset k goes into copy (k / 3) % 3, in the cycle before, of
+// or after the commit edge as k % 3 is 0, 1 or 2, at a random bit.
+task automatic upset_during_writes(int first, int count);
+  bit [7:0] values[$];
+  for (int k = 0; k < count; k++) begin
+    logic [7:0] value = 8'($urandom_range(254)) - 8'd127;
+    if (value == 8'(dut.u_wts.u_backdoor.read_const(1, int'(`AA_OFS_L1W) + first + k))) value = value ^ 8'h01;
+    values.push_back(value);
+  end
   fork
-    write_constant(int'(`AA_BANK_B_BASE) + offset, 1, longint'(value));
-    begin
-      wait_queued(int'(`AA_BANK_B_BASE) + offset, commit);
-
-      // Sample points are in mid-cycle, so a flip at commit delay minus one lands in the cycle
-      // whose closing edge writes the word
-      while (cyc < commit + cover_commit_delay - 1 + longint'(shift)) begin
-        @(posedge clk);
-        #900;
-      end
-      if (aa_tb_upset_flip(cover_weight_copy[copy], 0, `AA_WGT_W * weight + position) == 0) begin
-        tb_error("weight copy upset was not applied");
-      end
-      if (shift == 0) begin
-        cover_upset_on_write = 1'b1;
-        cover_same_cycle++;
-      end else begin
-        cover_other_cycle++;
-      end
-      @(posedge clk);
-      #900;
-      cover_upset_on_write = 1'b0;
-
-      // Check the voted word once the write and the flip have both passed an edge
-      while (cyc < commit + cover_commit_delay) begin
-        @(posedge clk);
-        #900;
-      end
-      if (8'(dut.u_wts.u_backdoor.read_const(1, offset)) !== value) begin
-        tb_error($sformatf("weight %0d reads %02h after its write of %02h with an upset", weight,
-                           8'(dut.u_wts.u_backdoor.read_const(1, offset)), value));
-      end
+    i2c_write(int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1W) + first, values);
+    for (int k = 0; k < count; k++) begin
+      upset_at_commit(first + k, values[k], $urandom_range(`AA_WGT_W - 1), (k / 3) % 3, (k % 3) - 1);
     end
   join
 endtask
@@ -105,6 +117,7 @@ endtask
 task automatic test_cover_upset_write();
   longint value;
   int counter;
+  int first;
   bit [7:0] data[$];
   payload_mode = PAY_SHOWER;
   shower_count = 3;
@@ -119,12 +132,12 @@ task automatic test_cover_upset_write();
   measure_commit(0);
 
   // Sweep the upset from one cycle before to one cycle after the commit edge
-  for (int k = 0; k < 3 * COVER_REPEATS; k++) begin
-    int weight = $urandom_range(`AA_L1_N * `AA_L1_IN - 1);
-    int position = $urandom_range(`AA_WGT_W - 1);
-    upset_during_write(weight, position, (k / 3) % 3, (k % 3) - 1);
-    i2c_read(int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1W) + weight, 1, data);
-  end
+  // over a run of weights from a random start, then read the run back
+  first = $urandom_range(`AA_L1_N * `AA_L1_IN - 3 * COVER_REPEATS);
+  $display("[%0d] writing weights %0d to %0d with an upset at each commit", cyc, first,
+           first + 3 * COVER_REPEATS - 1);
+  upset_during_writes(first, 3 * COVER_REPEATS);
+  i2c_read(int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1W) + first, 3 * COVER_REPEATS, data);
   $display("[%0d] %0d upsets in the commit cycle, %0d next to it", cyc, cover_same_cycle,
            cover_other_cycle);
 
@@ -179,7 +192,7 @@ task automatic refused_writes(bit bank, string reason);
 endtask
 
 task automatic test_cover_control();
-  int value;
+  int values[$];
   payload_mode = PAY_SHOWER;
   shower_count = 3;
   reader_check = 1;
@@ -234,19 +247,16 @@ task automatic test_cover_control();
   // Swap with a resync in the same command, alternating phase 0 and a relock
   for (int k = 0; k < COVER_REPEATS; k++) swap_with_resync((k % 2) ? 1 + (3 * k) % 13 : 0);
 
-  // Read back the counters of these events, each compared with the model
-  read_counter(`AA_CNT_UNARMED, value);
-  $display("[%0d] CNT_UNARMED %0d", cyc, value);
-  read_counter(`AA_CNT_FCMD, value);
-  $display("[%0d] CNT_FCMD %0d", cyc, value);
-  read_counter(`AA_CNT_STROBE, value);
-  $display("[%0d] CNT_STROBE %0d", cyc, value);
-  read_counter(`AA_CNT_REFUSED, value);
-  $display("[%0d] CNT_REFUSED %0d", cyc, value);
-  read_counter(`AA_CNT_RESYNC, value);
-  $display("[%0d] CNT_RESYNC %0d", cyc, value);
-  read_counter(`AA_CNT_SWAP, value);
-  $display("[%0d] CNT_SWAP %0d", cyc, value);
+  // Read back the counters of these events, each compared with the model, in
+  // two transfers of neighboring counters
+  read_counters(`AA_CNT_STROBE, `AA_CNT_REFUSED - `AA_CNT_STROBE + 1, values);
+  $display("[%0d] CNT_UNARMED %0d", cyc, values[`AA_CNT_UNARMED-`AA_CNT_STROBE]);
+  $display("[%0d] CNT_FCMD %0d", cyc, values[`AA_CNT_FCMD-`AA_CNT_STROBE]);
+  $display("[%0d] CNT_STROBE %0d", cyc, values[0]);
+  $display("[%0d] CNT_REFUSED %0d", cyc, values[`AA_CNT_REFUSED-`AA_CNT_STROBE]);
+  read_counters(`AA_CNT_RESYNC, `AA_CNT_SWAP - `AA_CNT_RESYNC + 1, values);
+  $display("[%0d] CNT_RESYNC %0d", cyc, values[0]);
+  $display("[%0d] CNT_SWAP %0d", cyc, values[`AA_CNT_SWAP-`AA_CNT_RESYNC]);
   check_status();
 endtask
 
