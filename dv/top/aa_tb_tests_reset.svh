@@ -127,12 +127,19 @@ task automatic disturb_registers();
   $display("[%0d] registers and bank B written", cyc);
   for (int link = 0; link < 4; link++) data.push_back(8'(link + 1));
   i2c_write(`AA_ADDR_LINK_DELAY, data);
-  write_constant(`AA_ADDR_BC0_PRESET, 2, 12'h155);
-  write_constant(`AA_ADDR_ORBIT_LAST, 2, 12'h9AB);
-  write_constant(`AA_ADDR_TP_LINKS, 2, 12'h842);
-  write_constant(`AA_ADDR_TP_CELLS, 4, 28'h1234567);
-  write_constant(`AA_BANK_B_BASE + `AA_OFS_QTHR, 2, 10'h3F0);
-  write_constant(`AA_BANK_B_BASE + `AA_OFS_ESHIFT, 1, 3);
+
+  // Write BC0_PRESET, ORBIT_LAST, TP_LINKS and TP_CELLS in one transfer, and
+  // QTHR and ESHIFT of bank B in another, each constant lowest byte first
+  data.delete();
+  push_bytes(data, 2, 12'h155);
+  push_bytes(data, 2, 12'h9AB);
+  push_bytes(data, 2, 12'h842);
+  push_bytes(data, 4, 28'h1234567);
+  i2c_write(`AA_ADDR_BC0_PRESET, data);
+  data.delete();
+  push_bytes(data, 2, 10'h3F0);
+  push_bytes(data, 1, 3);
+  i2c_write(`AA_BANK_B_BASE + `AA_OFS_QTHR, data);
 
   $display("[%0d] link faults, saturated cells, a bad fast command, stray and missing strobes", cyc);
   link_error_percent = 10;

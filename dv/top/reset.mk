@@ -2,8 +2,8 @@
 
 # top_reset_counters runs once per seed in RESET_SEEDS, each from its own
 # random initial state. The seed follows the common run options and replaces
-# theirs.
-RESET_SEEDS ?= 7
+# theirs. CI runs seed 7, and FULL=1 runs seeds 3, 7 and 11.
+RESET_SEEDS ?= $(if $(FULL),3 7 11,7)
 
 TOP_TESTS += top_reset_counters top_reset_ports
 
