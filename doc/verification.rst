@@ -28,8 +28,11 @@ fast commands       BC0, resync, link reset and bank swap with odd parity,
                     bad parity and reserved bits on request
 strobe control      normal strobes, missing strobes, strobes at another phase,
                     and relocks at another phase with a resync
-I2C controller      bit-level open-drain bus with 100-cycle SCL half periods,
-                    pointer writes, auto-increment and repeated start
+I2C controller      bit-level open-drain bus at the shortest timing that the
+                    specification allows (SCL low and high for 96 cycles, SDA
+                    changed 48 cycles after each SCL fall), pointer writes,
+                    auto-increment for every run of neighboring registers,
+                    and repeated start
 bank loader         weight sets from ``dv/tests/cases`` over I2C, or through
                     the store's backdoor with the model told of every byte
 scoreboard          ``m_valid`` timing, the zero fill slots, every word of
@@ -71,6 +74,9 @@ Command                   Effect
 ========================  ======================================================
 ``make top``              builds once and runs every top-level test
 ``make run-top_NAME``     builds if needed and runs one test
+``FULL=1``                makes ``make run-top_reset_counters`` run from the
+                          initial states of seeds 3, 7 and 11, outside CI,
+                          where CI runs seed 7
 ``make campaign``         runs all 200,000 crossings of the upset and glitch
                           campaign, outside CI
 ``make upset-sweep``      flips every bank bit once, in ``SWEEP_PARTS``
@@ -110,18 +116,21 @@ top_equal_seeds     two adjacent cells with equal codes, 60 positions           
 top_link_delay      delays 0 to 7, showers, BC0 every 25 crossings, faults      every delay, BC errors once synced
 top_bc0_header      a header bit flipped at BC0 on each link in turn            no misalignment from a bad word
 top_misalign        wrong BC at BC0, recovery by BC0 and by resync              misalignment offset and clearing
-top_mask_tp         masked links with faults, test pattern on four links        mask over test pattern
+top_mask_tp         masked links with faults, test pattern on four links, the   mask over test pattern, I2C at
+                    I2C bus at random timing, each SCL phase, START hold, SDA   irregular and slower timing
+                    hold and bus-free time drawn up to 160 cycles
 top_bank_i2c        parts of both banks written over I2C and read back, swaps   bank writes and reads over I2C
 top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, refused write to
                     swap with a resync at phase 0 and at phase 5                the active bank
 top_resets          hardware reset, resync and link reset in traffic, strobe    access in the first cycle after
                     and I2C start in the first cycle after the reset            each reset
 top_reset_counters  the shortest legal reset at power-up from random initial    every register and counter at its
-                    state (seed 7, or each seed of ``RESET_SEEDS``), shower     reset value after each reset, upset
-                    traffic, registers, bank B and the active bank changed,     counters zero, no correction in
-                    copy upsets in the three cycles before a shortest reset in  flight across a reset
-                    traffic and an event-path upset in the cycle after it, and
-                    the control space read after each reset
+                    state (seed 7, each seed of ``RESET_SEEDS``, or seeds 3,    reset value after each reset, upset
+                    7 and 11 with ``FULL=1``), shower traffic, registers, bank  counters zero, no correction in
+                    B and the active bank changed, copy upsets in the three     flight across a reset
+                    cycles before a shortest reset in traffic and an
+                    event-path upset in the cycle after it, and the control
+                    space read after each reset
 top_reset_ports     five resets in shower traffic, four of the shortest length  quiet ports from the first cycle of
                     and one of nine edges, with the target driving SDA, a       reset, a strobe sampled at B1
                     relock strobe sampled at A1, a BC0 strobe at B1 and a       ignored and one at B2 taken, a START
@@ -146,8 +155,10 @@ top_relock_bank     relocks that move the phase next to armed swaps, with a     
                     different weight set in each bank                           relock
 top_cover_upset\_   one bit of one copy of a bank-B layer-one weight flipped    upset in a weight copy during the
 write               in the cycle before, of, or after the cycle whose edge      I2C write of the same word
-                    commits that weight's I2C write, 30 writes, each read
-                    back, then a swap to bank B and 200 shower crossings
+                    commits that weight's I2C write, for 30 consecutive
+                    weights from a random start written in one transfer and
+                    read back in another, then a swap to bank B and 200
+                    shower crossings
 top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          each thin control cover point at
                     missing strobes, a relock at every other phase and ten      least ten times, the late slot
                     in all at phase 13, ten bank writes refused because the     after a relock at phase 13

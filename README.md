@@ -377,9 +377,36 @@ Verification:
   load average of 30 with swap in use, `aa_clus_ring1` and `aa_ctl_phase` timed
   out although both pass alone. The mutant runner's limit includes the bench
   build.
-- `top_reset_counters` takes about 466 s of CPU and `top_reset_ports` about
-  124 s, because a full read of the control space over I2C takes about
-  230,000 cycles. `top_reset_counters` runs one initial-state seed in CI.
+- `top_reset_counters` and `top_reset_ports` stay long (514 s and 168 s of
+  CPU in the last CI run), because a full read of the control space over I2C
+  took about 230,000 cycles at the old bus timing and still takes about
+  222,000 at the shortest timing that the specification allows.
+  `top_reset_counters` runs initial-state seed 7 in CI, and
+  `make run-top_reset_counters FULL=1` runs seeds 3, 7 and 11.
+- The top-level testbench now drives the I2C bus at the shortest timing of
+  the specification (SCL low and high for 96 cycles, SDA changed 48 cycles
+  after each SCL fall), reads all 30 counters in one transfer, and reads or
+  writes other neighboring registers together. `top_cover_upset_write` writes
+  its 30 weights in one transfer and reads them back in another. This change
+  passed Verilator lint but was not simulated, because the top-level build did
+  not finish on the loaded machine before the deadline, so no top-level test
+  has run on it and the CPU and cycle figures above are those of the old
+  timing. By the transfer lengths, `top_counters` should drop from 765,094 to
+  about 286,000 cycles, `top_cover_upset_write` from 563,291 to about 159,000
+  and `top_relock_bank` from 453,867 to about 215,000, while `top_bank_i2c`,
+  `top_reset_counters` and `top_reset_ports` gain only 4 to 8 percent.
+- Only `top_mask_tp` drives the bus at irregular, slower timing, with every
+  SCL phase, START hold, SDA hold and bus-free time drawn up to 160 cycles.
+  The swap window tests and `top_reset_ports` plan their cycles from the
+  regular timing and cannot run at another.
+- The specification gives no bus-free time between a STOP and the next START.
+  The testbench leaves SDA high for 48 cycles, its figure for SDA around an
+  SCL edge, which the 32-cycle filter accepts.
+- `top_cover_upset_write` upsets 30 neighboring weights from a random start
+  rather than 30 weights drawn anywhere in the layer-one array.
+- `top_glitch_valid` still reads counters 16 to 24 and `CNT_UPSET_CTL` in ten
+  transfers, about 115,000 of its 127,120 cycles. One transfer for counters
+  16 to 24 would save about 63,000.
 - After a reset the registers are read only once the phase has locked, because
   the I2C target ignores the bus until then. By the specification an I2C START
   one cycle before the first cycle after reset is taken like one in that cycle,
