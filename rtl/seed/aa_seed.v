@@ -1,7 +1,14 @@
 // Seed finder
 `include "aa_defines.vh"
 
-module aa_seed (
+// Cells compared per broadcast beat
+`ifndef AA_SEED_BCAST
+`define AA_SEED_BCAST 4
+`endif
+
+module aa_seed #(
+    parameter integer BCAST = `AA_SEED_BCAST
+) (
     input wire clk,
     input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
@@ -25,10 +32,10 @@ module aa_seed (
 );
 
   // Broadcast schedule
-  localparam integer BCAST = 4;
   localparam integer BEATS = `AA_NUM_CELLS / BCAST;
-  localparam integer BEAT_W = 4;
+  localparam integer BEAT_W = `AA_PHASE_W;
   localparam [BEAT_W-1:0] LAST_BEAT = BEATS[BEAT_W-1:0] - 4'd1;
+  localparam [`AA_CELL_IDX_W-1:0] BEAT_STEP = BCAST[`AA_CELL_IDX_W-1:0];
 
   // Ranking key: valid, energy, inverted index
   localparam integer KEY_W = 1 + `AA_E_W + `AA_CELL_IDX_W;
@@ -36,22 +43,31 @@ module aa_seed (
   localparam integer COUNT_W = 3;
   localparam [COUNT_W-1:0] COUNT_SAT = 4;
 
+  // Six merge levels, an odd last list passes to the next level unmerged. A grid of up to
+  // 64 cells ends in one list, and a level of one list only registers it.
   localparam integer LEAVES = `AA_NUM_CELLS;
-  localparam integer LISTS1 = LEAVES / 2;
-  localparam integer LISTS2 = LISTS1 / 2;
-  localparam integer LISTS3 = LISTS2 / 2;
-  localparam integer LISTS4 = LISTS3 / 2;
+  localparam integer LISTS1 = (LEAVES + 1) / 2;
+  localparam integer LISTS2 = (LISTS1 + 1) / 2;
+  localparam integer LISTS3 = (LISTS2 + 1) / 2;
+  localparam integer LISTS4 = (LISTS3 + 1) / 2;
+  localparam integer LISTS5 = (LISTS4 + 1) / 2;
+  localparam integer LISTS6 = (LISTS5 + 1) / 2;
 
   // Phases of the merge levels and the record
   localparam integer LEVEL1_PHASE = (`AA_WIN_CLU_SEED + BEATS) % `AA_CYCLES;
+  localparam integer LEVEL2_PHASE = (LEVEL1_PHASE + 1) % `AA_CYCLES;
+  localparam integer LEVEL3_PHASE = (LEVEL1_PHASE + 2) % `AA_CYCLES;
+  localparam integer LEVEL4_PHASE = (LEVEL1_PHASE + 3) % `AA_CYCLES;
+  localparam integer LEVEL5_PHASE = (LEVEL1_PHASE + 4) % `AA_CYCLES;
+  localparam integer LEVEL6_PHASE = (LEVEL1_PHASE + 5) % `AA_CYCLES;
   localparam integer OUT_PHASE = `AA_T_SEED % `AA_CYCLES;
   localparam [`AA_PHASE_W-1:0] PH_FIRST = `AA_WIN_CLU_SEED % `AA_CYCLES;
   localparam [`AA_PHASE_W-1:0] PH_LEVEL1 = LEVEL1_PHASE[`AA_PHASE_W-1:0];
-  localparam [`AA_PHASE_W-1:0] PH_LEVEL2 = PH_LEVEL1 + 4'd1;
-  localparam [`AA_PHASE_W-1:0] PH_LEVEL3 = PH_LEVEL1 + 4'd2;
-  localparam [`AA_PHASE_W-1:0] PH_LEVEL4 = PH_LEVEL1 + 4'd3;
-  localparam [`AA_PHASE_W-1:0] PH_LEVEL5 = PH_LEVEL1 + 4'd4;
-  localparam [`AA_PHASE_W-1:0] PH_LEVEL6 = PH_LEVEL1 + 4'd5;
+  localparam [`AA_PHASE_W-1:0] PH_LEVEL2 = LEVEL2_PHASE[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_LEVEL3 = LEVEL3_PHASE[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_LEVEL4 = LEVEL4_PHASE[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_LEVEL5 = LEVEL5_PHASE[`AA_PHASE_W-1:0];
+  localparam [`AA_PHASE_W-1:0] PH_LEVEL6 = LEVEL6_PHASE[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_OUT = OUT_PHASE[`AA_PHASE_W-1:0];
   localparam [`AA_PHASE_W-1:0] PH_WRAP = `AA_CYCLES - PH_FIRST;
 
@@ -74,13 +90,13 @@ module aa_seed (
   wire [LISTS2*LIST_W-1:0] level2_next;
   wire [LISTS3*LIST_W-1:0] level3_next;
   wire [LISTS4*LIST_W-1:0] level4_next;
-  wire [2*LIST_W-1:0] level5_next;
+  wire [LISTS5*LIST_W-1:0] level5_next;
   wire [LIST_W-1:0] level6_next;
   reg [LISTS1*LIST_W-1:0] level1_reg;
   reg [LISTS2*LIST_W-1:0] level2_reg;
   reg [LISTS3*LIST_W-1:0] level3_reg;
   reg [LISTS4*LIST_W-1:0] level4_reg;
-  reg [2*LIST_W-1:0] level5_reg;
+  reg [LISTS5*LIST_W-1:0] level5_reg;
   reg [LIST_W-1:0] level6_reg;
 
   // Candidate counts, saturating at four
@@ -88,13 +104,13 @@ module aa_seed (
   wire [LISTS2*COUNT_W-1:0] count2_next;
   wire [LISTS3*COUNT_W-1:0] count3_next;
   wire [LISTS4*COUNT_W-1:0] count4_next;
-  wire [2*COUNT_W-1:0] count5_next;
+  wire [LISTS5*COUNT_W-1:0] count5_next;
   wire [COUNT_W-1:0] count6_next;
   reg [LISTS1*COUNT_W-1:0] count1_reg;
   reg [LISTS2*COUNT_W-1:0] count2_reg;
   reg [LISTS3*COUNT_W-1:0] count3_reg;
   reg [LISTS4*COUNT_W-1:0] count4_reg;
-  reg [2*COUNT_W-1:0] count5_reg;
+  reg [LISTS5*COUNT_W-1:0] count5_reg;
   reg [COUNT_W-1:0] count6_reg;
 
   // Record staging
@@ -156,7 +172,8 @@ module aa_seed (
 
   always @(*) begin
     for (slot = 0; slot < BCAST; slot = slot + 1) begin
-      bcast_index[`AA_CELL_IDX_W*slot+:`AA_CELL_IDX_W] = {beat, 2'b00} + {4'b0000, slot[1:0]};
+      bcast_index[`AA_CELL_IDX_W*slot+:`AA_CELL_IDX_W] =
+          {{(`AA_CELL_IDX_W - BEAT_W) {1'b0}}, beat} * BEAT_STEP + slot[`AA_CELL_IDX_W-1:0];
     end
   end
 
@@ -223,7 +240,7 @@ module aa_seed (
   // Level 1: pairs of cells
   genvar pair;
   generate
-    for (pair = 0; pair < LISTS1; pair = pair + 1) begin : g_level1
+    for (pair = 0; pair < LEAVES / 2; pair = pair + 1) begin : g_level1
       aa_seed_merge #(
           .KEY_W(KEY_W)
       ) u_merge (
@@ -233,6 +250,12 @@ module aa_seed (
       );
       assign count1_next[COUNT_W*pair+:COUNT_W] = {2'b00, cand_reg[2*pair]} +
                                                   {2'b00, cand_reg[2*pair+1]};
+    end
+
+    // Pass an odd last cell on
+    if (LEAVES % 2 == 1) begin : g_pass1
+      assign level1_next[LIST_W*(LISTS1-1)+:LIST_W]   = leaf_lists[LIST_W*(LEAVES-1)+:LIST_W];
+      assign count1_next[COUNT_W*(LISTS1-1)+:COUNT_W] = {2'b00, cand_reg[LEAVES-1]};
     end
   endgenerate
 
@@ -245,7 +268,7 @@ module aa_seed (
 
   // Level 2
   generate
-    for (pair = 0; pair < LISTS2; pair = pair + 1) begin : g_level2
+    for (pair = 0; pair < LISTS1 / 2; pair = pair + 1) begin : g_level2
       aa_seed_merge #(
           .KEY_W(KEY_W)
       ) u_merge (
@@ -256,6 +279,12 @@ module aa_seed (
       assign count2_next[COUNT_W*pair+:COUNT_W] = count_add(
           count1_reg[COUNT_W*(2*pair)+:COUNT_W], count1_reg[COUNT_W*(2*pair+1)+:COUNT_W]
       );
+    end
+
+    // Pass an odd last list on
+    if (LISTS1 % 2 == 1) begin : g_pass2
+      assign level2_next[LIST_W*(LISTS2-1)+:LIST_W]   = level1_reg[LIST_W*(LISTS1-1)+:LIST_W];
+      assign count2_next[COUNT_W*(LISTS2-1)+:COUNT_W] = count1_reg[COUNT_W*(LISTS1-1)+:COUNT_W];
     end
   endgenerate
 
@@ -268,7 +297,7 @@ module aa_seed (
 
   // Level 3
   generate
-    for (pair = 0; pair < LISTS3; pair = pair + 1) begin : g_level3
+    for (pair = 0; pair < LISTS2 / 2; pair = pair + 1) begin : g_level3
       aa_seed_merge #(
           .KEY_W(KEY_W)
       ) u_merge (
@@ -279,6 +308,12 @@ module aa_seed (
       assign count3_next[COUNT_W*pair+:COUNT_W] = count_add(
           count2_reg[COUNT_W*(2*pair)+:COUNT_W], count2_reg[COUNT_W*(2*pair+1)+:COUNT_W]
       );
+    end
+
+    // Pass an odd last list on
+    if (LISTS2 % 2 == 1) begin : g_pass3
+      assign level3_next[LIST_W*(LISTS3-1)+:LIST_W]   = level2_reg[LIST_W*(LISTS2-1)+:LIST_W];
+      assign count3_next[COUNT_W*(LISTS3-1)+:COUNT_W] = count2_reg[COUNT_W*(LISTS2-1)+:COUNT_W];
     end
   endgenerate
 
@@ -291,7 +326,7 @@ module aa_seed (
 
   // Level 4
   generate
-    for (pair = 0; pair < LISTS4; pair = pair + 1) begin : g_level4
+    for (pair = 0; pair < LISTS3 / 2; pair = pair + 1) begin : g_level4
       aa_seed_merge #(
           .KEY_W(KEY_W)
       ) u_merge (
@@ -303,6 +338,12 @@ module aa_seed (
           count3_reg[COUNT_W*(2*pair)+:COUNT_W], count3_reg[COUNT_W*(2*pair+1)+:COUNT_W]
       );
     end
+
+    // Pass an odd last list on
+    if (LISTS3 % 2 == 1) begin : g_pass4
+      assign level4_next[LIST_W*(LISTS4-1)+:LIST_W]   = level3_reg[LIST_W*(LISTS3-1)+:LIST_W];
+      assign count4_next[COUNT_W*(LISTS4-1)+:COUNT_W] = count3_reg[COUNT_W*(LISTS3-1)+:COUNT_W];
+    end
   endgenerate
 
   always @(posedge clk) begin
@@ -312,19 +353,27 @@ module aa_seed (
     end
   end
 
-  // Level 5: merge the first two lists, pass the third
-  aa_seed_merge #(
-      .KEY_W(KEY_W)
-  ) u_merge5 (
-      .a_list(level4_reg[0+:LIST_W]),
-      .b_list(level4_reg[LIST_W+:LIST_W]),
-      .m_list(level5_next[0+:LIST_W])
-  );
+  // Level 5
+  generate
+    for (pair = 0; pair < LISTS4 / 2; pair = pair + 1) begin : g_level5
+      aa_seed_merge #(
+          .KEY_W(KEY_W)
+      ) u_merge (
+          .a_list(level4_reg[LIST_W*(2*pair)+:LIST_W]),
+          .b_list(level4_reg[LIST_W*(2*pair+1)+:LIST_W]),
+          .m_list(level5_next[LIST_W*pair+:LIST_W])
+      );
+      assign count5_next[COUNT_W*pair+:COUNT_W] = count_add(
+          count4_reg[COUNT_W*(2*pair)+:COUNT_W], count4_reg[COUNT_W*(2*pair+1)+:COUNT_W]
+      );
+    end
 
-  assign count5_next[0+:COUNT_W] = count_add(count4_reg[0+:COUNT_W], count4_reg[COUNT_W+:COUNT_W]);
-
-  assign level5_next[LIST_W+:LIST_W] = level4_reg[2*LIST_W+:LIST_W];
-  assign count5_next[COUNT_W+:COUNT_W] = count4_reg[2*COUNT_W+:COUNT_W];
+    // Pass an odd last list on
+    if (LISTS4 % 2 == 1) begin : g_pass5
+      assign level5_next[LIST_W*(LISTS5-1)+:LIST_W]   = level4_reg[LIST_W*(LISTS4-1)+:LIST_W];
+      assign count5_next[COUNT_W*(LISTS5-1)+:COUNT_W] = count4_reg[COUNT_W*(LISTS4-1)+:COUNT_W];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (phase == PH_LEVEL5) begin
@@ -334,15 +383,26 @@ module aa_seed (
   end
 
   // Level 6: the final three
-  aa_seed_merge #(
-      .KEY_W(KEY_W)
-  ) u_merge6 (
-      .a_list(level5_reg[0+:LIST_W]),
-      .b_list(level5_reg[LIST_W+:LIST_W]),
-      .m_list(level6_next)
-  );
+  generate
+    for (pair = 0; pair < LISTS5 / 2; pair = pair + 1) begin : g_level6
+      aa_seed_merge #(
+          .KEY_W(KEY_W)
+      ) u_merge (
+          .a_list(level5_reg[LIST_W*(2*pair)+:LIST_W]),
+          .b_list(level5_reg[LIST_W*(2*pair+1)+:LIST_W]),
+          .m_list(level6_next[LIST_W*pair+:LIST_W])
+      );
+      assign count6_next[COUNT_W*pair+:COUNT_W] = count_add(
+          count5_reg[COUNT_W*(2*pair)+:COUNT_W], count5_reg[COUNT_W*(2*pair+1)+:COUNT_W]
+      );
+    end
 
-  assign count6_next = count_add(count5_reg[0+:COUNT_W], count5_reg[COUNT_W+:COUNT_W]);
+    // Pass an odd last list on
+    if (LISTS5 % 2 == 1) begin : g_pass6
+      assign level6_next[LIST_W*(LISTS6-1)+:LIST_W]   = level5_reg[LIST_W*(LISTS5-1)+:LIST_W];
+      assign count6_next[COUNT_W*(LISTS6-1)+:COUNT_W] = count5_reg[COUNT_W*(LISTS5-1)+:COUNT_W];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (phase == PH_LEVEL6) begin
