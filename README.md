@@ -36,7 +36,7 @@ the block and release 1.0:
 
 - Layout. `make pnr` routes aa_cal (at a reduced size), aa_exp and aa_out
   with no DRC violation and positive slacks at both corners, but the other
-  eight units are not laid out yet, and aa_seed, aa_feat and aa_wts need size
+  eight units are not laid out yet, and aa_feat and aa_wts need size
   parameters before they fit the 40,000-cell limit of a unit layout.
 - Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
   because the whole netlist does not fit a simulator here. `make synth` and
@@ -175,7 +175,8 @@ ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. It runs as many
 units at once as the free memory (8 GB each) and the cores (2 each) allow, and
 `PNR_UNIT` picks one. A unit of at most 40,000 cells in `make synth` is laid out
 whole. A larger one is laid out at a reduced size given only as defines of the
-shared header, so every stage keeps its logic. The SDC gives every kind of net
+shared header or of the unit's own source (`AA_SEED_BCAST` in aa_seed), so
+every stage keeps its logic. The SDC gives every kind of net
 between units one latest and one earliest arrival time with its reason. The
 receiving unit takes it as its input delay and the driving unit must meet it,
 so the two sides of a boundary always add up to one cycle. No false path or
@@ -188,7 +189,7 @@ slack at either corner.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | aa_rx | 25,418 | whole | not run | | | | | | | | | queued, not reached |
 | aa_cal | 61,599 | 16 cells, 4 links | 21,950 | 2,485 | 43% | +132.0 | 0.0 | +23.1 | +36.2 | 0 | 0 | pass |
-| aa_seed | 62,792 | no define reduces it | not run | | | | | | | | | miss, see known issues |
+| aa_seed | 62,792 | 24 cells, 2 per broadcast beat (25,588 cells) | not run | | | | | | | | | not run, see known issues |
 | aa_clus | 71,636 | 8 cells, 2 links (17,066 cells) | not run | | | | | | | | | queued, not reached |
 | aa_feat | 130,996 | smallest by defines 110,326 cells | not run | | | | | | | | | miss, see known issues |
 | aa_l1 | 182,952 | 4 neurons (24,461 cells) | not run | | | | | | | | | queued, not reached |
@@ -230,16 +231,28 @@ Layout and gate level:
   WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL before
   the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1 and aa_l23 were queued and not reached, and aa_out was not laid out again on the final RTL, whose port gating changed it. The runs were slow because the machine was
   loaded: a 6,000-cell unit took about 70 minutes from start to routed.
-- aa_seed (62,792 cells), aa_feat (130,996) and aa_wts (1,393,534) cannot be
+- aa_feat (130,996 cells) and aa_wts (1,393,534) cannot be
   brought under 40,000 cells through the existing defines (the smallest builds
-  are 62,792, 110,326 and 59,885 cells), so they were not laid out. aa_seed's
-  merge tree is written for 48 leaves, aa_feat has no define for its features,
+  are 110,326 and 59,885 cells), so they were not laid out. aa_feat has no define for its features,
   clusters or divider, and the fixed parts of aa_wts (read bytes, bank
   history, swap logic, holding register, compare trees) dominate. Each needs a
   size parameter before it can be laid out.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
+- The layout size of aa_seed is 24 cells with 2 cells per beat, so it keeps
+  its 12 broadcast beats, the 18-bit energy compares, the six register levels
+  of the merge tree and the full merge of two three-key lists on 25-bit keys.
+  Each cell ORs 2 losing compares instead of 4, and the tree merges in five
+  levels, because 24 leaves need only five halvings and its sixth level only
+  registers the final list. Six merging levels need more than 32 cells, and
+  36 cells with 3 per beat synthesize to 43,059 cells in the flow's synthesis
+  step, over the 40,000-cell limit. The layout of aa_seed was not run, and its
+  reduced build was linted and synthesized only, never simulated.
+- aa_seed accepts only sizes that divide the cells evenly into at most 13
+  beats and fit six merge levels (at most 64 cells). Nothing checks this at
+  elaboration, and a cell count that is not a multiple of `AA_SEED_BCAST`
+  leaves its last cells out of the broadcast without a warning.
 - Unit input hold is met by inserted buffers (648 on aa_out), because every
   earliest arrival of the SDC is a single clock-to-output of 20 or 40 ps.
 - The top Makefile includes `syn/*.mk`, which also reads `syn/config.mk`, so
