@@ -2,7 +2,17 @@
 `include "aa_defines.vh"
 `include "aa_wts_defines.vh"
 
-module aa_wts (
+module aa_wts #(
+    parameter integer CAL_CELLS = `AA_WTS_CAL_CELLS,
+    parameter integer NBR_ROWS = `AA_WTS_NBR_ROWS,
+    parameter integer FEAT_N = `AA_WTS_FEAT_N,
+    parameter integer L1_N = `AA_WTS_L1_N,
+    parameter integer L1_IN = `AA_WTS_L1_IN,
+    parameter integer L2_N = `AA_WTS_L2_N,
+    parameter integer L2_IN = `AA_WTS_L2_IN,
+    parameter integer HEAD_N = `AA_WTS_HEAD_N,
+    parameter integer HEAD_IN = `AA_WTS_HEAD_IN
+) (
     input wire clk,
     input wire [2:0] rst_tree,
     input wire [`AA_PHASE_W-1:0] phase,
@@ -23,26 +33,26 @@ module aa_wts (
     output wire wts_refused,
     output wire wts_swapped,
     output wire wts_upset,
-    output wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain,
-    output wire [`AA_NUM_CELLS*`AA_THR_W-1:0] cal_thr,
+    output wire [CAL_CELLS*`AA_GAIN_W-1:0] cal_gain,
+    output wire [CAL_CELLS*`AA_THR_W-1:0] cal_thr,
     output wire [`AA_THR_W-1:0] seed_thr,
-    output wire [`AA_NBR_W-1:0] seed_nbr,
-    output wire [`AA_NBR_W-1:0] clus_nbr,
-    output wire [`AA_NUM_FEAT*`AA_FEAT_OFFSET_W-1:0] feat_offset,
-    output wire [`AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale,
-    output wire [`AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift,
-    output wire [`AA_L1W_W-1:0] l1_weight,
-    output wire [`AA_L1_N*`AA_BIAS_W-1:0] l1_bias,
-    output wire [`AA_L1_N*`AA_MULT_W-1:0] l1_mult,
-    output wire [`AA_L1_N*`AA_SHIFT_W-1:0] l1_shift,
-    output wire [`AA_L2W_W-1:0] l2_weight,
-    output wire [`AA_L2_N*`AA_BIAS_W-1:0] l2_bias,
-    output wire [`AA_L2_N*`AA_MULT_W-1:0] l2_mult,
-    output wire [`AA_L2_N*`AA_SHIFT_W-1:0] l2_shift,
-    output wire [`AA_HW_W-1:0] head_weight,
-    output wire [`AA_HEAD_N*`AA_BIAS_W-1:0] head_bias,
-    output wire [`AA_HEAD_N*`AA_MULT_W-1:0] head_mult,
-    output wire [`AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift,
+    output wire [NBR_ROWS*`AA_NUM_CELLS-1:0] seed_nbr,
+    output wire [NBR_ROWS*`AA_NUM_CELLS-1:0] clus_nbr,
+    output wire [FEAT_N*`AA_FEAT_OFFSET_W-1:0] feat_offset,
+    output wire [FEAT_N*`AA_FEAT_SCALE_W-1:0] feat_scale,
+    output wire [FEAT_N*`AA_SHIFT_W-1:0] feat_shift,
+    output wire [L1_N*L1_IN*`AA_WGT_W-1:0] l1_weight,
+    output wire [L1_N*`AA_BIAS_W-1:0] l1_bias,
+    output wire [L1_N*`AA_MULT_W-1:0] l1_mult,
+    output wire [L1_N*`AA_SHIFT_W-1:0] l1_shift,
+    output wire [L2_N*L2_IN*`AA_WGT_W-1:0] l2_weight,
+    output wire [L2_N*`AA_BIAS_W-1:0] l2_bias,
+    output wire [L2_N*`AA_MULT_W-1:0] l2_mult,
+    output wire [L2_N*`AA_SHIFT_W-1:0] l2_shift,
+    output wire [HEAD_N*HEAD_IN*`AA_WGT_W-1:0] head_weight,
+    output wire [HEAD_N*`AA_BIAS_W-1:0] head_bias,
+    output wire [HEAD_N*`AA_MULT_W-1:0] head_mult,
+    output wire [HEAD_N*`AA_SHIFT_W-1:0] head_shift,
     output wire [`AA_ESHIFT_W-1:0] out_eshift,
     output wire [`AA_QUAL_W-1:0] out_qthr,
     output wire out_bank
@@ -163,7 +173,17 @@ module aa_wts (
   endgenerate
 
   // Both banks
-  aa_wts_store u_store (
+  aa_wts_store #(
+      .CAL_CELLS(CAL_CELLS),
+      .NBR_ROWS (NBR_ROWS),
+      .FEAT_N   (FEAT_N),
+      .L1_N     (L1_N),
+      .L1_IN    (L1_IN),
+      .L2_N     (L2_N),
+      .L2_IN    (L2_IN),
+      .HEAD_N   (HEAD_N),
+      .HEAD_IN  (HEAD_IN)
+  ) u_store (
       .clk        (clk),
       .rst_tree   (rst_tree),
       .offset     (write_offset),

@@ -20,6 +20,35 @@
 // Constant arrays of one bank
 `define AA_WTS_ARRAYS       21
 
+// Words per section, smaller only in a unit layout
+`ifndef AA_WTS_CAL_CELLS
+`define AA_WTS_CAL_CELLS    `AA_NUM_CELLS
+`endif
+`ifndef AA_WTS_NBR_ROWS
+`define AA_WTS_NBR_ROWS     `AA_NUM_CELLS
+`endif
+`ifndef AA_WTS_FEAT_N
+`define AA_WTS_FEAT_N       `AA_NUM_FEAT
+`endif
+`ifndef AA_WTS_L1_N
+`define AA_WTS_L1_N         `AA_L1_N
+`endif
+`ifndef AA_WTS_L1_IN
+`define AA_WTS_L1_IN        `AA_L1_IN
+`endif
+`ifndef AA_WTS_L2_N
+`define AA_WTS_L2_N         `AA_L2_N
+`endif
+`ifndef AA_WTS_L2_IN
+`define AA_WTS_L2_IN        `AA_L2_IN
+`endif
+`ifndef AA_WTS_HEAD_N
+`define AA_WTS_HEAD_N       `AA_HEAD_N
+`endif
+`ifndef AA_WTS_HEAD_IN
+`define AA_WTS_HEAD_IN      `AA_HEAD_IN
+`endif
+
 // Holding register, one byte per position below the last byte
 `define AA_WTS_HOLD_BYTES   5
 `define AA_WTS_HOLD_W       40

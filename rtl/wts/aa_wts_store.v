@@ -2,53 +2,63 @@
 `include "aa_defines.vh"
 `include "aa_wts_defines.vh"
 
-module aa_wts_store (
-    input  wire                                      clk,
-    input  wire [                               2:0] rst_tree,
-    input  wire [             `AA_BANK_OFFSET_W-1:0] offset,
-    input  wire [                               7:0] write_data,
-    input  wire [                `AA_WTS_HOLD_W-1:0] hold_value,
-    input  wire                                      write_a,
-    input  wire                                      write_b,
-    input  wire                                      read_bank,
-    input  wire [               `AA_WTS_READERS-1:0] reader_bank,
-    output wire [              2*`AA_WTS_ARRAYS-1:0] mismatch,
-    output wire [            `AA_WTS_HOLD_BYTES-1:0] hold_hit,
-    output wire [              8*`AA_WTS_ARRAYS-1:0] read_bytes,
-    output wire [      `AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain,
-    output wire [       `AA_NUM_CELLS*`AA_THR_W-1:0] cal_thr,
-    output wire [                     `AA_THR_W-1:0] seed_thr,
-    output wire [                     `AA_NBR_W-1:0] seed_nbr,
-    output wire [                     `AA_NBR_W-1:0] clus_nbr,
-    output wire [`AA_NUM_FEAT*`AA_FEAT_OFFSET_W-1:0] feat_offset,
-    output wire [ `AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale,
-    output wire [      `AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift,
-    output wire [                     `AA_L1W_W-1:0] l1_weight,
-    output wire [           `AA_L1_N*`AA_BIAS_W-1:0] l1_bias,
-    output wire [           `AA_L1_N*`AA_MULT_W-1:0] l1_mult,
-    output wire [          `AA_L1_N*`AA_SHIFT_W-1:0] l1_shift,
-    output wire [                     `AA_L2W_W-1:0] l2_weight,
-    output wire [           `AA_L2_N*`AA_BIAS_W-1:0] l2_bias,
-    output wire [           `AA_L2_N*`AA_MULT_W-1:0] l2_mult,
-    output wire [          `AA_L2_N*`AA_SHIFT_W-1:0] l2_shift,
-    output wire [                      `AA_HW_W-1:0] head_weight,
-    output wire [         `AA_HEAD_N*`AA_BIAS_W-1:0] head_bias,
-    output wire [         `AA_HEAD_N*`AA_MULT_W-1:0] head_mult,
-    output wire [        `AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift,
-    output wire [                  `AA_ESHIFT_W-1:0] out_eshift,
-    output wire [                    `AA_QUAL_W-1:0] out_qthr
+module aa_wts_store #(
+    parameter integer CAL_CELLS = `AA_WTS_CAL_CELLS,
+    parameter integer NBR_ROWS = `AA_WTS_NBR_ROWS,
+    parameter integer FEAT_N = `AA_WTS_FEAT_N,
+    parameter integer L1_N = `AA_WTS_L1_N,
+    parameter integer L1_IN = `AA_WTS_L1_IN,
+    parameter integer L2_N = `AA_WTS_L2_N,
+    parameter integer L2_IN = `AA_WTS_L2_IN,
+    parameter integer HEAD_N = `AA_WTS_HEAD_N,
+    parameter integer HEAD_IN = `AA_WTS_HEAD_IN
+) (
+    input  wire                                clk,
+    input  wire [                         2:0] rst_tree,
+    input  wire [       `AA_BANK_OFFSET_W-1:0] offset,
+    input  wire [                         7:0] write_data,
+    input  wire [          `AA_WTS_HOLD_W-1:0] hold_value,
+    input  wire                                write_a,
+    input  wire                                write_b,
+    input  wire                                read_bank,
+    input  wire [         `AA_WTS_READERS-1:0] reader_bank,
+    output wire [        2*`AA_WTS_ARRAYS-1:0] mismatch,
+    output wire [      `AA_WTS_HOLD_BYTES-1:0] hold_hit,
+    output wire [        8*`AA_WTS_ARRAYS-1:0] read_bytes,
+    output wire [    CAL_CELLS*`AA_GAIN_W-1:0] cal_gain,
+    output wire [     CAL_CELLS*`AA_THR_W-1:0] cal_thr,
+    output wire [               `AA_THR_W-1:0] seed_thr,
+    output wire [  NBR_ROWS*`AA_NUM_CELLS-1:0] seed_nbr,
+    output wire [  NBR_ROWS*`AA_NUM_CELLS-1:0] clus_nbr,
+    output wire [FEAT_N*`AA_FEAT_OFFSET_W-1:0] feat_offset,
+    output wire [ FEAT_N*`AA_FEAT_SCALE_W-1:0] feat_scale,
+    output wire [      FEAT_N*`AA_SHIFT_W-1:0] feat_shift,
+    output wire [    L1_N*L1_IN*`AA_WGT_W-1:0] l1_weight,
+    output wire [         L1_N*`AA_BIAS_W-1:0] l1_bias,
+    output wire [         L1_N*`AA_MULT_W-1:0] l1_mult,
+    output wire [        L1_N*`AA_SHIFT_W-1:0] l1_shift,
+    output wire [    L2_N*L2_IN*`AA_WGT_W-1:0] l2_weight,
+    output wire [         L2_N*`AA_BIAS_W-1:0] l2_bias,
+    output wire [         L2_N*`AA_MULT_W-1:0] l2_mult,
+    output wire [        L2_N*`AA_SHIFT_W-1:0] l2_shift,
+    output wire [HEAD_N*HEAD_IN*`AA_WGT_W-1:0] head_weight,
+    output wire [       HEAD_N*`AA_BIAS_W-1:0] head_bias,
+    output wire [       HEAD_N*`AA_MULT_W-1:0] head_mult,
+    output wire [      HEAD_N*`AA_SHIFT_W-1:0] head_shift,
+    output wire [            `AA_ESHIFT_W-1:0] out_eshift,
+    output wire [              `AA_QUAL_W-1:0] out_qthr
 );
 
-  localparam integer NUM_L1W = `AA_L1_N * `AA_L1_IN;
-  localparam integer NUM_L2W = `AA_L2_N * `AA_L2_IN;
-  localparam integer NUM_HW = `AA_HEAD_N * `AA_HEAD_IN;
+  localparam integer NUM_L1W = L1_N * L1_IN;
+  localparam integer NUM_L2W = L2_N * L2_IN;
+  localparam integer NUM_HW = HEAD_N * HEAD_IN;
 
   `include "aa_grid.vh"
 
   // Default neighbor table, one row per cell
   // Look the coordinates up once per cell instead of calling aa_hex_row for every row, because the
   // whole table in one call exceeds the constant evaluation step limit of slang.
-  function [`AA_NBR_W-1:0] hex_table;
+  function [NBR_ROWS*`AA_NUM_CELLS-1:0] hex_table;
     input integer rows;
     integer row;
     integer other;
@@ -57,13 +67,13 @@ module aa_wts_store (
     integer cell_u[0:`AA_NUM_CELLS-1];
     integer cell_v[0:`AA_NUM_CELLS-1];
     begin
-      for (row = 0; row < rows; row = row + 1) begin
+      for (row = 0; row < `AA_NUM_CELLS; row = row + 1) begin
         cell_u[row] = aa_cell_u(row);
         cell_v[row] = aa_cell_v(row);
       end
-      hex_table = {`AA_NBR_W{1'b0}};
+      hex_table = {(NBR_ROWS * `AA_NUM_CELLS) {1'b0}};
       for (row = 0; row < rows; row = row + 1) begin
-        for (other = 0; other < rows; other = other + 1) begin
+        for (other = 0; other < `AA_NUM_CELLS; other = other + 1) begin
           du = cell_u[other] - cell_u[row];
           dv = cell_v[other] - cell_v[row];
           hex_table[`AA_NUM_CELLS*row+other] = ((du == 1 || du == -1) && dv == 0) ||
@@ -73,47 +83,47 @@ module aa_wts_store (
     end
   endfunction
 
-  localparam [`AA_NBR_W-1:0] HEX_TABLE = hex_table(`AA_NUM_CELLS);
+  localparam [NBR_ROWS*`AA_NUM_CELLS-1:0] HEX_TABLE = hex_table(NBR_ROWS);
 
   // Bank A and bank B images
-  wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] gain_a;
-  wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] gain_b;
-  wire [`AA_NUM_CELLS*`AA_THR_W-1:0] thr_a;
-  wire [`AA_NUM_CELLS*`AA_THR_W-1:0] thr_b;
+  wire [CAL_CELLS*`AA_GAIN_W-1:0] gain_a;
+  wire [CAL_CELLS*`AA_GAIN_W-1:0] gain_b;
+  wire [CAL_CELLS*`AA_THR_W-1:0] thr_a;
+  wire [CAL_CELLS*`AA_THR_W-1:0] thr_b;
   wire [`AA_THR_W-1:0] seed_thr_a;
   wire [`AA_THR_W-1:0] seed_thr_b;
-  wire [`AA_NBR_W-1:0] nbr_a;
-  wire [`AA_NBR_W-1:0] nbr_b;
-  wire [`AA_NUM_FEAT*`AA_FEAT_OFFSET_W-1:0] feat_offset_a;
-  wire [`AA_NUM_FEAT*`AA_FEAT_OFFSET_W-1:0] feat_offset_b;
-  wire [`AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale_a;
-  wire [`AA_NUM_FEAT*`AA_FEAT_SCALE_W-1:0] feat_scale_b;
-  wire [`AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift_a;
-  wire [`AA_NUM_FEAT*`AA_SHIFT_W-1:0] feat_shift_b;
-  wire [`AA_L1W_W-1:0] l1_weight_a;
-  wire [`AA_L1W_W-1:0] l1_weight_b;
-  wire [`AA_L1_N*`AA_BIAS_W-1:0] l1_bias_a;
-  wire [`AA_L1_N*`AA_BIAS_W-1:0] l1_bias_b;
-  wire [`AA_L1_N*`AA_MULT_W-1:0] l1_mult_a;
-  wire [`AA_L1_N*`AA_MULT_W-1:0] l1_mult_b;
-  wire [`AA_L1_N*`AA_SHIFT_W-1:0] l1_shift_a;
-  wire [`AA_L1_N*`AA_SHIFT_W-1:0] l1_shift_b;
-  wire [`AA_L2W_W-1:0] l2_weight_a;
-  wire [`AA_L2W_W-1:0] l2_weight_b;
-  wire [`AA_L2_N*`AA_BIAS_W-1:0] l2_bias_a;
-  wire [`AA_L2_N*`AA_BIAS_W-1:0] l2_bias_b;
-  wire [`AA_L2_N*`AA_MULT_W-1:0] l2_mult_a;
-  wire [`AA_L2_N*`AA_MULT_W-1:0] l2_mult_b;
-  wire [`AA_L2_N*`AA_SHIFT_W-1:0] l2_shift_a;
-  wire [`AA_L2_N*`AA_SHIFT_W-1:0] l2_shift_b;
-  wire [`AA_HW_W-1:0] head_weight_a;
-  wire [`AA_HW_W-1:0] head_weight_b;
-  wire [`AA_HEAD_N*`AA_BIAS_W-1:0] head_bias_a;
-  wire [`AA_HEAD_N*`AA_BIAS_W-1:0] head_bias_b;
-  wire [`AA_HEAD_N*`AA_MULT_W-1:0] head_mult_a;
-  wire [`AA_HEAD_N*`AA_MULT_W-1:0] head_mult_b;
-  wire [`AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift_a;
-  wire [`AA_HEAD_N*`AA_SHIFT_W-1:0] head_shift_b;
+  wire [NBR_ROWS*`AA_NUM_CELLS-1:0] nbr_a;
+  wire [NBR_ROWS*`AA_NUM_CELLS-1:0] nbr_b;
+  wire [FEAT_N*`AA_FEAT_OFFSET_W-1:0] feat_offset_a;
+  wire [FEAT_N*`AA_FEAT_OFFSET_W-1:0] feat_offset_b;
+  wire [FEAT_N*`AA_FEAT_SCALE_W-1:0] feat_scale_a;
+  wire [FEAT_N*`AA_FEAT_SCALE_W-1:0] feat_scale_b;
+  wire [FEAT_N*`AA_SHIFT_W-1:0] feat_shift_a;
+  wire [FEAT_N*`AA_SHIFT_W-1:0] feat_shift_b;
+  wire [L1_N*L1_IN*`AA_WGT_W-1:0] l1_weight_a;
+  wire [L1_N*L1_IN*`AA_WGT_W-1:0] l1_weight_b;
+  wire [L1_N*`AA_BIAS_W-1:0] l1_bias_a;
+  wire [L1_N*`AA_BIAS_W-1:0] l1_bias_b;
+  wire [L1_N*`AA_MULT_W-1:0] l1_mult_a;
+  wire [L1_N*`AA_MULT_W-1:0] l1_mult_b;
+  wire [L1_N*`AA_SHIFT_W-1:0] l1_shift_a;
+  wire [L1_N*`AA_SHIFT_W-1:0] l1_shift_b;
+  wire [L2_N*L2_IN*`AA_WGT_W-1:0] l2_weight_a;
+  wire [L2_N*L2_IN*`AA_WGT_W-1:0] l2_weight_b;
+  wire [L2_N*`AA_BIAS_W-1:0] l2_bias_a;
+  wire [L2_N*`AA_BIAS_W-1:0] l2_bias_b;
+  wire [L2_N*`AA_MULT_W-1:0] l2_mult_a;
+  wire [L2_N*`AA_MULT_W-1:0] l2_mult_b;
+  wire [L2_N*`AA_SHIFT_W-1:0] l2_shift_a;
+  wire [L2_N*`AA_SHIFT_W-1:0] l2_shift_b;
+  wire [HEAD_N*HEAD_IN*`AA_WGT_W-1:0] head_weight_a;
+  wire [HEAD_N*HEAD_IN*`AA_WGT_W-1:0] head_weight_b;
+  wire [HEAD_N*`AA_BIAS_W-1:0] head_bias_a;
+  wire [HEAD_N*`AA_BIAS_W-1:0] head_bias_b;
+  wire [HEAD_N*`AA_MULT_W-1:0] head_mult_a;
+  wire [HEAD_N*`AA_MULT_W-1:0] head_mult_b;
+  wire [HEAD_N*`AA_SHIFT_W-1:0] head_shift_a;
+  wire [HEAD_N*`AA_SHIFT_W-1:0] head_shift_b;
   wire [`AA_QUAL_W-1:0] qthr_a;
   wire [`AA_QUAL_W-1:0] qthr_b;
   wire [`AA_ESHIFT_W-1:0] eshift_a;
@@ -142,11 +152,11 @@ module aa_wts_store (
 
   // CAL section
   aa_wts_array #(
-      .COUNT      (`AA_NUM_CELLS),
+      .COUNT      (CAL_CELLS),
       .WIDTH      (`AA_GAIN_W),
       .BASE       (`AA_OFS_GAIN),
       .STRIDE     (2),
-      .RESET_VALUE({`AA_NUM_CELLS{`AA_GAIN_ONE}})
+      .RESET_VALUE({CAL_CELLS{`AA_GAIN_ONE}})
   ) u_gain (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -163,7 +173,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_NUM_CELLS),
+      .COUNT (CAL_CELLS),
       .WIDTH (`AA_THR_W),
       .BASE  (`AA_OFS_THR),
       .STRIDE(3)
@@ -204,7 +214,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT      (`AA_NUM_CELLS),
+      .COUNT      (NBR_ROWS),
       .WIDTH      (`AA_NUM_CELLS),
       .BASE       (`AA_OFS_NBR),
       .STRIDE     (6),
@@ -226,7 +236,7 @@ module aa_wts_store (
 
   // FEAT section
   aa_wts_array #(
-      .COUNT (`AA_NUM_FEAT),
+      .COUNT (FEAT_N),
       .WIDTH (`AA_FEAT_OFFSET_W),
       .BASE  (`AA_OFS_FEAT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -246,7 +256,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_NUM_FEAT),
+      .COUNT (FEAT_N),
       .WIDTH (`AA_FEAT_SCALE_W),
       .BASE  (`AA_OFS_FEAT + `AA_REC_SCALE),
       .STRIDE(`AA_REQ_STRIDE)
@@ -266,7 +276,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_NUM_FEAT),
+      .COUNT (FEAT_N),
       .WIDTH (`AA_SHIFT_W),
       .BASE  (`AA_OFS_FEAT + `AA_REC_SHIFT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -307,7 +317,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L1_N),
+      .COUNT (L1_N),
       .WIDTH (`AA_BIAS_W),
       .BASE  (`AA_OFS_L1R),
       .STRIDE(`AA_REQ_STRIDE)
@@ -327,7 +337,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L1_N),
+      .COUNT (L1_N),
       .WIDTH (`AA_MULT_W),
       .BASE  (`AA_OFS_L1R + `AA_REC_MULT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -347,7 +357,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L1_N),
+      .COUNT (L1_N),
       .WIDTH (`AA_SHIFT_W),
       .BASE  (`AA_OFS_L1R + `AA_REC_SHIFT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -388,7 +398,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L2_N),
+      .COUNT (L2_N),
       .WIDTH (`AA_BIAS_W),
       .BASE  (`AA_OFS_L2R),
       .STRIDE(`AA_REQ_STRIDE)
@@ -408,7 +418,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L2_N),
+      .COUNT (L2_N),
       .WIDTH (`AA_MULT_W),
       .BASE  (`AA_OFS_L2R + `AA_REC_MULT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -428,7 +438,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_L2_N),
+      .COUNT (L2_N),
       .WIDTH (`AA_SHIFT_W),
       .BASE  (`AA_OFS_L2R + `AA_REC_SHIFT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -469,7 +479,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_HEAD_N),
+      .COUNT (HEAD_N),
       .WIDTH (`AA_BIAS_W),
       .BASE  (`AA_OFS_HR),
       .STRIDE(`AA_REQ_STRIDE)
@@ -489,7 +499,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_HEAD_N),
+      .COUNT (HEAD_N),
       .WIDTH (`AA_MULT_W),
       .BASE  (`AA_OFS_HR + `AA_REC_MULT),
       .STRIDE(`AA_REQ_STRIDE)
@@ -509,7 +519,7 @@ module aa_wts_store (
   );
 
   aa_wts_array #(
-      .COUNT (`AA_HEAD_N),
+      .COUNT (HEAD_N),
       .WIDTH (`AA_SHIFT_W),
       .BASE  (`AA_OFS_HR + `AA_REC_SHIFT),
       .STRIDE(`AA_REQ_STRIDE)
