@@ -36,7 +36,7 @@ the block and release 1.0:
 
 - Layout. `make pnr` routes aa_cal (at a reduced size), aa_exp and aa_out
   with no DRC violation and positive slacks at both corners, but the other
-  eight units are not laid out yet, and aa_seed, aa_feat and aa_wts need size
+  eight units are not laid out yet, and aa_seed and aa_feat need size
   parameters before they fit the 40,000-cell limit of a unit layout.
 - Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
   because the whole netlist does not fit a simulator here. `make synth` and
@@ -175,7 +175,8 @@ ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. It runs as many
 units at once as the free memory (8 GB each) and the cores (2 each) allow, and
 `PNR_UNIT` picks one. A unit of at most 40,000 cells in `make synth` is laid out
 whole. A larger one is laid out at a reduced size given only as defines of the
-shared header, so every stage keeps its logic. The SDC gives every kind of net
+shared header or, for aa_wts, of its own header, so every stage keeps its
+logic. The SDC gives every kind of net
 between units one latest and one earliest arrival time with its reason. The
 receiving unit takes it as its input delay and the driving unit must meet it,
 so the two sides of a boundary always add up to one cycle. No false path or
@@ -194,7 +195,7 @@ slack at either corner.
 | aa_l1 | 182,952 | 4 neurons (24,461 cells) | not run | | | | | | | | | queued, not reached |
 | aa_l23 | 136,205 | 2 layer-two neurons, head of 2 inputs (23,935 cells) | not run | | | | | | | | | queued, not reached |
 | aa_exp | 13,972 | whole | 15,590 | 2,097 | 42% | +138.3 | 0.0 | +26.3 | +46.8 | 0 | 0 | pass |
-| aa_wts | 1,393,534 | smallest by defines 59,885 cells | not run | | | | | | | | | miss, see known issues |
+| aa_wts | 1,393,534 | one word per section, two layer-one weights, one neighbor row of 48 bits (34,157 cells) | not run | | | | | | | | | not laid out yet, see known issues |
 | aa_out | 6,396 | whole | 6,199 | 876 | 44% | +103.5 | 0.0 | +16.9 | +14.2 | 0 | 0 | pass, on the RTL before the port gating in reset |
 | aa_ctl | 33,364 | whole | not finished | | | | | | | | | stopped in detailed routing, on the RTL before the reset changes |
 
@@ -230,13 +231,27 @@ Layout and gate level:
   WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL before
   the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1 and aa_l23 were queued and not reached, and aa_out was not laid out again on the final RTL, whose port gating changed it. The runs were slow because the machine was
   loaded: a 6,000-cell unit took about 70 minutes from start to routed.
-- aa_seed (62,792 cells), aa_feat (130,996) and aa_wts (1,393,534) cannot be
-  brought under 40,000 cells through the existing defines (the smallest builds
-  are 62,792, 110,326 and 59,885 cells), so they were not laid out. aa_seed's
-  merge tree is written for 48 leaves, aa_feat has no define for its features,
-  clusters or divider, and the fixed parts of aa_wts (read bytes, bank
-  history, swap logic, holding register, compare trees) dominate. Each needs a
-  size parameter before it can be laid out.
+- aa_seed (62,792 cells) and aa_feat (130,996) cannot be brought under 40,000
+  cells through the existing defines (the smallest builds are 62,792 and
+  110,326 cells), so they were not laid out. aa_seed's merge tree is written
+  for 48 leaves, and aa_feat has no define for its features, clusters or
+  divider. Each needs a size parameter before it can be laid out.
+- The reduced aa_wts (34,157 cells in the flow's synthesis step) is not laid
+  out yet. It keeps all 21 constant arrays of both banks with every constant
+  at full width, the five-byte holding register (filled by the 48-bit neighbor
+  row), the 21 read bytes and their merge, the ten-entry bank history, the swap
+  logic, the twelve reader selects and the three-level upset tree. Each
+  section keeps its offset predecode, but only the word counts shrink, so the
+  byte-position and read folds over the words of a section are at most one
+  level deep instead of ten (768 layer-one weights), and the copy comparison
+  keeps its two registered levels but a widest fan-in of 13 (the read bytes)
+  instead of 79 (a bank of layer-one weights).
+- The `AA_WTS_` size defines are meant for a unit layout only. aa_top sizes the
+  section buses from the shared defines, so a top-level build with them set
+  would connect ports of different widths. The reduced aa_wts is checked by
+  Verilator `-Wall`, slang and the flow's synthesis step, and no simulation
+  runs it, because the unit bench and the C model assume the full bank
+  layout.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
