@@ -63,6 +63,35 @@ A link with delay *d* presents the payload of crossing *n* + *d* at the strobe
 of crossing *n*, with the header of that crossing, so that every link carries
 matching data once the delays apply.
 
+Time points in a cycle
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every time at which a testbench process wakes makes Verilator evaluate the
+whole design again, so the testbench acts at a few fixed times in each
+1,786 ps cycle. The times below are counted from the rising edge.
+
+==========  =====================================================================
+Time        Action
+==========  =====================================================================
+1 ps        inputs driven, register copies taken by the register checker,
+            output-path glitches applied
+2 ps        I2C controller steps, in the cycles in which the bus changes
+3 ps        swap check, then scoreboard; bank reader check; campaign port and
+            ``m_valid`` watches take the port after the edge
+4 ps        test sequences resume after whole crossings
+5 ps        port watch of the reset tests, while a reset case runs
+893 ps      falling clock edge; loops that wait for a phase look at it here
+900 ps      upsets and flips, in the cycles that have one
+1,784 ps    port compared before the edge (``+edge_check``, campaign watches)
+==========  =====================================================================
+
+A loop that is switched off waits on its enable rather than on the clock, so
+its time point costs nothing while it is off. A loop that waits for a given
+phase looks at the phase with the falling edge and goes on to 900 ps only in
+the cycle it acts in. Note that the swap check must run before the scoreboard
+in the same cycle, because the scoreboard retires the model's words of the
+slot, so the scoreboard calls it.
+
 Running the tests
 -----------------
 

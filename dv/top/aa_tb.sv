@@ -62,6 +62,16 @@ module aa_tb;
   initial cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
+  // Wait for the next time that lies the given number of picoseconds after a
+  // rising edge. A loop that has nothing to do waits on its enable first, so
+  // its time point costs no evaluation of the design.
+  task automatic wait_edge_offset(int offset);
+    int since_edge = int'(($time + HALF_PERIOD) % (2 * HALF_PERIOD));
+    int delay = offset - since_edge;
+    if (delay <= 0) delay += 2 * HALF_PERIOD;
+    #(delay);
+  endtask
+
   // Model handle and run options
   chandle model;
   string test_name;

@@ -29,14 +29,16 @@ task automatic find_weight_copies();
   end
 endtask
 
-// Wait until the written byte is queued and return its model commit cycle
+// Wait until the written byte is queued and return its model commit cycle,
+// looking at the queue with the falling clock edge
 task automatic wait_queued(int addr, output longint commit);
   commit = -1;
   while (commit < 0) begin
     @(posedge clk);
-    #900;
+    #(HALF_PERIOD);
     foreach (i2c_pending[k]) if (i2c_pending[k].addr == addr) commit = i2c_pending[k].commit;
   end
+  #(900 - HALF_PERIOD);
 endtask
 
 // Find the cycle at whose end a bank-B weight takes its new value

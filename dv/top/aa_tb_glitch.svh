@@ -11,12 +11,14 @@ function automatic bit known_glitch_test(string name);
   endcase
 endfunction
 
-// Wait for the middle of the next cycle of crossing n with the given number
+// Wait for the middle of the next cycle of crossing n with the given number,
+// looking at the phase with the falling clock edge
 task automatic wait_crossing_cycle(int cycle);
   do begin
     @(posedge clk);
-    #900;
+    #(HALF_PERIOD);
   end while (int'((cyc - grid_origin) % XC) != cycle % XC);
+  #(900 - HALF_PERIOD);
 endtask
 
 // Glitch one point so that the edge ending the current cycle samples it wrong

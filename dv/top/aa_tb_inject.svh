@@ -481,7 +481,7 @@ task automatic watch_valid();
     if (m_valid !== expected) begin
       valid_faults++;
     end else begin
-      #(2 * HALF_PERIOD - 8);
+      #(2 * HALF_PERIOD - 5);
       if (m_valid !== expected) valid_faults++;
     end
   end

@@ -238,10 +238,14 @@ function automatic void score_summary();
   if (edge_check) $display("[%0d] port sampled at %0d edges, %0d wrong", cyc, edge_samples, edge_errors);
 endfunction
 
+// Check the swap events ahead of the slot, which the monitor retires
 initial begin
   forever begin
     @(posedge clk);
     #3;
+`ifndef AA_TB_GATE
+    swap_check_cycle();
+`endif
     monitor_cycle();
   end
 end
@@ -249,8 +253,8 @@ end
 // Sample the port 2 ps before the next edge
 initial begin
   forever begin
-    @(posedge clk);
-    #(2 * HALF_PERIOD - 2);
+    wait (edge_check);
+    wait_edge_offset(2 * HALF_PERIOD - 2);
     if (edge_check && port_known) check_port_at_edge();
   end
 end

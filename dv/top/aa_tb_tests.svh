@@ -474,12 +474,14 @@ task automatic preload_banks(string bank_a, string bank_b);
   auto_lock = 1;
 endtask
 
-// Step to a given phase of the crossing grid, just after the clock edge
+// Step to a given phase of the crossing grid, 900 ps into the cycle. The phase
+// is looked at with the falling clock edge, a time point the clock makes anyway.
 task automatic step_to_phase(int phase);
   do begin
     @(posedge clk);
-    #900;
+    #(HALF_PERIOD);
   end while (int'((cyc - grid_origin) % XC) != phase);
+  #(900 - HALF_PERIOD);
 endtask
 
 // Campaign traffic: register writes, bank writes, armed swaps and reads
@@ -574,10 +576,10 @@ task automatic watch_port();
   bit valid_after_edge;
   while (traffic_run) begin
     @(posedge clk);
-    #2;
+    #3;
     data_after_edge = m_data;
     valid_after_edge = m_valid;
-    #(2 * HALF_PERIOD - 8);
+    #(2 * HALF_PERIOD - 5);
     if (m_data !== data_after_edge || m_valid !== valid_after_edge) begin
       port_changes++;
       tb_error($sformatf("port changed inside cycle %0d (phase %0d), m_valid %0b to %0b", cyc,
@@ -630,8 +632,10 @@ task automatic test_campaign();
     int upset_cycle = fixed_upset_draw($urandom_range(XC - 1));
     int glitch_cycle = fixed_glitch_draw(glitch_draw());
     for (int step = 0; step < XC; step++) begin
+      // Wake at 900 ps only to inject, and otherwise with the falling clock edge
       @(posedge clk);
-      #900;
+      if (step == upset_cycle || step == glitch_cycle) #900;
+      else #(HALF_PERIOD);
       if (int'((cyc - grid_origin) % XC) != step) begin
         tb_error($sformatf("campaign left the crossing grid at phase %0d", (cyc - grid_origin) % XC));
       end

@@ -300,8 +300,8 @@ endfunction
 initial begin
   watch_on = 0;
   forever begin
-    @(posedge clk);
-    #5;
+    wait (watch_on);
+    wait_edge_offset(5);
     if (watch_on) watch_cycle();
   end
 end

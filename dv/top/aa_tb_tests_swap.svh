@@ -222,29 +222,29 @@ function automatic void swap_header_step();
   while (swap_count_due.first(due) && due <= cyc) swap_count_due.delete(due);
 endfunction
 
-// Look after the stimulus of a cycle and before the scoreboard takes its slot
+// Look after the stimulus of a cycle and before the scoreboard takes its slot.
+// The monitor calls this at its own time point.
+function automatic void swap_check_cycle();
+  if (rst || cyc <= reset_fall + 1) begin
+    if (dut.u_ctl.wts_swapped === 1'b1) swap_reset_events++;
+    swap_check_reset();
+  end else begin
+    if (!swap_counter_ready) begin
+      swap_counter_find();
+      swap_counter_value = swap_counter_read();
+    end
+    swap_model_step();
+    swap_design_step(dut.u_wts.u_swap.active_bank, dut.u_ctl.wts_swapped === 1'b1, swap_counter_read());
+    swap_header_step();
+  end
+endfunction
+
 initial begin
   swap_check_reset();
 
   // Count the power-up value too, which a cover point samples at the first edge
   #1;
   if (dut.u_ctl.wts_swapped === 1'b1) swap_reset_events++;
-  forever begin
-    @(posedge clk);
-    #2;
-    if (rst || cyc <= reset_fall + 1) begin
-      if (dut.u_ctl.wts_swapped === 1'b1) swap_reset_events++;
-      swap_check_reset();
-    end else begin
-      if (!swap_counter_ready) begin
-        swap_counter_find();
-        swap_counter_value = swap_counter_read();
-      end
-      swap_model_step();
-      swap_design_step(dut.u_wts.u_swap.active_bank, dut.u_ctl.wts_swapped === 1'b1, swap_counter_read());
-      swap_header_step();
-    end
-  end
 end
 
 final begin

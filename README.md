@@ -372,6 +372,16 @@ Verification:
   `top_campaign` failed on a fault of the port gating in reset, which was
   fixed afterwards (design review case 48) and passed on its own with the
   other output-path tests; the whole list was not run again.
+- The testbench time points were merged (see Aachen-MLP verification, Time
+  points in a cycle), which leaves four time points per cycle in most tests
+  instead of seven, and about five in the campaign instead of ten. Each time
+  point makes Verilator evaluate the design again. The merged testbench passes
+  Verilator's elaboration, but no top-level test has been run on it yet, the
+  CPU time of the top-level tests has not been measured since, and the logs of
+  `top_random`, `top_campaign`, `top_campaign_valid`, `top_glitch_valid` and
+  `top_upset_flops` have not been compared with runs of the previous
+  testbench. The saving is therefore a count of time points and not a
+  measured figure.
 - The proofs' wall-clock limits (900 s in `aa_clus.sby`, `FORMAL_LIMIT` of
   1,200 s) and the mutant limit (900 s) count time lost to machine load. At a
   load average of 30 with swap in use, `aa_clus_ring1` and `aa_ctl_phase` timed
