@@ -1,7 +1,18 @@
 // Feature extraction
 `include "aa_defines.vh"
 
-module aa_feat (
+// Layout sizes, every cluster slot and feature in the default build
+`ifndef AA_FEAT_CLUSTERS
+`define AA_FEAT_CLUSTERS `AA_NUM_CLUS
+`endif
+`ifndef AA_FEAT_KEPT
+`define AA_FEAT_KEPT ((1 << `AA_NUM_FEAT) - 1)
+`endif
+
+module aa_feat #(
+    parameter integer CLUSTERS      = `AA_FEAT_CLUSTERS,
+    parameter integer KEPT_FEATURES = `AA_FEAT_KEPT
+) (
     input  wire                                      clk,
     input  wire [                               2:0] rst_tree,
     input  wire [                   `AA_PHASE_W-1:0] phase,
@@ -99,6 +110,9 @@ module aa_feat (
   localparam [`AA_PHASE_W-1:0] CYCLES = `AA_CYCLES;
   localparam [1:0] NO_CLUSTER = 2'd3;
 
+  // Slots past CLUSTERS are never scheduled and are captured as empty
+  localparam [NC-1:0] CLUSTER_SLOTS = ~({NC{1'b1}} << CLUSTERS);
+
 `ifdef AA_NO_SHAPE
   localparam integer SHAPE_REMOVED = 1;
 `else
@@ -113,7 +127,7 @@ module aa_feat (
     reg [`AA_PHASE_W-1:0] target;
     begin
       stage_cluster = NO_CLUSTER;
-      for (c = 0; c < NC; c = c + 1) begin
+      for (c = 0; c < CLUSTERS; c = c + 1) begin
         target = first_phase + c[`AA_PHASE_W-1:0];
         if (target >= CYCLES) begin
           target = target - CYCLES;
@@ -380,7 +394,7 @@ module aa_feat (
 
   always @(posedge clk) begin
     if (capture_load) begin
-      cap_valid_reg           <= clus_valid;
+      cap_valid_reg           <= clus_valid & CLUSTER_SLOTS;
       cap_link_err_reg        <= clus_link_err;
       cap_energy_reg          <= clus_sum;
       cap_log_reg             <= log_in;
@@ -476,7 +490,8 @@ module aa_feat (
 
   generate
     for (i = 0; i < NF; i = i + 1) begin : g_lane
-      if ((SHAPE_REMOVED != 0) && (i >= `AA_SHAPE_FIRST) && (i <= `AA_SHAPE_LAST)) begin : g_removed
+      if (((SHAPE_REMOVED != 0) && (i >= `AA_SHAPE_FIRST) && (i <= `AA_SHAPE_LAST)) ||
+          !KEPT_FEATURES[i]) begin : g_removed
         wire unused_lane;
 
         assign unused_lane = ^{
@@ -501,6 +516,24 @@ module aa_feat (
     end
   endgenerate
 
+  // Drop the sideband centroid with its mean feature
+  wire [`AA_CENTROID_W-1:0] centroid_u;
+  wire [`AA_CENTROID_W-1:0] centroid_v;
+
+  generate
+    if (KEPT_FEATURES[F_U_MEAN]) begin : g_centroid_u
+      assign centroid_u = mean_u_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
+    end else begin : g_no_centroid_u
+      assign centroid_u = {`AA_CENTROID_W{1'b0}};
+    end
+
+    if (KEPT_FEATURES[F_V_MEAN]) begin : g_centroid_v
+      assign centroid_v = mean_v_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
+    end else begin : g_no_centroid_v
+      assign centroid_v = {`AA_CENTROID_W{1'b0}};
+    end
+  endgenerate
+
   // Hold each cluster until the common output edge
   reg [NC*`AA_FEATS_W-1:0] slot_feature_reg;
   reg [NC-1:0] slot_clip_reg;
@@ -515,8 +548,8 @@ module aa_feat (
           slot_clip_reg[c] <= |lane_clip;
         end
         if (std_cluster == c) begin
-          slot_u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= mean_u_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
-          slot_v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= mean_v_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
+          slot_u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= centroid_u;
+          slot_v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= centroid_v;
         end
       end
     end
