@@ -110,8 +110,18 @@ module aa_feat #(
   localparam [`AA_PHASE_W-1:0] CYCLES = `AA_CYCLES;
   localparam [1:0] NO_CLUSTER = 2'd3;
 
+  // Moment sums read by the kept features: SU, SV, SUU, SVV and SUV from bit 0
+  localparam [4:0] MOMENT_SUMS = {
+    KEPT_FEATURES[F_COV_UV],
+    KEPT_FEATURES[F_VAR_V],
+    KEPT_FEATURES[F_VAR_U],
+    KEPT_FEATURES[F_V_MEAN] | KEPT_FEATURES[F_VAR_V] | KEPT_FEATURES[F_COV_UV],
+    KEPT_FEATURES[F_U_MEAN] | KEPT_FEATURES[F_VAR_U] | KEPT_FEATURES[F_COV_UV]
+  };
+
   // Slots past CLUSTERS are never scheduled and are captured as empty
-  localparam [NC-1:0] CLUSTER_SLOTS = ~({NC{1'b1}} << CLUSTERS);
+  localparam integer SLOT_MASK = (1 << CLUSTERS) - 1;
+  localparam [NC-1:0] CLUSTER_SLOTS = SLOT_MASK[NC-1:0];
 
 `ifdef AA_NO_SHAPE
   localparam integer SHAPE_REMOVED = 1;
@@ -210,7 +220,9 @@ module aa_feat #(
       .lead  (lead)
   );
 
-  aa_feat_moments u_moments (
+  aa_feat_moments #(
+      .KEPT_SUMS(MOMENT_SUMS)
+  ) u_moments (
       .clk   (clk),
       .energy(owned_energy_reg),
       .sum_u (sum_u),
