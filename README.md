@@ -36,7 +36,7 @@ the block and release 1.0:
 
 - Layout. `make pnr` routes aa_cal (at a reduced size), aa_exp and aa_out
   with no DRC violation and positive slacks at both corners, but the other
-  eight units are not laid out yet, and aa_seed, aa_feat and aa_wts need size
+  eight units are not laid out yet, and aa_seed and aa_wts need size
   parameters before they fit the 40,000-cell limit of a unit layout.
 - Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
   because the whole netlist does not fit a simulator here. `make synth` and
@@ -174,8 +174,8 @@ area per unit (`make synth`, with the submodules of each unit) are:
 ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. It runs as many
 units at once as the free memory (8 GB each) and the cores (2 each) allow, and
 `PNR_UNIT` picks one. A unit of at most 40,000 cells in `make synth` is laid out
-whole. A larger one is laid out at a reduced size given only as defines of the
-shared header, so every stage keeps its logic. The SDC gives every kind of net
+whole. A larger one is laid out at a reduced size given only as defines, of the
+shared header or of the unit's own files, so every stage keeps its logic. The SDC gives every kind of net
 between units one latest and one earliest arrival time with its reason. The
 receiving unit takes it as its input delay and the driving unit must meet it,
 so the two sides of a boundary always add up to one cycle. No false path or
@@ -190,13 +190,24 @@ slack at either corner.
 | aa_cal | 61,599 | 16 cells, 4 links | 21,950 | 2,485 | 43% | +132.0 | 0.0 | +23.1 | +36.2 | 0 | 0 | pass |
 | aa_seed | 62,792 | no define reduces it | not run | | | | | | | | | miss, see known issues |
 | aa_clus | 71,636 | 8 cells, 2 links (17,066 cells) | not run | | | | | | | | | queued, not reached |
-| aa_feat | 130,996 | smallest by defines 110,326 cells | not run | | | | | | | | | miss, see known issues |
+| aa_feat | 130,996 | 24 cells, 1 cluster slot, features 0 and 6 (35,086 cells) | not run | | | | | | | | | not laid out yet |
 | aa_l1 | 182,952 | 4 neurons (24,461 cells) | not run | | | | | | | | | queued, not reached |
 | aa_l23 | 136,205 | 2 layer-two neurons, head of 2 inputs (23,935 cells) | not run | | | | | | | | | queued, not reached |
 | aa_exp | 13,972 | whole | 15,590 | 2,097 | 42% | +138.3 | 0.0 | +26.3 | +46.8 | 0 | 0 | pass |
 | aa_wts | 1,393,534 | smallest by defines 59,885 cells | not run | | | | | | | | | miss, see known issues |
 | aa_out | 6,396 | whole | 6,199 | 876 | 44% | +103.5 | 0.0 | +16.9 | +14.2 | 0 | 0 | pass, on the RTL before the port gating in reset |
 | aa_ctl | 33,364 | whole | not finished | | | | | | | | | stopped in detailed routing, on the RTL before the reset changes |
+
+aa_feat is reduced by two defines of its own besides the cell count.
+`AA_FEAT_CLUSTERS` is the number of cluster slots that it computes (the others
+are captured as empty), and `AA_FEAT_KEPT` is a mask of the features that keep
+their standardization lane (bit *i* for feature *i*). A dropped feature is zero,
+a dropped mean feature also drops its centroid from the sideband, and the
+projections, weighted sums and ratios that no kept feature reads are not built.
+The layout keeps features 0 and 6 (`AA_FEAT_KEPT=65`, log_e and var_u), so it
+holds the whole reciprocal, the widest ratio multiply (SUU), one log and two
+standardization lanes at full width and depth, and the column projection and
+the SU and SUU weighted sums with all three adder levels in use.
 
 Slacks come from `make pnr-report`, and the full cell counts from `make synth`.
 The cell counts in parentheses are those of the flow's synthesis step at the
@@ -230,13 +241,20 @@ Layout and gate level:
   WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL before
   the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1 and aa_l23 were queued and not reached, and aa_out was not laid out again on the final RTL, whose port gating changed it. The runs were slow because the machine was
   loaded: a 6,000-cell unit took about 70 minutes from start to routed.
-- aa_seed (62,792 cells), aa_feat (130,996) and aa_wts (1,393,534) cannot be
-  brought under 40,000 cells through the existing defines (the smallest builds
-  are 62,792, 110,326 and 59,885 cells), so they were not laid out. aa_seed's
-  merge tree is written for 48 leaves, aa_feat has no define for its features,
-  clusters or divider, and the fixed parts of aa_wts (read bytes, bank
-  history, swap logic, holding register, compare trees) dominate. Each needs a
-  size parameter before it can be laid out.
+- aa_seed (62,792 cells) and aa_wts (1,393,534) cannot be brought under
+  40,000 cells through the existing defines (the smallest builds are 62,792
+  and 59,885 cells), so they were not laid out. aa_seed's merge tree is written
+  for 48 leaves, and the fixed parts of aa_wts (read bytes, bank history, swap
+  logic, holding register, compare trees) dominate. Each needs a size
+  parameter before it can be laid out.
+- The reduced aa_feat leaves out some kinds of stage, because no kept feature
+  reads them and keeping them would take the layout past 35,000 cells: the SUV
+  subtraction with the diagonal projection and its weighted sum, the
+  ring-sum fetch of the ring fractions, the seed coordinate table and the
+  count capture. The v side (row projection, SV and SVV sums, v ratios) is a
+  copy of the u side and is left out too. At 24 cells the largest column group
+  holds 5 of its 8 slots, so the column adder trees are three levels deep but
+  not full, and only cluster slot 0 is computed.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
