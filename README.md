@@ -207,7 +207,12 @@ projections, weighted sums and ratios that no kept feature reads are not built.
 The layout keeps features 0 and 6 (`AA_FEAT_KEPT=65`, log_e and var_u), so it
 holds the whole reciprocal, the widest ratio multiply (SUU), one log and two
 standardization lanes at full width and depth, and the column projection and
-the SU and SUU weighted sums with all three adder levels in use.
+the SU and SUU weighted sums with all three adder levels in use. Its cell
+count (35,086) comes from the flow's synthesis step alone. The reduced build
+was linted with Verilator `-Wall` and slang under the same defines by hand,
+because `make lint` covers the shipped builds only. Both defines leave the
+default build unchanged: its cell statistics after `proc; flatten; opt` in
+Yosys are the same before and after they were added.
 
 Slacks come from `make pnr-report`, and the full cell counts from `make synth`.
 The cell counts in parentheses are those of the flow's synthesis step at the
@@ -255,6 +260,10 @@ Layout and gate level:
   copy of the u side and is left out too. At 24 cells the largest column group
   holds 5 of its 8 slots, so the column adder trees are three levels deep but
   not full, and only cluster slot 0 is computed.
+- An `AA_FEAT_KEPT` mask that keeps none of features 4 to 8 (for example 1)
+  leaves the cell energies of the moments unread, and Verilator `-Wall` then
+  warns on them. Only the masks of the layout, the default and 769 were
+  linted.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
