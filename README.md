@@ -210,9 +210,14 @@ standardization lanes at full width and depth, and the column projection and
 the SU and SUU weighted sums with all three adder levels in use. Its cell
 count (35,086) comes from the flow's synthesis step alone. The reduced build
 was linted with Verilator `-Wall` and slang under the same defines by hand,
-because `make lint` covers the shipped builds only. Both defines leave the
-default build unchanged: its cell statistics after `proc; flatten; opt` in
-Yosys are the same before and after they were added.
+because `make lint` covers the shipped builds only. At their defaults the
+new parameters give the same cell statistics after `proc; flatten; opt` in
+Yosys as before they were added. The flow's synthesis step of the default
+aa_feat gave 155,134 cells before and 154,783 after, with the same 12,531
+flops and the same submodule counts, so the 351 cells lie in the mapping of
+the unit's own logic. A formal equivalence check of the two was started and
+did not finish, so the default build is shown unchanged by these counts and
+the unit benches only.
 
 Slacks come from `make pnr-report`, and the full cell counts from `make synth`.
 The cell counts in parentheses are those of the flow's synthesis step at the
