@@ -269,6 +269,10 @@ Layout and gate level:
   leaves the cell energies of the moments unread, and Verilator `-Wall` then
   warns on them. Only the masks of the layout, the default and 769 were
   linted.
+- The size parameters of aa_feat were checked with `make lint`, `make elab`
+  and the aa_feat benches (`make run-feat`, `make run-feat_no_shape`). No
+  top-level test was run on them, because the top-level build did not finish
+  in the time available.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
