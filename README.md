@@ -271,8 +271,9 @@ Layout and gate level:
   linted.
 - The size parameters of aa_feat were checked with `make lint`, `make elab`
   and the aa_feat benches (`make run-feat`, `make run-feat_no_shape`). No
-  top-level test was run on them, because the top-level build did not finish
-  in the time available.
+  top-level test was run on them, because the C++ compile of the top-level
+  build was ended by a terminate signal from outside the build, and there was
+  no time to start it again.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
