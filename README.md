@@ -36,8 +36,7 @@ the block and release 1.0:
 
 - Layout. `make pnr` routes aa_cal (at a reduced size), aa_exp and aa_out
   with no DRC violation and positive slacks at both corners, but the other
-  eight units are not laid out yet, and aa_feat needs size
-  parameters before they fit the 40,000-cell limit of a unit layout.
+  eight units are not laid out yet.
 - Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
   because the whole netlist does not fit a simulator here. `make synth` and
   both checks ran on the RTL before the last change of aa_out and must be run
@@ -198,13 +197,34 @@ slack at either corner.
 | aa_cal | 61,599 | 16 cells, 4 links | 21,950 | 2,485 | 43% | +132.0 | 0.0 | +23.1 | +36.2 | 0 | 0 | pass |
 | aa_seed | 62,792 | 24 cells, 2 per broadcast beat (25,588 cells) | not run | | | | | | | | | not run, see known issues |
 | aa_clus | 71,636 | 8 cells, 2 links (17,066 cells) | not run | | | | | | | | | queued, not reached |
-| aa_feat | 130,996 | smallest by defines 110,326 cells | not run | | | | | | | | | miss, see known issues |
+| aa_feat | 130,996 | 24 cells, 1 cluster slot, features 0 and 6 (35,086 cells) | not run | | | | | | | | | not laid out yet |
 | aa_l1 | 182,952 | 4 neurons (24,461 cells) | not run | | | | | | | | | queued, not reached |
 | aa_l23 | 136,205 | 2 layer-two neurons, head of 2 inputs (23,935 cells) | not run | | | | | | | | | queued, not reached |
 | aa_exp | 13,972 | whole | 15,590 | 2,097 | 42% | +138.3 | 0.0 | +26.3 | +46.8 | 0 | 0 | pass |
 | aa_wts | 1,393,534 | one word per section, two layer-one weights, one neighbor row of 48 bits (34,157 cells) | not run | | | | | | | | | not laid out yet, see known issues |
 | aa_out | 6,396 | whole | 6,199 | 876 | 44% | +103.5 | 0.0 | +16.9 | +14.2 | 0 | 0 | pass, on the RTL before the port gating in reset |
 | aa_ctl | 33,364 | whole | not finished | | | | | | | | | stopped in detailed routing, on the RTL before the reset changes |
+
+aa_feat is reduced by two defines of its own besides the cell count.
+`AA_FEAT_CLUSTERS` is the number of cluster slots that it computes (the others
+are captured as empty), and `AA_FEAT_KEPT` is a mask of the features that keep
+their standardization lane (bit *i* for feature *i*). A dropped feature is zero,
+a dropped mean feature also drops its centroid from the sideband, and the
+projections, weighted sums and ratios that no kept feature reads are not built.
+The layout keeps features 0 and 6 (`AA_FEAT_KEPT=65`, log_e and var_u), so it
+holds the whole reciprocal, the widest ratio multiply (SUU), one log and two
+standardization lanes at full width and depth, and the column projection and
+the SU and SUU weighted sums with all three adder levels in use. Its cell
+count (35,086) comes from the flow's synthesis step alone. The reduced build
+was linted with Verilator `-Wall` and slang under the same defines by hand,
+because `make lint` covers the shipped builds only. At their defaults the
+new parameters give the same cell statistics after `proc; flatten; opt` in
+Yosys as before they were added. The flow's synthesis step of the default
+aa_feat gave 155,134 cells before and 154,783 after, with the same 12,531
+flops and the same submodule counts, so the 351 cells lie in the mapping of
+the unit's own logic. A formal equivalence check of the two was started and
+did not finish, so the default build is shown unchanged by these counts and
+the unit benches only.
 
 Slacks come from `make pnr-report`, and the full cell counts from `make synth`.
 The cell counts in parentheses are those of the flow's synthesis step at the
@@ -238,9 +258,6 @@ Layout and gate level:
   WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL before
   the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1 and aa_l23 were queued and not reached, and aa_out was not laid out again on the final RTL, whose port gating changed it. The runs were slow because the machine was
   loaded: a 6,000-cell unit took about 70 minutes from start to routed.
-- aa_feat (130,996 cells) cannot be brought under 40,000 cells through the
-  existing defines (the smallest build is 110,326 cells), because it has no
-  define for its features, clusters or divider.
 - The reduced aa_wts (34,157 cells in the flow's synthesis step) is not laid
   out yet. It keeps all 21 constant arrays of both banks with every constant
   at full width, the five-byte holding register (filled by the 48-bit neighbor
@@ -257,6 +274,23 @@ Layout and gate level:
   Verilator `-Wall`, slang and the flow's synthesis step, and no simulation
   runs it, because the unit bench and the C model assume the full bank
   layout.
+- The reduced aa_feat leaves out some kinds of stage, because no kept feature
+  reads them and keeping them would take the layout past 35,000 cells: the SUV
+  subtraction with the diagonal projection and its weighted sum, the
+  ring-sum fetch of the ring fractions, the seed coordinate table and the
+  count capture. The v side (row projection, SV and SVV sums, v ratios) is a
+  copy of the u side and is left out too. At 24 cells the largest column group
+  holds 5 of its 8 slots, so the column adder trees are three levels deep but
+  not full, and only cluster slot 0 is computed.
+- An `AA_FEAT_KEPT` mask that keeps none of features 4 to 8 (for example 1)
+  leaves the cell energies of the moments unread, and Verilator `-Wall` then
+  warns on them. Only the masks of the layout, the default and 769 were
+  linted.
+- The size parameters of aa_feat were checked with `make lint`, `make elab`
+  and the aa_feat benches (`make run-feat`, `make run-feat_no_shape`). No
+  top-level test was run on them, because the C++ compile of the top-level
+  build was ended by a terminate signal from outside the build, and there was
+  no time to start it again.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
   aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
   depths follow the sizes that were reduced.
