@@ -1,5 +1,6 @@
 // Control unit checker
 `include "aa_defines.vh"
+`include "aa_chk_pkg.svh"
 
 module aa_ctl_chk (
     input logic                   clk,
@@ -33,27 +34,47 @@ module aa_ctl_chk (
 
   logic in_reset;
   logic settled;
+  logic tree_vote;
+  logic checking;
 
-  // Follow the voted reset, because a pulse on one reset tree is an upset that
-  // the other two copies outvote, and the checks must hold through it
-  assign in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                    (rst_tree[0] & rst_tree[2]);
+  // Take the reset from the bench's own view of the rst pin. The trees start
+  // random at power-up, and a pulse on one tree is an upset that the other two
+  // copies outvote, so neither may decide when the checks run.
+  assign in_reset = aa_chk_pkg::tb_reset;
+  assign tree_vote = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
+                     (rst_tree[0] & rst_tree[2]);
 
-  // Check nothing before the first reset, while registers hold their power-up values
+  // Check nothing before the first full reset, two cycles of the trees, while
+  // registers may still hold their power-up values
   logic reset_seen;
+  logic reset_last;
   initial reset_seen = 1'b0;
-  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= in_reset;
+    if (in_reset && reset_last) reset_seen <= 1'b1;
+  end
+
+  assign checking = reset_seen && aa_chk_pkg::ctl_chk_on;
+
+  // Fail a run whose bench never reset the block, because no check ran in it
+  final if (!reset_seen) $error("aa_ctl checker saw no full reset, so it checked nothing");
 
   // Skip the first cycle out of reset, when the past is the reset itself
   always_ff @(posedge clk) settled <= !in_reset;
 
+  // The voted trees follow the pin through the synchronizers
+  a_reset_trees :
+  assert property (@(posedge clk) disable iff (!checking) tree_vote == in_reset)
+  else $error("reset trees vote %0b while the pin gives %0b", tree_vote, in_reset);
+
   // Phase stays in range and steps by one, or restarts at 1 after a strobe
   a_phase_range :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) phase <= PHASE_LAST)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) phase <= PHASE_LAST)
   else $error("phase %0d out of range", phase);
 
   a_phase_step :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) (phase == (($past(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) (phase == (($past(
       phase
   ) == PHASE_LAST) ? '0 : $past(
       phase
@@ -84,25 +105,11 @@ module aa_ctl_chk (
 
   // A disagreeing phase copy is repaired at the next edge and flagged two edges later
   logic copies_differ;
+  logic [2:0] copy_wrong;
 
   assign copies_differ = (phase_copy[0+:`AA_PHASE_W] != phase_copy[`AA_PHASE_W+:`AA_PHASE_W]) ||
                          (phase_copy[`AA_PHASE_W+:`AA_PHASE_W] !=
                           phase_copy[2*`AA_PHASE_W+:`AA_PHASE_W]);
-
-  // The fault model allows one upset per crossing, so the copies may disagree
-  // in the next cycle only when that cycle begins a crossing and can hold an
-  // upset of its own. An unrepaired copy still fires one cycle later.
-  a_phase_copy_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
-      copies_differ |=> !copies_differ || crossing_begins)
-  else $error("phase copies still disagree one cycle after an upset");
-
-  a_phase_copy_flag :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) copies_differ |-> ##2 phase_mismatch)
-  else $error("phase copy disagreement not flagged");
-
-  // At most one copy differs from the vote
-  logic [2:0] copy_wrong;
 
   assign copy_wrong = {
     phase_copy[2*`AA_PHASE_W+:`AA_PHASE_W] != phase,
@@ -110,44 +117,62 @@ module aa_ctl_chk (
     phase_copy[0+:`AA_PHASE_W] != phase
   };
 
+  // Judge each copy from its own history. Another copy may take an upset in
+  // the very next cycle, and the same copy may disagree again in the next
+  // cycle only when that cycle begins a crossing, because the fault model
+  // allows one upset per crossing. In a cycle that begins a crossing a new
+  // upset looks like an unrepaired copy, so that copy is caught one cycle later.
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+    a_phase_copy_repair :
+    assert property (@(posedge clk) disable iff (in_reset || !checking)
+        copy_wrong[copy] |=> !copy_wrong[copy] || crossing_begins)
+    else $error("phase copy %0d still differs from the vote one cycle after an upset", copy);
+  end
+
+  a_phase_copy_flag :
+  assert property (@(posedge clk) disable iff (in_reset || !checking) copies_differ |-> ##2 phase_mismatch)
+  else $error("phase copy disagreement not flagged");
+
+  // At most one copy differs from the vote
+
   a_phase_copy_vote :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) $countones(copy_wrong) <= 1)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) $countones(copy_wrong) <= 1)
   else $error("phase copies %b differ from the vote", copy_wrong);
 
   // A lock is never lost
   a_lock_kept :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) locked |=> locked)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) locked |=> locked)
   else $error("lock lost without reset");
 
   // Commands only in the crossing-start cycle of a locked grid
   a_cmd_phase :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+  assert property (@(posedge clk) disable iff (in_reset || !checking)
       (xs_cmd_bc0 || xs_cmd_resync || xs_cmd_link_reset || xs_cmd_swap) |-> (phase == 1))
   else $error("fast command outside phase 1 (phase %0d)", phase);
 
   // Fill state changes only when entering phase 2
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) $changed(
       fill_done
   ) |-> (phase == 2))
   else $error("fill_done changed in phase %0d", phase);
 
   // I2C target state and bit count stay legal
   a_i2c_state :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+  assert property (@(posedge clk) disable iff (in_reset || !checking)
       (i2c_state <= I2C_STATE_LAST) && (i2c_bit <= I2C_BIT_LAST))
   else $error("I2C target in state %0d bit %0d", i2c_state, i2c_bit);
 
   // SDA changes only while the filtered clock is low
   a_sda_low_clock :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) $changed(
       i2c_sda_oe
   ) |-> !scl_level)
   else $error("SDA drive changed while SCL high");
 
   // SDA is released in every cycle of reset
   a_sda_reset :
-  assert property (@(posedge clk) in_reset |-> !i2c_sda_oe)
+  assert property (@(posedge clk) disable iff (!aa_chk_pkg::ctl_chk_on) in_reset |-> !i2c_sda_oe)
   else $error("SDA driven in reset");
 
   // One bank request at a time, each answered in time
@@ -166,16 +191,16 @@ module aa_ctl_chk (
   end
 
   a_wts_single :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_req |-> (wait_cycles == 0) || wts_done)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) wts_req |-> (wait_cycles == 0) || wts_done)
   else $error("bank request while another is open");
 
   a_wts_reply_time :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wait_cycles <= WTS_REPLY_MAX)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) wait_cycles <= WTS_REPLY_MAX)
   else $error("bank request not answered within %0d cycles", WTS_REPLY_MAX);
 
   // An aligned link reads MISALIGN as zero, whatever offset the receiver holds
   a_misalign_zero :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+  assert property (@(posedge clk) disable iff (in_reset || !checking)
       (reg_addr >= `AA_ADDR_MISALIGN) && (reg_addr < `AA_ADDR_MISALIGN + `AA_NUM_LINKS) &&
       !rx_misaligned[reg_addr[3:0]] |-> (reg_rdata == 8'h00))
   else $error("MISALIGN of aligned link %0d reads %02h", reg_addr[3:0], reg_rdata);

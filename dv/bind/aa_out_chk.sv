@@ -1,9 +1,9 @@
 // Output packing checker
 `include "aa_defines.vh"
+`include "aa_chk_pkg.svh"
 
 module aa_out_chk (
     input logic                   clk,
-    input logic [            2:0] rst_tree,
     input logic [`AA_PHASE_W-1:0] phase,
     input logic [            2:0] locked_copy,
     input logic [  `AA_OUT_W-1:0] m_data,
@@ -25,19 +25,31 @@ module aa_out_chk (
   logic settled;
   logic glitching;
   logic locked;
+  logic checking;
 
-  // Follow the voted reset, because a pulse on one reset tree is an upset that
-  // the other two copies outvote, and the checks must hold through it
-  assign in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                    (rst_tree[0] & rst_tree[2]);
+  // Take the reset from the bench's own view of the rst pin. The trees start
+  // random at power-up, and a pulse on one tree is an upset that the other two
+  // copies outvote, so neither may decide when the checks run.
+  assign in_reset = aa_chk_pkg::tb_reset;
 
   assign locked = (locked_copy[0] & locked_copy[1]) | (locked_copy[1] & locked_copy[2]) |
                   (locked_copy[0] & locked_copy[2]);
 
-  // Check nothing before the first reset, while registers hold their power-up values
+  // Check nothing before the first full reset, two cycles of the trees, while
+  // registers may still hold their power-up values
   logic reset_seen;
+  logic reset_last;
   initial reset_seen = 1'b0;
-  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= in_reset;
+    if (in_reset && reset_last) reset_seen <= 1'b1;
+  end
+
+  assign checking = reset_seen && aa_chk_pkg::out_chk_on;
+
+  // Fail a run whose bench never reset the block, because no check ran in it
+  final if (!reset_seen) $error("aa_out checker saw no full reset, so it checked nothing");
 
   // Glitch runs spoil single copies and their enables on purpose
   initial glitching = $test$plusargs("aa_glitch") || $test$plusargs("test=glitch");
@@ -46,7 +58,7 @@ module aa_out_chk (
 
   // New words are flagged once, right after the phase-13 edge of a locked grid
   a_valid_phase :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) m_valid |-> ($past(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) m_valid |-> ($past(
       phase
   ) == OUTREG_PHASE) && $past(
       locked
@@ -55,7 +67,7 @@ module aa_out_chk (
 
   // Every output load of a locked grid is flagged, glitches or not
   a_valid_every_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) ($past(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) ($past(
       phase
   ) == OUTREG_PHASE) && $past(
       locked
@@ -63,21 +75,22 @@ module aa_out_chk (
   else $error("no m_valid after an output load");
 
   a_valid_single :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) m_valid |=> !m_valid)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) m_valid |=> !m_valid)
   else $error("m_valid held for two cycles");
 
   // The port is quiet in every cycle of reset, from the first one on
   a_reset_quiet :
-  assert property (@(posedge clk) in_reset |-> !m_valid && (m_data == '0))
+  assert property (@(posedge clk) disable iff (!aa_chk_pkg::out_chk_on)
+      in_reset |-> !m_valid && (m_data == '0))
   else $error("output in reset");
 
   a_valid_locked :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) !locked |-> !m_valid && (m_data == '0))
+  assert property (@(posedge clk) disable iff (in_reset || !checking) !locked |-> !m_valid && (m_data == '0))
   else $error("output before the phase locked");
 
   // Words change only at the output load
   a_data_hold :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) $changed(
       m_data
   ) |-> ($past(
       phase
@@ -86,20 +99,20 @@ module aa_out_chk (
 
   // The port changes only in the m_valid cycle, glitches or not
   a_data_with_valid :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) $changed(
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) $changed(
       m_data
   ) |-> m_valid)
   else $error("m_data changed without m_valid");
 
   // The three output copies agree unless a glitch is injected
   a_copies_agree :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || glitching)
       (word0 == word1) && (word1 == word2))
   else $error("output copies disagree");
 
   // Each staging copy changes only at its own enable
   a_stage0_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       stage0
   ) |-> $past(
@@ -108,7 +121,7 @@ module aa_out_chk (
   else $error("staging copy 0 changed without its enable");
 
   a_stage1_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       stage1
   ) |-> $past(
@@ -117,7 +130,7 @@ module aa_out_chk (
   else $error("staging copy 1 changed without its enable");
 
   a_stage2_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       stage2
   ) |-> $past(
@@ -128,7 +141,7 @@ module aa_out_chk (
   // Each output copy changes only at its own enable, or when it is repaired
   // from the vote after disagreeing with it
   a_word0_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       word0
   ) |-> $past(
@@ -141,7 +154,7 @@ module aa_out_chk (
   else $error("output copy 0 changed without its enable");
 
   a_word1_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       word1
   ) |-> $past(
@@ -154,7 +167,7 @@ module aa_out_chk (
   else $error("output copy 1 changed without its enable");
 
   a_word2_own_load :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       $changed(
       word2
   ) |-> $past(
@@ -170,21 +183,21 @@ module aa_out_chk (
   // runs can flip the copy again just after that edge, so they rely on the
   // port checks instead.
   a_word0_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       (word0 != m_data) && !word_load[0] |=> (word0 == $past(
       m_data
   )))
   else $error("output copy 0 was not repaired from the vote");
 
   a_word1_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       (word1 != m_data) && !word_load[1] |=> (word1 == $past(
       m_data
   )))
   else $error("output copy 1 was not repaired from the vote");
 
   a_word2_repair :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
       (word2 != m_data) && !word_load[2] |=> (word2 == $past(
       m_data
   )))
@@ -192,27 +205,26 @@ module aa_out_chk (
 
   // The staging copies load at their own cycles and the output copies together
   a_stage_cycles :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || glitching)
       (stage_load[0] == (phase == `AA_PHASE_W'(`AA_T_STAGE0 % `AA_CYCLES))) &&
       (stage_load[1] == (phase == `AA_PHASE_W'((`AA_T_STAGE0 + 1) % `AA_CYCLES))) &&
       (stage_load[2] == (phase == `AA_PHASE_W'((`AA_T_STAGE0 + 2) % `AA_CYCLES))))
   else $error("staging enable away from its cycle");
 
   a_word_cycles :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || glitching)
+  assert property (@(posedge clk) disable iff (in_reset || !checking || glitching)
       word_load == {3{phase == OUTREG_PHASE}})
   else $error("output enable away from its cycle");
 
   // Counter events go with a sent crossing
   a_event_with_valid :
-  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) out_evt_valid |-> m_valid)
+  assert property (@(posedge clk) disable iff (in_reset || !checking) out_evt_valid |-> m_valid)
   else $error("output event without m_valid");
 
 endmodule
 
 bind aa_out aa_out_chk u_out_chk (
     .clk          (clk),
-    .rst_tree     (rst_tree),
     .phase        (phase),
     .locked_copy  (locked_copy),
     .m_data       (m_data),

@@ -1,5 +1,6 @@
 // Control unit and output packing bench
 `include "aa_defines.vh"
+`include "aa_chk_pkg.svh"
 
 module aa_ctl_tb;
 
@@ -48,6 +49,9 @@ module aa_ctl_tb;
 
   // Stimulus
   logic rst = 1'b1;
+
+  // The bench drives the reset trees directly, so the checkers see rst itself
+  always_comb aa_chk_pkg::tb_reset = rst;
   logic s_strobe = 1'b0;
   logic [`AA_FCMD_W-1:0] s_fcmd = FCMD_NOP;
   logic scl_low = 1'b0;
@@ -1056,8 +1060,9 @@ module aa_ctl_tb;
     bit stage_value;
     bit sample_value;
     $display("[%0d] test: upsets in the phase, decision and synchronizer copies", cyc);
-    // Phase copy upsets move one copy's output enables, which the packer checker flags
-    $assertoff(0, u_out.u_out_chk);
+    // Phase copy upsets move one copy's output enables, which the packer checker flags.
+    // Only that checker is turned off, so the aa_ctl checker judges every upset below.
+    aa_chk_pkg::out_chk_on = 1'b0;
     write_reg(`AA_ADDR_CLEAR, 8'h01);
 
     for (int k = 0; k < 4; k++) begin
@@ -1114,7 +1119,7 @@ module aa_ctl_tb;
     wait_cycles(20);
     expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after control upsets");
     check_read(`AA_ADDR_LINK_DELAY, 12);
-    $asserton(0, u_out.u_out_chk);
+    aa_chk_pkg::out_chk_on = 1'b1;
   endtask
 
   // Disturb SCL in the acknowledge slot of a write byte, after the target has taken the
@@ -1219,7 +1224,7 @@ module aa_ctl_tb;
     exp_valid = 3'b111;
     check_packing("before glitches");
     expected = expected_pack().words;
-    $assertoff(0, u_out.u_out_chk);
+    aa_chk_pkg::out_chk_on = 1'b0;
     for (int p = 10; p <= 13; p++) begin
       wait_phase(p);
       force u_out.packed_words = ~expected;
@@ -1239,7 +1244,7 @@ module aa_ctl_tb;
     end
     if (u_out.g_copy[1].word_reg !== expected)
       fail("output copy not reloaded in the next crossing");
-    $asserton(0, u_out.u_out_chk);
+    aa_chk_pkg::out_chk_on = 1'b1;
   endtask
 
   // Flip one phase copy at phase 13 and again at phase 0 of the next crossing.
@@ -1253,8 +1258,6 @@ module aa_ctl_tb;
     ref_model.upset(2);
   endtask
 
-  // Keep every checker on, because Verilator ignores the scope of $assertoff
-  // and would turn off the aa_ctl checker as well.
   task automatic test_phase_copy_boundary();
     $display("[%0d] test: one phase copy upset in consecutive cycles across a crossing boundary",
              cyc);
@@ -1272,6 +1275,39 @@ module aa_ctl_tb;
     end
     wait_cycles(20);
     expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after consecutive phase copy upsets");
+  endtask
+
+  // Flip two different phase copies in consecutive cycles, every ordered pair,
+  // across a crossing boundary and inside a crossing
+  localparam int PAIR_PHASES[2] = '{13, 6};
+
+  task automatic test_phase_copy_pairs();
+    int expected_phase;
+    $display("[%0d] test: two different phase copies upset in consecutive cycles", cyc);
+    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    foreach (PAIR_PHASES[position]) begin
+      for (int first = 0; first < 3; first++) begin
+        for (int second = 0; second < 3; second++) begin
+          if (second == first) continue;
+          wait_phase(PAIR_PHASES[position]);
+          flip_phase_copy(first);
+          wait_cycles(1);
+          flip_phase_copy(second);
+          wait_cycles(1);
+          expected_phase = (PAIR_PHASES[position] + 2) % `AA_CYCLES;
+          if (phase_copy[3:0] !== phase_copy[7:4] || phase_copy[7:4] !== phase_copy[11:8])
+            fail($sformatf("phase copies %0d then %0d at phase %0d not repaired", first, second,
+                           PAIR_PHASES[position]));
+          if (phase !== 4'(expected_phase))
+            fail($sformatf("phase %0d after copies %0d then %0d, expected %0d", phase, first,
+                           second, expected_phase));
+          $display("[%0d] phase copies %0d then %0d flipped at phases %0d and %0d", cyc, first,
+                   second, PAIR_PHASES[position], (PAIR_PHASES[position] + 1) % `AA_CYCLES);
+        end
+      end
+    end
+    wait_cycles(20);
+    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after upsets of two copies in consecutive cycles");
   endtask
 
   task automatic test_reset_mid_transaction();
@@ -1373,6 +1409,7 @@ module aa_ctl_tb;
     test_reset_mid_transaction();
     test_reset_in_acknowledge();
     test_phase_copy_boundary();
+    test_phase_copy_pairs();
     wait_cycles(200);
     $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

@@ -12,7 +12,7 @@ run-ctl:
 	@echo "ctl: building bench"
 	@mkdir -p $(CTL_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) -j 2 --build-jobs 2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	  -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-INITIALDLY \
+	  -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-INITIALDLY -Idv/bind \
 	  --Mdir $(CTL_BUILD)/obj --top-module aa_ctl_tb -o Vaa_ctl_tb $(CTL_SOURCES)
 	@echo "ctl: running bench"
 	$(CTL_BUILD)/obj/Vaa_ctl_tb $(VSIM_RUN)
