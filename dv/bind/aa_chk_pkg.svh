@@ -5,7 +5,7 @@
 package aa_chk_pkg;
 
   // Reset of the trees as the bench derives it from its own rst pin
-  logic tb_reset = 1'b0;
+  logic tb_reset;
 
   // Assertion enables, one per checker
   bit   ctl_chk_on = 1'b1;

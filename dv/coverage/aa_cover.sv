@@ -1,5 +1,6 @@
 // Test-plan cover points on unit ports
 `include "aa_defines.vh"
+`include "aa_chk_pkg.svh"
 
 // Cell calibration inputs and outputs
 module aa_cover_cal (
@@ -162,7 +163,6 @@ endmodule
 // Fast commands, strobes and bank access at the control unit
 module aa_cover_ctl (
     input logic                   clk,
-    input logic [            2:0] rst_tree,
     input logic                   s_strobe,
     input logic [ `AA_FCMD_W-1:0] s_fcmd,
     input logic [`AA_PHASE_W-1:0] phase,
@@ -179,14 +179,19 @@ module aa_cover_ctl (
   wire fcmd_valid = ^s_fcmd && s_fcmd[`AA_FCMD_RSVD_MSB:`AA_FCMD_RSVD_LSB] == '0;
   wire relock = s_strobe && locked && phase != '0 && fcmd_valid && s_fcmd[`AA_FCMD_RESYNC];
 
-  // Count nothing before the first reset or during a reset. The tests start
-  // from random register values, and an event flop that powers up set would
-  // otherwise count a swap that never happened.
-  wire in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                  (rst_tree[0] & rst_tree[2]);
+  // Count nothing before the first full reset or during a reset. The tests
+  // start from random register values, and an event flop that powers up set
+  // would otherwise count a swap that never happened. The reset is the bench's
+  // own view of the rst pin, because the trees also start random.
+  wire in_reset = aa_chk_pkg::tb_reset;
   logic reset_seen;
+  logic reset_last;
   initial reset_seen = 1'b0;
-  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= in_reset;
+    if (in_reset && reset_last) reset_seen <= 1'b1;
+  end
   wire live = reset_seen && !in_reset;
 
   cov_ctl_swap_with_resync :
@@ -207,7 +212,6 @@ endmodule
 // Output words at the port
 module aa_cover_out (
     input logic                   clk,
-    input logic [            2:0] rst_tree,
     input logic [`AA_PHASE_W-1:0] phase,
     input logic [  `AA_OUT_W-1:0] m_data,
     input logic                   m_valid
@@ -216,12 +220,16 @@ module aa_cover_out (
   localparam int HDR_NCLUS = 16;
   localparam int HDR_QCUT = 9;
 
-  // Count nothing before the first reset or during a reset, as at aa_ctl
-  wire in_reset = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |
-                  (rst_tree[0] & rst_tree[2]);
+  // Count nothing before the first full reset or during a reset, as at aa_ctl
+  wire in_reset = aa_chk_pkg::tb_reset;
   logic reset_seen;
+  logic reset_last;
   initial reset_seen = 1'b0;
-  always @(posedge clk) if (in_reset) reset_seen <= 1'b1;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= in_reset;
+    if (in_reset && reset_last) reset_seen <= 1'b1;
+  end
   wire live = reset_seen && !in_reset;
 
   wire sent = live && m_valid && m_data[HDR_VALID];

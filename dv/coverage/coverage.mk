@@ -2,7 +2,7 @@
 
 COVERAGE       ?= 0
 COVERAGE_DIR   := $(BUILD)/coverage
-COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt dv/coverage/aa_cover.sv
+COVERAGE_FLAGS := --coverage-line --coverage-user -Idv/bind dv/coverage/coverage.vlt dv/coverage/aa_cover.sv
 COVERAGE_MIN   := 90
 COVERAGE_HITS  := 10
 

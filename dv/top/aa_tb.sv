@@ -62,6 +62,15 @@ module aa_tb;
   initial cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
+`ifndef AA_TB_GATE
+  // Give the bound checkers the reset of the trees as this bench drives it.
+  // Every synchronizer chain is two flops deep, so the trees follow rst two edges late.
+  logic [1:0] rst_samples;
+  initial rst_samples = 2'b00;
+  always @(posedge clk) rst_samples <= {rst_samples[0], rst};
+  always_comb aa_chk_pkg::tb_reset = rst_samples[1];
+`endif
+
   // Model handle and run options
   chandle model;
   string test_name;

@@ -151,6 +151,26 @@ endtask
 
 bit cover_active_bank;
 
+// Count the output slots sent away from phase 0. Those before the first full
+// reset come from power-up values and are kept apart.
+longint late_slots;
+longint late_slots_power_up;
+bit late_reset_seen;
+bit late_reset_last;
+initial late_slots = 0;
+initial late_slots_power_up = 0;
+initial late_reset_seen = 1'b0;
+initial late_reset_last = 1'b0;
+
+always @(posedge clk) begin
+  late_reset_last <= aa_chk_pkg::tb_reset;
+  if (aa_chk_pkg::tb_reset && late_reset_last) late_reset_seen <= 1'b1;
+  if (m_valid === 1'b1 && dut.u_out.phase != '0) begin
+    if (!late_reset_seen) late_slots_power_up <= late_slots_power_up + 1;
+    else if (!aa_chk_pkg::tb_reset) late_slots <= late_slots + 1;
+  end
+end
+
 // Arm a swap and send it together with a resync, at phase 0 or at another phase
 task automatic swap_with_resync(int phase);
   i2c_write_byte(int'(`AA_ADDR_CTRL), 1);
@@ -180,6 +200,7 @@ endtask
 
 task automatic test_cover_control();
   int value;
+  int relocks_last_phase = 0;
   payload_mode = PAY_SHOWER;
   shower_count = 3;
   reader_check = 1;
@@ -219,6 +240,7 @@ task automatic test_cover_control();
     relock_fcmd = fcmd_word(0, 1, 0, 0);
     relock_phase = phase;
     wait (relock_phase < 0);
+    if (phase == XC - 1) relocks_last_phase++;
     run_crossings(12);
   end
 
@@ -248,6 +270,13 @@ task automatic test_cover_control();
   read_counter(`AA_CNT_SWAP, value);
   $display("[%0d] CNT_SWAP %0d", cyc, value);
   check_status();
+
+  // Every late slot follows a relock at phase 13
+  $display("[%0d] %0d slots sent away from phase 0 after %0d relocks at phase 13, %0d power-up cycles with m_valid away from phase 0",
+           cyc, late_slots, relocks_last_phase, late_slots_power_up);
+  if (late_slots != longint'(relocks_last_phase)) begin
+    tb_error($sformatf("%0d late output slots, expected %0d", late_slots, relocks_last_phase));
+  end
 endtask
 
 `AA_TB_TEST(cover_control, 4000000)

@@ -50,7 +50,6 @@ longint pair_bins[int];
 longint pairs_by_kind[int];
 int pair_order[$];
 int pair_rounds;
-int pair_last_upset = -XC;
 
 // m_valid faults seen by watch_valid while valid_watch_run is set
 longint valid_faults;
@@ -173,6 +172,7 @@ int fixed_upset_bit;
 int fixed_upset_cycle;
 int fixed_upset_cycle_odd = -1;
 int fixed_upset_draws;
+int fixed_next_index = -1;
 bit fixed_glitch;
 int fixed_glitch_kind;
 int fixed_glitch_copy;
@@ -180,6 +180,7 @@ int fixed_glitch_bit;
 int fixed_glitch_cycle;
 
 function automatic void fixed_faults_load();
+  string next_path;
   valid_pairs_load();
   if ($value$plusargs("upset_path=%s", fixed_upset_path)) begin
     fixed_faults = 1;
@@ -200,6 +201,15 @@ function automatic void fixed_faults_load();
              fixed_upset_bit, fixed_upset_cycle);
     if (fixed_upset_cycle_odd >= 0) begin
       $display("[%0d] fixed upset of every second crossing at phase %0d", cyc, fixed_upset_cycle_odd);
+    end
+
+    // Flip a second register one cycle after each fixed upset
+    if ($value$plusargs("upset_next_path=%s", next_path)) begin
+      for (int index = 0; index < upset_targets; index++) begin
+        if (aa_tb_upset_path(index) == next_path) fixed_next_index = index;
+      end
+      if (fixed_next_index < 0) tb_error($sformatf("no control register %s in the scan", next_path));
+      $display("[%0d] and %s bit %0d one cycle after it", cyc, next_path, fixed_upset_bit);
     end
   end
   if ($value$plusargs("glitch_kind=%d", fixed_glitch_kind)) begin
@@ -399,13 +409,11 @@ function automatic int pair_draw();
   int choices[$];
   if (pair_order.size() == 0) pair_refill();
 
-  // Take the first bin whose upset lands at least two cycles after the last
-  // one, because the aa_ctl checker takes a phase copy upset in the cycle
-  // after another for one that was not repaired
+  // Take the first bin that keeps out of a carried upset's first two cycles.
+  // The upset of one crossing may fall in the cycle after the last one.
   foreach (pair_order[k]) begin
     int cycle = (pair_order[k] >> 3) % XC;
-    int offset = (pair_order[k] >> 2) & 1;
-    if ((!pair_carry || cycle >= 2) && XC + cycle + offset - pair_last_upset >= 2) begin
+    if (!pair_carry || cycle >= 2) begin
       entry = pair_order[k];
       pair_order[k] = pair_order[0];
       pair_order[0] = entry;
@@ -419,7 +427,6 @@ function automatic int pair_draw();
   pair_kind = bin / (2 * XC);
   copy = pair_glitch_copy(pair_kind, pair_cycle, entry & 3);
   pair_carry = (pair_offset == 1) && (pair_cycle == XC - 1);
-  pair_last_upset = pair_cycle + pair_offset;
   foreach (pair_targets[k]) begin
     if (pair_copy[pair_targets[k]] != copy) choices.push_back(pair_targets[k]);
   end

@@ -638,6 +638,11 @@ task automatic test_campaign();
       if (step == upset_cycle) begin
         inject_upset();
         if (i2c_commit_near(cyc)) upsets_near_writes++;
+        if (fixed_next_index >= 0) begin
+          fork
+            flip_later(1, fixed_next_index, 0, fixed_upset_bit);
+          join_none
+        end
       end
       if (step == glitch_cycle) inject_glitch();
     end

@@ -39,7 +39,7 @@ upset-scan: $(TOP_SCAN)/upset.vlt
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	@if [ -z "$(TOP_C)" ]; then echo "top: no C model sources in dv/model"; exit 1; fi
-	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -Idv/top -Idv/model \
+	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -Idv/top -Idv/model -Idv/bind \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
 	  rtl/lint/waivers.vlt dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt -f $(RTL_F) $(TOP_SV) $(TOP_C) $(TOP_CPP) \
 	  --top-module aa_tb -Mdir $(TOP_DIR)/obj -o $(CURDIR)/$(TOP_BIN)
