@@ -497,9 +497,18 @@ start from random register values, and in that edge the swap event register
 of aa_wts_swap still held a power-up value that voted to one, before any reset
 tree had reached it. No swap executed there, the active bank did not change,
 and ``CNT_SWAP`` does not count before the first lock. The cover points bound
-to aa_ctl and aa_out now count only after the first reset and outside reset, as
-the checkers do. The counts in the tables above were taken before this change
-and have not been measured again.
+to aa_ctl and aa_out now count only after the first full reset and outside
+reset, with the reset taken from the bench's view of ``rst``, as the checkers
+do. The counts in the tables above were taken before
+this change and have not been measured again.
+
+``cov_out_late_slot`` had no reset term when it counted 11. ``top_cover_control``
+relocks exactly ten times at phase 13, and a relock at another phase does not
+set the late-slot flag, so the eleventh hit was a cycle before the first reset,
+in which the phase, lock and late-slot copies hold power-up values and their
+vote can raise ``m_valid`` at any phase. The test now counts the ``m_valid``
+pulses away from phase 0 itself, those before the first full reset apart, and
+fails unless the others equal its relocks at phase 13.
 
 Cost
 ^^^^
@@ -650,12 +659,14 @@ The following points are known weak:
   and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
   corrupted word and no ``m_valid`` outside its slot, but the phase-copy
   repair assertion of the aa_ctl checker fired once, on upsets of phase copies
-  1 and 2 in phase 13 and phase 0 of the next crossing. The pairing now keeps
+  1 and 2 in phase 13 and phase 0 of the next crossing. The pairing then kept
   the upsets of consecutive crossings at least two cycles apart. On the final
   RTL (``make run-top_campaign_valid``, 84.6 s of CPU time) it drew 2,000
   pairs in nine rounds: 241, 239, 238, 52, 17, 240, 244, 244, 242 and 243 for
   glitch points 0 to 9, at least 8 in every bin, with no corrupted word, no
-  ``m_valid`` outside its slot and no failed assertion.
+  ``m_valid`` outside its slot and no failed assertion. The spacing has since
+  been removed, because the checker now judges each phase copy on its own. The
+  run without it has not been made.
 
 Formal proofs
 -------------
@@ -802,16 +813,37 @@ bank of every reader since the last relock, swap, write blocking            ``dv
 phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
 =========================================================================  ===============================
 
-The aa_ctl checker follows the fault model for the phase copies. Where the
-copies disagree at a clock edge, they must agree at the next one, unless the
-cycle between the two edges begins a crossing, because that crossing may hold
-an upset of its own, of any copy. A cycle begins a crossing at phase 0 of a
-locked grid and at a strobe that locks or relocks the phase, which the checker
-decides from ``s_strobe`` and ``s_fcmd`` itself. A copy that is not repaired
-therefore still fails the checker one cycle later. The last case of the aa_ctl
+The aa_ctl checker follows the fault model for the phase copies and judges
+each copy against the vote on its own. A copy that differs from the vote at a
+clock edge must agree with it at the next edge, unless the cycle between the
+two edges begins a crossing, because that crossing may hold an upset of its
+own. Another copy may differ in that next cycle, because its upset is a fault
+of its own, and the vote check still allows only one wrong copy at a time. A
+cycle begins a crossing at phase 0 of a locked grid and at a strobe that locks
+or relocks the phase, which the checker decides from ``s_strobe`` and
+``s_fcmd`` itself. A copy that is not repaired therefore still fails the
+checker, one cycle later where the next cycle begins a crossing. The aa_ctl
 bench flips each phase copy at phase 13 and again at phase 0 of the next
-crossing, and ``top_phase_copy_boundary`` does the same with the campaign's
-injector at the top level.
+crossing, and then every ordered pair of two different copies in consecutive
+cycles, at phases 13 and 0 and at phases 6 and 7. ``top_phase_copy_boundary``
+and ``top_phase_copy_pairs`` do the same with the campaign's injector at the
+top level, once in every crossing of a run of 40 crossings, the second test
+once for each pair and position.
+
+The aa_ctl and aa_out checkers and the control and output cover points take the
+reset from the bench and not from the reset trees, whose synchronizers start at
+random values. The top-level bench samples its own ``rst`` at every edge and
+passes it on two edges later, as the two-flop chains of the reset synchronizers
+do, and the aa_ctl bench passes ``rst`` on as it is, because it drives the
+trees directly. The checkers start after the first two cycles of that reset,
+the shortest legal reset, and are never turned off by a reset after that. Each
+fails the run at its end if it saw no such reset. From then on the aa_ctl
+checker also asserts that the vote of the three trees equals the bench's reset
+(``a_reset_trees``). A bench turns the assertions of one checker off and on
+through that checker's own enable in ``aa_chk_pkg`` (``ctl_chk_on`` and
+``out_chk_on``), because Verilator 5.052 ignores the scope of ``$assertoff``.
+The aa_ctl bench turns off only the aa_out checker, during its control-upset
+and staging-glitch cases, so the aa_ctl checker stays on in every case.
 
 The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the

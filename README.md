@@ -137,7 +137,7 @@ issues say.
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 513 of 513 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the RTL before the reset changes: 200,000 crossings (8 seeds of 25,000) with 0 corrupted words, 0 `m_valid` faults and 0 failed assertions, every one of the 645 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed; not rerun on the final RTL | `make campaign` |
-| Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, all 232 combinations of glitch kind, cycle and offset taken at least eight times, 0 corrupted words, 0 `m_valid` faults | `make run-top_campaign_valid` |
+| Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, all 232 combinations of glitch kind, cycle and offset taken at least eight times, 0 corrupted words, 0 `m_valid` faults, measured while the draw kept the upsets of consecutive crossings two cycles apart and not rerun without that spacing | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words (before the reset changes) | `make run-top_upset_flops`, `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,120,578 cells, 152,036 flops, 228,442 um2; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 17 kept voters of 534 bits, each its own cells | `make synth` |
@@ -309,14 +309,17 @@ Upsets and glitches:
   and the kind of bank burst vary. Upsets meet I2C writes 27 to 37 times per
   seed within two cycles of a write commit, because the bus itself is slow.
   `top_cover_upset_write` covers the case directly.
-- The aa_ctl checker's phase-copy repair assertion still fires when two
-  different phase copies are upset in consecutive cycles across a crossing
-  boundary, which the fault model allows; the case of one copy flipped twice is
-  fixed and tested (`top_phase_copy_boundary` and the aa_ctl bench). So
-  `top_campaign_valid` keeps the upsets of consecutive crossings at least two
-  cycles apart. In a cycle that begins a crossing the checker cannot tell a new
-  upset from an unrepaired copy, so an unrepaired copy is caught one cycle
-  later there.
+- The aa_ctl checker judges each phase copy from its own history, so two
+  different copies upset in consecutive cycles pass it, which the aa_ctl bench
+  shows for every ordered pair at phases 13 and 0 and at phases 6 and 7
+  (`make run-ctl`). In a cycle that begins a crossing the checker cannot tell a
+  new upset of a copy from an unrepaired one, so an unrepaired copy is caught
+  one cycle later there.
+- `top_phase_copy_pairs` (the same pairs at the top level) and
+  `top_campaign_valid`, whose draw no longer keeps the upsets of consecutive
+  crossings two cycles apart, were not run on this tree, because the top-level
+  build did not finish in time. Neither was `top_phase_copy_boundary`,
+  `top_campaign`, `top_glitch_valid`, `top_cover_control` or a reset test.
 - The counter bounds of the campaign still allow two events for each
   synchronizer stage upset, although one stage upset resets nothing, because
   two such upsets in consecutive crossings can set both chains for a cycle.
@@ -385,17 +388,22 @@ Verification:
   one cycle before the first cycle after reset is taken like one in that cycle,
   and an SDA line held low through the end of reset while SCL is high is taken
   as a START once the phase has locked, because the filters restart high.
-- The bound checkers `aa_ctl_chk` and `aa_out_chk` decide that a reset has
-  happened from the design's own reset trees, which start random, so from some
-  power-up states they may check cycles before the first reset. No run has
-  shown this.
-- Verilator 5.052 ignores the scope of `$assertoff`, so the aa_ctl bench's
-  `$assertoff` of the aa_out checker turns off every checker, the aa_ctl
-  checker included, during its phase-copy, staging and glitch cases.
+- The aa_ctl and aa_out checkers and the control and output cover points take
+  the reset from the bench's own view of `rst`, which the top-level bench
+  delays by the two synchronizer edges of the specification. With an
+  asynchronous release of `rst` the trees may leave reset one cycle apart, as
+  the specification allows, and `a_reset_trees` would then fire. The reset
+  tests drive `rst` synchronously only.
 - `cov_out_late_slot` counted 11 in `top_cover_control` against ten relocks at
-  phase 13. The cause was not investigated; the power-up sample that explained
-  the twelfth hit of `cov_ctl_swap_executed` is likely, and the control and
-  output cover points now count only after the first reset.
+  phase 13, in a run in which it had no reset term. The test relocks exactly
+  ten times at phase 13, and no other relock sets the late-slot flag, so the
+  eleventh hit was a cycle before the first reset, in which the phase, lock and
+  late-slot copies hold power-up values and their vote can raise `m_valid` at
+  any phase. This follows from the cover code and the test. No log shows the
+  cycle, because the cover point is only built into an instrumented run. The
+  reset term added since came from the design's reset trees, which also start
+  random, and now comes from the bench's view of `rst`. The count was not
+  measured again.
 - m30 is waived. Its proof by phase abstraction from a common all-zero state
   holds for a phase that counts by one, but no change of its own line can
   differ under the miter, and the planted fault on line 158 of the same case
