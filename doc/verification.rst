@@ -828,7 +828,10 @@ crossing, and then every ordered pair of two different copies in consecutive
 cycles, at phases 13 and 0 and at phases 6 and 7. ``top_phase_copy_boundary``
 and ``top_phase_copy_pairs`` do the same with the campaign's injector at the
 top level, once in every crossing of a run of 40 crossings, the second test
-once for each pair and position.
+once for each pair and position. With the former rule, which required every
+copy to agree one cycle after any disagreement, the aa_ctl bench passed the six
+pairs at phases 13 and 0 and failed at the first pair inside a crossing
+(copies 0 and 1 at phases 6 and 7).
 
 The aa_ctl and aa_out checkers and the control and output cover points take the
 reset from the bench and not from the reset trees, whose synchronizers start at
