@@ -134,7 +134,6 @@ module aa_ctl_chk (
   else $error("phase copy disagreement not flagged");
 
   // At most one copy differs from the vote
-
   a_phase_copy_vote :
   assert property (@(posedge clk) disable iff (in_reset || !checking) $countones(copy_wrong) <= 1)
   else $error("phase copies %b differ from the vote", copy_wrong);
