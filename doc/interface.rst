@@ -610,12 +610,17 @@ new level once it has been stable for 32 cycles. The target samples SDA and
 drives it only through the filtered levels. The bus controller must therefore
 hold SCL low and high for at least 96 cycles each (about 171 ns) and keep SDA
 stable for at least 48 cycles before and after each SCL edge.
-A written control-space byte commits exactly ``I2C_COMMIT`` = 40 cycles after
-the first rising edge of ``clk`` at which the ``i2c_scl`` pin is high for the
-byte's eighth data bit. A bank-space byte is judged against the bank rules and
-commits one cycle later. Register state read by the links is sampled in cycle 1 of every
-crossing, so a write that commits at the end of cycle 0 of crossing *n* or
-earlier applies from crossing *n*.
+Written bytes are timed from edge *E*, the first rising edge of ``clk`` at
+which the ``i2c_scl`` pin is sampled high for the byte's eighth data bit. The
+target acts on that rise at edge *E* + 33, through the synchronizer and the
+filter, and a control-space byte commits at edge *E* + 40 (``I2C_COMMIT`` =
+40). A bank-space byte is judged against the bank rules in the cycle that ends
+at edge *E* + 40, with the arm state, the blocked window and the active bank
+of that cycle, and a byte that is taken commits one cycle later, at edge
+*E* + 41. The acknowledge slot of the byte gives that decision. Register
+state read by the links is sampled in cycle 1 of every crossing, so a write
+that commits at the end of cycle 0 of crossing *n* or earlier applies from
+crossing *n*.
 
 Register map
 ------------
@@ -666,7 +671,7 @@ Addr    Name                   Acc   Width   Reset    Description
 ======  =====================  ====  ======  =======  ==================================================
 
 STATUS bits: 0 LOCKED, 1 BC_SYNCED, 2 FILL_DONE, 3 ACTIVE_BANK, 4 ARMED,
-5 WRITE_BLOCKED (armed, or within ten crossings after a swap), 6 WRITE_REFUSED
+5 WRITE_BLOCKED (armed, or inside the blocked window after a swap), 6 WRITE_REFUSED
 (sticky, a bank write was refused), 7 UNARMED_SWAP (sticky).
 
 Counters are 16 bits, saturate at 0xFFFF and are cleared by ``CLEAR`` bit 0,
@@ -736,12 +741,24 @@ Both banks reset to these values, and bank A is active after reset. With the
 reset values the correction is exp(0) and the block reports cluster energies
 as calibrated.
 
-A bank write is refused when it addresses the active bank, when a swap is
-armed, or while ``STATUS.WRITE_BLOCKED`` holds after a swap. The blocked window
-after a swap in crossing *n* ends at the start of crossing *n* + 10, because
-crossings started before the swap still read the old bank until then. The
-window counts crossing starts, relock crossings included. Unused offsets inside
-a bank follow the same rules as the constants. A refused
+A bank byte is refused when it addresses the active bank, when a swap is
+armed, or when it is judged inside the blocked window after a swap. The cycle
+in which a byte is judged is given under I2C target. The blocked window after
+a swap in crossing *n* starts at the edge at which the swap executes, the end
+of cycle 1, and ends at the start of crossing *n* + 10, because crossings
+started before the swap still read the old bank until then. The window counts
+crossing starts, relock crossings included, so crossing *n* + 10 is the tenth
+crossing to start after crossing *n*, at phase 0 or at a relock strobe, and
+its cycle 0 is the first cycle after the window. Without a relock, the window
+holds cycles 2 to 139 after the swap strobe. A byte judged in cycle 1 is
+refused as well, because the swap is still armed then, and a byte judged in
+cycle 140 is taken. For example, a byte whose eighth SCL rise is first sampled
+at the end of cycle 100 after the swap strobe is judged in cycle 140. Crossing
+*n* - 1, the last one computed with the old bank, reads its last section in
+cycle 116 after the swap strobe, and a relock flushes every crossing started
+before it, so no taken byte can reach a crossing whose output is sent.
+
+Unused offsets inside a bank follow the same rules as the constants. A refused
 byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
 ``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
 bank are always allowed and return the committed values.
