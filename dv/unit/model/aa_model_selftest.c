@@ -386,6 +386,20 @@ static void test_registers(void) {
   expect_eq("CNT_UNARMED", m->counter[AA_CNT_UNARMED], 1);
   expect_eq("UNARMED_SWAP", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 7) & 1, 1);
 
+  /* A relock crossing counts as a crossing start of the window */
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("active bank A again", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 3) & 1, 0);
+  run_empty(m, 4, words);
+  make_links(m->bc + 1, codes, links);
+  expect_eq("relock taken", aa_ref_strobe_at_phase(m, links, fcmd_word(AA_FCMD_RESYNC), 9, words), 1);
+  run_empty(m, 4, words);
+  expect_eq("bank B refused before the tenth start", aa_ref_i2c_write(m, AA_BANK_B_BASE + 4, 0x02), 0);
+  run_empty(m, 1, words);
+  expect_eq("bank B accepted after the tenth start", aa_ref_i2c_write(m, AA_BANK_B_BASE + 4, 0x02), 1);
+  expect_eq("WRITE_BLOCKED after the relocked window", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 5) & 1, 0);
+
   /* Counter low byte captures the high byte */
   m->counter[AA_CNT_STROBE] = 0x1234;
   expect_eq("counter low", aa_ref_i2c_read(m, AA_ADDR_COUNTERS + 2 * AA_CNT_STROBE), 0x34);
