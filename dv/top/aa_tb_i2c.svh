@@ -45,11 +45,21 @@ function automatic void shadow_write(int addr, int data);
   if (addr == `AA_ADDR_ORBIT_LAST + 1) orbit_last = {data[3:0], orbit_low};
 endfunction
 
-// Tell the model of every byte that has committed by this cycle
-function automatic void i2c_flush(longint now);
+// Check whether an address lies in bank space
+function automatic bit i2c_bank_space(int addr);
+  return addr >= int'(`AA_BANK_A_BASE) && addr < 2 * int'(`AA_BANK_B_BASE) - int'(`AA_BANK_A_BASE);
+endfunction
+
+// Tell the model of every byte judged by this cycle. With hold_bank set, a
+// bank byte judged in this very cycle stays queued for a later call, so that
+// the crossing starting in this cycle can close the blocked window first.
+function automatic void i2c_flush(longint now, bit hold_bank = 1'b0);
   while (i2c_pending.size() > 0 && i2c_pending[0].commit <= now) begin
-    i2c_write_t entry = i2c_pending.pop_front();
-    bit ack = aa_model_i2c_write(model, entry.addr, entry.data);
+    i2c_write_t entry = i2c_pending[0];
+    bit ack;
+    if (hold_bank && entry.commit == now && i2c_bank_space(entry.addr)) break;
+    void'(i2c_pending.pop_front());
+    ack = aa_model_i2c_write(model, entry.addr, entry.data);
     i2c_last_commit = entry.commit;
     if (ack) shadow_write(entry.addr, entry.data);
     i2c_result_ack[entry.serial] = ack;
@@ -103,7 +113,9 @@ task automatic i2c_write_bit(bit value, output longint rise);
   scl_drive = 1'b1;
   rise = cyc;
 
-  // Queue a written byte for the model at its eighth rise, ahead of its commit
+  // Queue a written byte for the model at its eighth rise. The pin is first
+  // sampled high at the end of this cycle, so the byte is judged in the cycle
+  // that ends I2C_COMMIT edges later, and a control byte commits at its end.
   if (i2c_queue_armed) begin
     i2c_queued.commit = rise + `AA_I2C_COMMIT;
     i2c_pending.push_back(i2c_queued);

@@ -306,7 +306,10 @@ task automatic drive_cycle();
   bit taken;
   int phase = tb_locked ? int'((cyc - grid_origin) % XC) : -1;
 
-  i2c_flush(cyc);
+  // Judge control bytes before the crossing that starts in this cycle and bank
+  // bytes after it, because the blocked window ends at that start. In reset
+  // no crossing starts, and every byte goes ahead of a model reset.
+  i2c_flush(cyc, !rst);
 
   // Hardware reset, started away from the crossing edge
   if (!rst && reset_request > 0 && (!tb_locked || phase == 4)) begin
@@ -383,6 +386,8 @@ task automatic drive_cycle();
     model_crossing(1, phase, 1, links, fcmd, taken);
     if (taken) tb_error($sformatf("model took a stray strobe at phase %0d", phase));
   end
+
+  i2c_flush(cyc);
 
   s_strobe = strobe;
   s_link_data = links;
