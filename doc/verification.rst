@@ -166,12 +166,16 @@ top_campaign_valid  in every crossing one glitch on one point of the output     
                     control flop of another copy under aa_out, the phase
                     unit or the reset synchronizers, every point, phase and
                     offset taken in turn, 2,000 crossings
-top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in the first,
-first, _middle,     makes inactive, timed so that the byte is judged in cycle   a middle and the last cycle of
-_last               1, 70 or 140 after the swap strobe, then ``STATUS``,        the blocked window
-                    ``CNT_REFUSED`` and the byte read back
-top_swap_window\_   the same with the byte judged in cycle 141                  bank write taken in the first
-after                                                                           cycle after the window
+top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in cycle 1
+first, _inside\_    makes inactive, timed so that the byte is judged in cycle   while armed and in the first, a
+first, _middle,     1, 2, 70, 139, 140 or 141 after the swap strobe, then       middle and the last cycle of the
+_inside_last,       ``STATUS``, ``CNT_REFUSED`` and the byte read back          window, taken in the first two
+_last, _after                                                                   cycles of crossing *n* + 10
+top_swap_window\_   four armed swaps, each with a relock strobe in its window,  window that counts a relock
+relock              at phase 9 of crossing *n* + 4 or at phase 5 of crossing    crossing, ended by a phase-0
+                    *n* + 9, which then starts crossing *n* + 10, and a byte    start and by a relock strobe
+                    judged in the last cycle before crossing *n* + 10 or in
+                    its first cycle, each checked as above
 top_swap_check\_    a doubled, a spurious and a lost swap event forced on the   the swap check reports each
 faults              event wire into aa_ctl                                      planted fault
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in

@@ -262,11 +262,12 @@ end
 // byte's eighth bit: the START, then three whole bytes of nine bits and seven
 // more bits, each bit two half periods after a half period of setup
 localparam longint WINDOW_RISE = I2C_HALF * (2 + 2 * (3 * 9 + 7));
-localparam int WINDOW_LAST = XC * `AA_BLOCK_CROSSINGS;
+localparam int WINDOW_FREE = XC * `AA_BLOCK_CROSSINGS;
 localparam int WINDOW_WEIGHT = 40;
 
 bit window_bank;
 int window_refused;
+bit window_case_refused;
 bit [7:0] window_expect[int];
 
 // Wait for the given cycle, just after its edge
@@ -277,23 +278,38 @@ task automatic wait_cycle(longint target);
   end
 endtask
 
+// First cycle after the blocked window, counted from the swap strobe: cycle 0
+// of the tenth crossing to start after the swap crossing, where a relock
+// strobe at the given cycle starts a crossing of its own
+function automatic int window_free_cycle(int relock_at);
+  int crossings_before;
+  if (relock_at < 0) return WINDOW_FREE;
+  crossings_before = relock_at / XC;
+  return relock_at + XC * (`AA_BLOCK_CROSSINGS - crossings_before - 1);
+endfunction
+
 // Arm a swap, send it with a crossing strobe and time a one-byte write to the
 // bank that the swap makes inactive, so that the byte is judged the given
-// number of cycles after that strobe. The judging cycle is the testbench's
-// commit cycle, 40 cycles after the first edge with SCL high for the eighth
-// bit. The byte must be refused while the swap is armed and in cycles 1 to
-// 140 after its strobe, and taken from cycle 141 on.
-task automatic window_case(int judged, int weight);
+// number of cycles after that strobe. A relock strobe can be sent at a given
+// cycle after the swap strobe as well. The byte is judged in the cycle that
+// ends 40 edges after the first edge with SCL high for its eighth bit. It
+// must be refused up to the last cycle before crossing n + 10 starts, because
+// the swap is armed through cycle 1 and the window follows, and taken from
+// cycle 0 of crossing n + 10 on.
+task automatic window_case(int judged, int weight, output int addr, input int relock_at = -1);
   bit [7:0] data[$];
   bit old_bank = window_bank;
-  int addr = (old_bank ? int'(`AA_BANK_B_BASE) : int'(`AA_BANK_A_BASE)) + int'(`AA_OFS_L1W) + weight;
-  bit [7:0] old_value = 8'(aa_model_i2c_read(model, addr));
-  bit [7:0] new_value = old_value ^ 8'h5A;
-  bit taken = judged > WINDOW_LAST;
+  bit [7:0] old_value;
+  bit [7:0] new_value;
+  int free = window_free_cycle(relock_at);
+  bit taken = judged >= free;
   bit acknowledged;
   longint strobe;
   longint start;
   longint refused_before;
+  addr = (old_bank ? int'(`AA_BANK_B_BASE) : int'(`AA_BANK_A_BASE)) + int'(`AA_OFS_L1W) + weight;
+  old_value = 8'(aa_model_i2c_read(model, addr));
+  new_value = old_value ^ 8'h5A;
 
   // Arm, and clear the sticky status in the same transaction
   data = '{8'h01, 8'h00, 8'h02};
@@ -303,6 +319,10 @@ task automatic window_case(int judged, int weight);
   strobe = cyc + WINDOW_RISE + `AA_I2C_COMMIT - judged + 2 * XC;
   strobe = strobe - (strobe - grid_origin) % XC;
   start = strobe + judged - `AA_I2C_COMMIT - WINDOW_RISE;
+  if (relock_at >= 0) begin
+    $display("[%0d] relock strobe planned at cycle %0d after the swap strobe, window ends before cycle %0d", cyc,
+             relock_at, free);
+  end
   $display("[%0d] write to %04h judged in cycle %0d after the swap strobe at cycle %0d, expected %s", cyc, addr,
            judged, strobe, taken ? "taken" : "refused");
   fork
@@ -316,14 +336,25 @@ task automatic window_case(int judged, int weight);
       wait_cycle(strobe - XC / 2);
       queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
     end
+    begin
+      if (relock_at > 0) begin
+        wait_cycle(strobe + relock_at - 1);
+        relock_fcmd = fcmd_word(0, 1, 0, 0);
+        relock_phase = relock_at % XC;
+      end
+    end
   join
   window_bank = ~old_bank;
+  window_case_refused = !taken;
   if (!taken) window_refused++;
   window_expect[addr] = taken ? new_value : old_value;
 
   // Check that the plan held, then the acknowledge
   if (swap_last_strobe != strobe) begin
     tb_error($sformatf("swap executed at the strobe of cycle %0d, planned %0d", swap_last_strobe, strobe));
+  end
+  if (relock_at > 0 && grid_origin != strobe + relock_at) begin
+    tb_error($sformatf("grid relocked at cycle %0d, planned %0d", grid_origin, strobe + relock_at));
   end
   if (i2c_last_commit != strobe + judged) begin
     tb_error($sformatf("write judged in cycle %0d after the strobe, planned %0d", i2c_last_commit - strobe, judged));
@@ -342,10 +373,10 @@ task automatic window_results(int addr);
   int value;
   i2c_read(`AA_ADDR_STATUS, 1, data);
   $display("[%0d] STATUS %02h", cyc, (data.size() > 0) ? data[0] : 8'hxx);
-  if (data.size() != 1 || data[0][STATUS_WRITE_REFUSED] != (window_refused > 0) || data[0][STATUS_ARMED] ||
+  if (data.size() != 1 || data[0][STATUS_WRITE_REFUSED] != window_case_refused || data[0][STATUS_ARMED] ||
       data[0][STATUS_WRITE_BLOCKED] || data[0][STATUS_ACTIVE_BANK] != window_bank) begin
     tb_error($sformatf("STATUS %02h, expected WRITE_REFUSED %0b, not armed or blocked, bank %0b",
-                       (data.size() > 0) ? data[0] : 8'hxx, window_refused > 0, window_bank));
+                       (data.size() > 0) ? data[0] : 8'hxx, window_case_refused, window_bank));
   end
   read_counter(`AA_CNT_REFUSED, value);
   $display("[%0d] CNT_REFUSED %0d, expected %0d", cyc, value, window_refused);
@@ -359,42 +390,82 @@ task automatic window_results(int addr);
   end
 endtask
 
-// One armed swap with a bank write judged in the given cycle after its strobe
-task automatic swap_window_test(int judged);
-  int addr;
+// Traffic and banks of every window test
+task automatic window_setup();
   payload_mode = PAY_SHOWER;
   reader_check = 1;
   preload_banks("random_s1", "random_s2");
   wait_locked();
   window_bank = 1'b0;
+  window_refused = 0;
   run_crossings(12);
-  addr = int'(`AA_BANK_A_BASE) + int'(`AA_OFS_L1W) + WINDOW_WEIGHT;
-  window_case(judged, WINDOW_WEIGHT);
+endtask
+
+// One armed swap with a bank write judged in the given cycle after its strobe
+task automatic swap_window_test(int judged);
+  int addr;
+  window_setup();
+  window_case(judged, WINDOW_WEIGHT, addr);
   window_results(addr);
   run_crossings(12);
 endtask
 
-// First, middle and last cycle of the window, and the first cycle after it
+// Cycle 1 (still armed), the first, a middle and the last cycle of the window,
+// and cycles 140 and 141, the first two of crossing n + 10
 task automatic test_swap_window_first();
   swap_window_test(1);
 endtask
 
+task automatic test_swap_window_inside_first();
+  swap_window_test(2);
+endtask
+
 task automatic test_swap_window_middle();
-  swap_window_test(WINDOW_LAST / 2);
+  swap_window_test(WINDOW_FREE / 2);
+endtask
+
+task automatic test_swap_window_inside_last();
+  swap_window_test(WINDOW_FREE - 1);
 endtask
 
 task automatic test_swap_window_last();
-  swap_window_test(WINDOW_LAST);
+  swap_window_test(WINDOW_FREE);
 endtask
 
 task automatic test_swap_window_after();
-  swap_window_test(WINDOW_LAST + 1);
+  swap_window_test(WINDOW_FREE + 1);
+endtask
+
+// Windows shortened by a relock: one inside the window, with bytes judged in
+// the last cycle before crossing n + 10 and in its first cycle, then one that
+// starts crossing n + 10 itself, with bytes in the cycles before and of the
+// relock strobe
+localparam int WINDOW_RELOCK_INSIDE = 4 * XC + 9;
+localparam int WINDOW_RELOCK_TENTH = 9 * XC + 5;
+
+task automatic test_swap_window_relock();
+  int relocks[2] = '{WINDOW_RELOCK_INSIDE, WINDOW_RELOCK_TENTH};
+  int addr;
+  window_setup();
+  for (int k = 0; k < 2; k++) begin
+    int relock_at = relocks[k];
+    int free = window_free_cycle(relock_at);
+    window_case(free - 1, WINDOW_WEIGHT + 2 * k, addr, relock_at);
+    window_results(addr);
+    run_crossings(12);
+    window_case(free, WINDOW_WEIGHT + 2 * k + 1, addr, relock_at);
+    window_results(addr);
+    run_crossings(12);
+  end
 endtask
 
 `AA_TB_TEST(swap_window_first, 1000000)
+`AA_TB_TEST(swap_window_inside_first, 1000000)
 `AA_TB_TEST(swap_window_middle, 1000000)
+`AA_TB_TEST(swap_window_inside_last, 1000000)
 `AA_TB_TEST(swap_window_last, 1000000)
 `AA_TB_TEST(swap_window_after, 1000000)
+`AA_TB_TEST(swap_window_relock, 2000000)
 
 // Faults planted on the design's swap event, each of which the swap check must report
 longint planted_faults;
@@ -449,7 +520,8 @@ endtask
 
 function automatic bit known_swap_test(string name);
   case (name)
-    "swap_window_first", "swap_window_middle", "swap_window_last", "swap_window_after", "swap_check_faults": return 1'b1;
+    "swap_window_first", "swap_window_inside_first", "swap_window_middle", "swap_window_inside_last",
+    "swap_window_last", "swap_window_after", "swap_window_relock", "swap_check_faults": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction

@@ -1,8 +1,9 @@
 # Bank swap tests
 
-# A bank write judged in the first, a middle and the last cycle of the
-# blocked window after an armed swap, and in the first cycle after it
-SWAP_WINDOW_NAMES := first middle last after
+# A bank write judged in cycles 1, 2, 70, 139, 140 and 141 after an armed
+# swap strobe, around and inside the blocked window, and at both ends of
+# windows shortened by a relock
+SWAP_WINDOW_NAMES := first inside_first middle inside_last last after relock
 TOP_TESTS += $(addprefix top_swap_window_,$(SWAP_WINDOW_NAMES))
 .PHONY: $(addprefix run-top_swap_window_,$(SWAP_WINDOW_NAMES))
 $(addprefix run-top_swap_window_,$(SWAP_WINDOW_NAMES)): run-top_swap_window_%: $(TOP_BIN)
