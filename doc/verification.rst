@@ -618,18 +618,17 @@ The following points are known weak:
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
   results given in the README,
-* the blocked window after a swap is aimed at by ``top_swap_window_first``,
-  ``top_swap_window_middle``, ``top_swap_window_last`` and
-  ``top_swap_window_after``, whose one-byte writes are judged in cycles 1, 70,
-  140 and 141 after the swap strobe. The testbench judges a bank byte in its
-  commit cycle, 40 cycles after the first edge with SCL high for its eighth
-  bit, ahead of a crossing that starts in the same cycle, so it takes cycles 1
-  to 140 as the window. The specification says that a bank byte is judged and
-  commits one cycle later than a control byte and that the window ends at the
-  start of crossing *n* + 10, but not in which cycle the byte is judged or
-  whether a byte judged in cycle 140, the first cycle of crossing *n* + 10, is
-  still inside. The design takes that byte, so ``top_swap_window_last`` fails
-  and is listed in ``dv/known_failing.txt``.
+* the blocked window after a swap is placed to the cycle by the window tests,
+  whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
+  the swap strobe, and by ``top_swap_window_relock`` at both ends of two
+  windows shortened by a relock, one at phase 9 of crossing *n* + 4 and one at
+  phase 5 of crossing *n* + 9. The testbench times each byte from the first
+  edge with SCL high for its eighth bit, as the I2C target section gives, and
+  tells the model of a bank byte after the crossing that starts in its judging
+  cycle and of a control byte before it. Relocks at other phases and a swap
+  carried by a relock strobe are not placed at the ends of a window. These
+  tests and the other swap tests had not run on the changed testbench when
+  this was written,
 * the swap check was run on the RTL before the final merge, with the bank
   change allowed anywhere in the fourteen cycles after the strobe, in
   ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
@@ -640,8 +639,9 @@ The following points are known weak:
   command changed anything. The self-test reported each of its three planted
   faults. ``top_cover_control`` saw no swap event from the first edge to the
   end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
-  refused there, and in cycles 141 and 142 taken, as the model expects, while
-  the one judged in cycle 140 was taken against the model,
+  refused there, and in cycles 140, 141 and 142 taken. The model of that run
+  refused the byte of cycle 140, which the specification now places after the
+  window,
 * on the final RTL, with the bank change required at the end of cycle 1,
   ``top_swap_window_first``, ``top_swap_window_middle`` and
   ``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),

@@ -44,8 +44,9 @@ the block and release 1.0:
   again.
 - CI time. `.ci/run` is over its budget of 30 minutes on 8 cores and 150
   core-minutes of CPU time (see Measured results).
-- One new test, `top_swap_window_last`, fails on a one-cycle gap of the
-  specification at the end of the blocked window, which cannot corrupt data.
+- The window tests follow the judging cycle and window ends that the
+  specification now gives, but had not run on that change when it was
+  committed, so `top_swap_window_last` stays listed as failing until it does.
 - The 200,000-crossing campaign and the sweep of every bank bit were measured
   on the RTL before the reset changes and were not rerun.
 
@@ -353,14 +354,19 @@ Upsets and glitches:
 
 Verification:
 
-- `top_swap_window_last` fails. A bank byte judged in cycle 140 after a swap
-  strobe, the first cycle of crossing n + 10, is taken by the design and
-  refused by the C model. The specification says that the blocked window ends
-  at the start of crossing n + 10 but does not state in which cycle a bank byte
-  is judged, so it does not decide between them. No data can be corrupted
-  either way, because crossing n - 1, the last to read the old bank, has read
-  every section by cycle 126. The window tests judge their bytes in cycles 1,
-  70, 140 and 141, and cycle 2 has no test of its own.
+- `top_swap_window_last` is listed as failing. The specification now gives
+  the cycle in which a bank byte is judged (the cycle that ends 40 edges after
+  the first edge with SCL high for its eighth bit) and places cycle 140 after
+  a swap strobe, the first cycle of crossing n + 10, after the blocked window,
+  so a byte judged there is taken. The design took that byte in the last run,
+  but the changed testbench, the new window tests `top_swap_window_inside_first`,
+  `top_swap_window_inside_last` and `top_swap_window_relock`, and the other swap
+  tests had not run when this was written.
+- The ends of the blocked window are placed to the cycle only without a relock
+  and with a relock at phase 9 of crossing n + 4 or at phase 5 of crossing
+  n + 9. Relocks at other phases and a swap carried by a relock strobe are
+  checked for the bank of every crossing (`top_relock_bank`) but not at the
+  ends of the window.
 - `.ci/run` misses its budget of 30 minutes on 8 cores and 150 core-minutes.
   The last run took 54 minutes 51 seconds and 180 core-minutes while layout
   and gate-level runs shared the machine. The instrumented top-level build took
