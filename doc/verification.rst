@@ -206,12 +206,16 @@ top_campaign_valid  in every crossing one glitch on one point of the output     
                     control flop of another copy under aa_out, the phase
                     unit or the reset synchronizers, every point, phase and
                     offset taken in turn, 2,000 crossings
-top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in the first,
-first, _middle,     makes inactive, timed so that the byte is judged in cycle   a middle and the last cycle of
-_last               1, 70 or 140 after the swap strobe, then ``STATUS``,        the blocked window
-                    ``CNT_REFUSED`` and the byte read back
-top_swap_window\_   the same with the byte judged in cycle 141                  bank write taken in the first
-after                                                                           cycle after the window
+top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in cycle 1
+first, _inside\_    makes inactive, timed so that the byte is judged in cycle   while armed and in the first, a
+first, _middle,     1, 2, 70, 139, 140 or 141 after the swap strobe, then       middle and the last cycle of the
+_inside_last,       ``STATUS``, ``CNT_REFUSED`` and the byte read back          window, taken in the first two
+_last, _after                                                                   cycles of crossing *n* + 10
+top_swap_window\_   four armed swaps, each with a relock strobe in its window,  window that counts a relock
+relock              at phase 9 of crossing *n* + 4 or at phase 5 of crossing    crossing, ended by a phase-0
+                    *n* + 9, which then starts crossing *n* + 10, and a byte    start and by a relock strobe
+                    judged in the last cycle before crossing *n* + 10 or in
+                    its first cycle, each checked as above
 top_swap_check\_    a doubled, a spurious and a lost swap event forced on the   the swap check reports each
 faults              event wire into aa_ctl                                      planted fault
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
@@ -704,18 +708,17 @@ The following points are known weak:
 * ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
   151,000 of its 200,000 crossings once, before the last fixes, with the
   results given in the README,
-* the blocked window after a swap is aimed at by ``top_swap_window_first``,
-  ``top_swap_window_middle``, ``top_swap_window_last`` and
-  ``top_swap_window_after``, whose one-byte writes are judged in cycles 1, 70,
-  140 and 141 after the swap strobe. The testbench judges a bank byte in its
-  commit cycle, 40 cycles after the first edge with SCL high for its eighth
-  bit, ahead of a crossing that starts in the same cycle, so it takes cycles 1
-  to 140 as the window. The specification says that a bank byte is judged and
-  commits one cycle later than a control byte and that the window ends at the
-  start of crossing *n* + 10, but not in which cycle the byte is judged or
-  whether a byte judged in cycle 140, the first cycle of crossing *n* + 10, is
-  still inside. The design takes that byte, so ``top_swap_window_last`` fails
-  and is listed in ``dv/known_failing.txt``.
+* the blocked window after a swap is placed to the cycle by the window tests,
+  whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
+  the swap strobe, and by ``top_swap_window_relock`` at both ends of two
+  windows shortened by a relock, one at phase 9 of crossing *n* + 4 and one at
+  phase 5 of crossing *n* + 9. The testbench times each byte from the first
+  edge with SCL high for its eighth bit, as the I2C target section gives, and
+  tells the model of a bank byte after the crossing that starts in its judging
+  cycle and of a control byte before it. Relocks at other phases and a swap
+  carried by a relock strobe are not placed at the ends of a window. These
+  tests and the other swap tests had not run on the changed testbench when
+  this was written,
 * the swap check was run on the RTL before the final merge, with the bank
   change allowed anywhere in the fourteen cycles after the strobe, in
   ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
@@ -726,8 +729,9 @@ The following points are known weak:
   command changed anything. The self-test reported each of its three planted
   faults. ``top_cover_control`` saw no swap event from the first edge to the
   end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
-  refused there, and in cycles 141 and 142 taken, as the model expects, while
-  the one judged in cycle 140 was taken against the model,
+  refused there, and in cycles 140, 141 and 142 taken. The model of that run
+  refused the byte of cycle 140, which the specification now places after the
+  window,
 * on the final RTL, with the bank change required at the end of cycle 1,
   ``top_swap_window_first``, ``top_swap_window_middle`` and
   ``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),
