@@ -22,13 +22,15 @@ pnr:
 	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_LIST))
 	$(MAKE) --no-print-directory pnr-report
 
-# Record the commit of the sources, then run the flow to its final report
+# Record the commit of the sources, then run the flow to its final report. The flow's
+# steps write side products that later rules name, so its make runs serially and stops
+# at the first error whatever the flags of this one.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo -modified)" \
 	  > $(PNR_WORK)/$*_commit.txt
 	@echo "pnr: $* started from $$(cat $(PNR_WORK)/$*_commit.txt), log in $(PNR_WORK)/$*_flow.log"
-	@$(PNR_ORFS) PNR_UNIT=$* $(PNR_WORK)/logs/asap7/$*/base/6_report.log > $(PNR_WORK)/$*_flow.log 2>&1 \
+	@MAKEFLAGS= $(PNR_ORFS) PNR_UNIT=$* $(PNR_WORK)/logs/asap7/$*/base/6_report.log > $(PNR_WORK)/$*_flow.log 2>&1 \
 	  && echo "pnr: $* finished" || { echo "pnr: $* flow failed, see $(PNR_WORK)/$*_flow.log"; exit 1; }
 
 # Judge the finished units, also on the results of an earlier run
