@@ -621,6 +621,11 @@ of that cycle, and a byte that is taken commits one cycle later, at edge
 state read by the links is sampled in cycle 1 of every crossing, so a write
 that commits at the end of cycle 0 of crossing *n* or earlier applies from
 crossing *n*.
+A read byte is fetched from its register while SCL is high for the acknowledge
+bit before it (for the first byte of a read, the acknowledge of the device
+address), a few cycles after the target acts on that SCL rise. A register that
+changes while SCL is high there may be read with its old or its new value, and
+a counter that counts there may show any value it passes through.
 
 Register map
 ------------

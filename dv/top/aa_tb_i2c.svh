@@ -29,6 +29,17 @@ bit i2c_check_reads = 1;
 longint i2c_last_commit = -100;
 bit i2c_irregular = 0;
 
+// A read byte is fetched while SCL is high for the acknowledge bit before it,
+// so the model is read at that SCL rise and again after the SCL fall, and the
+// byte must match one of the two. Counters count up within a few cycles of
+// their event, so a counter's low byte may also lie between the two values.
+int i2c_early_addr = -1;
+bit i2c_early_on_ack_in;
+bit i2c_early_on_ack_out;
+int i2c_early_value;
+bit i2c_snapshot_lag;
+longint i2c_reads_between;
+
 function automatic void i2c_init();
   scl_drive = 1'b1;
   sda_drive = 1'b1;
@@ -38,6 +49,11 @@ function automatic void i2c_init();
   i2c_pointer = 0;
   i2c_bytes = 0;
   i2c_refused = 0;
+  i2c_early_addr = -1;
+  i2c_early_on_ack_in = 1'b0;
+  i2c_early_on_ack_out = 1'b0;
+  i2c_snapshot_lag = 1'b0;
+  i2c_reads_between = 0;
 endfunction
 
 // Follow the registers that shape the link stimulus
@@ -130,6 +146,29 @@ task automatic i2c_stop();
   i2c_wait(i2c_time(I2C_SETUP));
 endtask
 
+// Read the model for the next read byte at the SCL rise of the acknowledge before it
+function automatic void i2c_take_early();
+  if (i2c_early_addr < 0) return;
+  i2c_flush(cyc);
+  i2c_early_value = aa_model_i2c_read(model, i2c_early_addr);
+  i2c_early_addr = -1;
+endfunction
+
+// Check a read byte against the model's values at the two ends of its fetch
+// window. A counter low byte that lags the later value across a carry leaves
+// the snapshot one below the model's, which the high byte read next accepts.
+function automatic bit i2c_read_fits(int addr, bit [7:0] value, bit [7:0] early, bit [7:0] late);
+  bit counter = addr >= int'(`AA_ADDR_COUNTERS) && addr < int'(`AA_ADDR_COUNTERS) + 2 * `AA_NUM_COUNTERS;
+  bit lag = i2c_snapshot_lag;
+  i2c_snapshot_lag = 1'b0;
+  if (value == late) return 1'b1;
+  if (counter && addr[0] && lag && value == 8'(late - 1)) return 1'b1;
+  if (value != early && !(counter && !addr[0] && 8'(value - early) <= 8'(late - early))) return 1'b0;
+  i2c_reads_between++;
+  if (counter && !addr[0] && value > late) i2c_snapshot_lag = 1'b1;
+  return 1'b1;
+endfunction
+
 // One bit driven by the controller; returns the cycle SCL went high
 task automatic i2c_write_bit(bit value, output longint rise);
   int low;
@@ -141,6 +180,10 @@ task automatic i2c_write_bit(bit value, output longint rise);
   i2c_wait(low - change);
   scl_drive = 1'b1;
   rise = cyc;
+  if (i2c_early_on_ack_out) begin
+    i2c_early_on_ack_out = 1'b0;
+    i2c_take_early();
+  end
 
   // Queue a written byte for the model at its eighth rise. The pin is first
   // sampled high at the end of this cycle, so the byte is judged in the cycle
@@ -166,6 +209,10 @@ task automatic i2c_read_bit(output bit value);
   sda_drive = 1'b1;
   i2c_wait(low - change);
   scl_drive = 1'b1;
+  if (i2c_early_on_ack_in) begin
+    i2c_early_on_ack_in = 1'b0;
+    i2c_take_early();
+  end
   i2c_wait(high / 2);
   value = i2c_sda;
   i2c_wait(high - high / 2);
@@ -260,16 +307,25 @@ task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
   i2c_address(addr, ok);
   if (ok) begin
     i2c_repeated_start();
+    i2c_early_addr = i2c_pointer;
+    i2c_early_on_ack_in = 1'b1;
     i2c_send({DEVICE_ADDR, 1'b1}, ack, rise);
     if (!ack) tb_error("device address for read not acknowledged");
+    i2c_snapshot_lag = 1'b0;
     for (int k = 0; k < count; k++) begin
       bit [7:0] value;
       int expected;
+      int early = i2c_early_value;
       i2c_flush(cyc);
       expected = aa_model_i2c_read(model, i2c_pointer);
+      if (k < count - 1) begin
+        i2c_early_addr = (i2c_pointer + 1) & 16'hFFFF;
+        i2c_early_on_ack_out = 1'b1;
+      end
       i2c_receive(k == count - 1, value);
-      if (i2c_check_reads && value !== 8'(expected)) begin
-        tb_error($sformatf("read of %04h gave %02h, model %02h", i2c_pointer, value, 8'(expected)));
+      if (i2c_check_reads && !i2c_read_fits(i2c_pointer, value, 8'(early), 8'(expected))) begin
+        tb_error($sformatf("read of %04h gave %02h, model %02h at the acknowledge rise and %02h after its fall",
+                           i2c_pointer, value, 8'(early), 8'(expected)));
       end
       data.push_back(value);
       i2c_pointer = (i2c_pointer + 1) & 16'hFFFF;

@@ -1172,7 +1172,8 @@ task automatic finish_test();
   wait_crossings(11);
   check_drained();
   score_summary();
-  $display("[%0d] I2C bytes %0d, refused %0d, errors %0d", cyc, i2c_bytes, i2c_refused, errors);
+  $display("[%0d] I2C bytes %0d, refused %0d, reads taken before a model change in their fetch window %0d, errors %0d", cyc,
+           i2c_bytes, i2c_refused, i2c_reads_between, errors);
   if (aa_tb_error_count() > 0) $display("ERROR %0d failed assertions", aa_tb_error_count());
   if (errors == 0 && checked > 0 && aa_tb_error_count() == 0) begin
     $display("PASS %s", test_name);
