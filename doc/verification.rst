@@ -14,8 +14,12 @@ Testbench
 
 One Verilator build in ``build/top`` holds the design, every bound checker in
 ``dv/bind``, the testbench in ``dv/top`` and the model in ``dv/model``. Each
-test is one run of that build with ``+test=NAME``. Runs start from random
-initial state with assertions on, and a cycle watchdog fails a hung run.
+test is a run of that build with ``+test=NAME`` and the options of its make
+target. ``top_campaign_vote``, ``top_campaign_valid``,
+``top_phase_copy_boundary`` and ``top_phase_copy_pairs`` run the campaign with
+options of their own, and ``top_phase_copy_pairs`` and ``top_reset_counters``
+(with ``FULL=1``) make several runs. Runs start from random initial state with
+assertions on, and a cycle watchdog fails a hung run.
 
 ==================  ===========================================================
 Part                Job
@@ -193,6 +197,20 @@ top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          
                     in all at phase 13, ten bank writes refused because the     after a relock at phase 13
                     bank is active and ten because a swap is armed, ten
                     armed swaps with a resync at phase 0 or at another phase
+top_glitch_pack     three showers per crossing, then in four rounds one random  a packing glitch at every staging
+                    bit of the packing logic and then one of the packed words   and output load edge
+                    held wrong across the edge that ends each cycle from 132
+                    to 139, one glitch per crossing
+top_glitch_enable   three showers per crossing, then in two rounds the staging  an enable glitch of every copy at
+                    enable and then the output enable of each copy inverted     every edge of the output path
+                    across the edge that ends each cycle from 132 to 139, one
+                    glitch per crossing
+top_glitch_valid    the ``m_valid`` term of each copy inverted across the       no ``m_valid`` fault, term glitches
+                    edges that end phases 11, 12, 13, 0 and 1, then every bit   not counted, ``CNT_UPSET_CTL`` equal
+                    of the phase, lock and late-slot copies behind each term    to the upsets
+                    flipped at every phase, one flip per crossing, the port
+                    compared 2 ps before every edge and ``CNT_UPSET_CTL`` read
+                    at the end
 top_glitch_valid\_  for every phase and every ordered pair of copies, a glitch  one glitch and one upset on the
 upset               on the ``m_valid`` term of one copy across the edge that    ``m_valid`` path
                     ends the phase, with each bit of the other copy's phase,
@@ -206,6 +224,9 @@ top_campaign_valid  in every crossing one glitch on one point of the output     
                     control flop of another copy under aa_out, the phase
                     unit or the reset synchronizers, every point, phase and
                     offset taken in turn, 2,000 crossings
+top_campaign_vote   bit 0 of phase copy 0 flipped and the output enable of      an upset and a glitch of two copies
+                    copy 1 inverted, both at phase 13, in every crossing of a   at the same edge
+                    40-crossing campaign run
 top_swap_window\_   an armed swap and a one-byte write to the bank that it      bank write refused in cycle 1
 first, _inside\_    makes inactive, timed so that the byte is judged in cycle   while armed and in the first, a
 first, _middle,     1, 2, 70, 139, 140 or 141 after the swap strobe, then       middle and the last cycle of the
@@ -221,6 +242,11 @@ faults              event wire into aa_ctl                                      
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
 boundary            phase 0 of the next crossing, twenty pairs in 40            consecutive cycles across a
                     crossings of the campaign with I2C traffic and no glitch    crossing boundary
+top_phase_copy\_    bit 0 of one phase copy flipped and bit 0 of another copy   upsets of two copies in consecutive
+pairs               one cycle later, for every ordered pair of copies, first    cycles, across and inside a crossing
+                    at phases 13 and 0 and then at phases 6 and 7, once in
+                    every crossing of a 40-crossing campaign run per pair and
+                    position, with no glitch
 ==================  ==========================================================  ====================================
 
 Upsets and glitches
@@ -271,13 +297,12 @@ Unit benches
 
 Ten units are checked by eight benches of their own, run by ``make unit``.
 Each bench drives the unit's ports on the crossing schedule of the interface
-specification and checks every result cycle. The seeding, clustering and feature benches now take
-their expected values from the C model's own functions (``aa_seed``,
-``aa_cluster`` and ``aa_features``) through the DPI entry points of
-``dv/model/aa_unit_fe.c``, so they no longer depend on a reference written next
-to the RTL. These three benches also hold the unit's reset trees for the first
-cycles and fail when its ``upset`` output rises, because nothing is injected
-there.
+specification and checks every result cycle. The seeding, clustering and
+feature benches take their expected values from the C model's own functions
+(``aa_seed``, ``aa_cluster`` and ``aa_features``) through the DPI entry points
+of ``dv/model/aa_unit_fe.c``. These three benches also hold the unit's reset
+trees for the first cycles and fail when its ``upset`` output rises, because
+nothing is injected there.
 
 ========  =============  =================================================  ===================================
 Unit      Test           Stimulus strengths                                 Expected values from
@@ -296,8 +321,10 @@ aa_feat   feat,          single cells, power-of-two sums, the whole grid    the 
                          31, garbage in empty slots
 aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
 aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
-aa_exp    exp,           exhaustive sweep of the 16-bit input               its own C reference and C library
-          exp_no_exp                                                        exp, ``dv/unit/exp/exp_ref.c``
+aa_exp    exp,           exhaustive sweep of the 16-bit input, rounding     its own C reference and C library
+          exp_no_exp     ties, clips and empty slots, with the 2^-14 bound  exp, ``dv/unit/exp/exp_ref.c``
+                         checked in the default build only, and the
+                         linear factor in the ``AA_NO_EXP`` build
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
@@ -321,6 +348,19 @@ checks in each of them that ``m_valid`` and ``i2c_sda_oe`` are low and
 ``m_data`` is zero. It ends with a reset of two cycles while the target drives
 the acknowledge slot, a strobe in the first cycle after it, and reads of the
 three upset counters, which must read zero.
+
+Two unit tests are not in the table. ``tmr_prop`` drives the protection cell
+(aa_tmr_reg) with its property checker bound and is described under Register
+property checker. ``model`` is the self-test of the C reference model. It
+builds the model once for each build (default, ``AA_NO_EXP`` and
+``AA_NO_SHAPE``) and checks the cell decode, rounding and saturation, the grid,
+the features of two-cell clusters, equal seeds, the clustering invariants on
+generated showers, the exponential stage against C library exp over all 65,536
+inputs, the register, counter and link rules, the DPI packing and the four
+weight sets of ``dv/tests/cases``, against hand-worked values and fixed bounds.
+For each build it then writes 10,000 clusters of the ``random_s1`` and
+``random_s2`` sets and compares them with the float64 reference of
+``dv/scripts/accuracy.py``, whose own self-test runs last.
 
 Coverage
 --------
@@ -467,18 +507,26 @@ the acknowledge slot. It cannot be reached, because the counter leaves that
 value at the next fall of the filtered SCL and the spike filter accepts rises
 and falls strictly in turn. The decode now has no such arm. Its last arm is a
 plain ``else`` that handles the acknowledge slot, and every acknowledge takes
-it. The whole list has not been run instrumented since, so the table still
-shows the figures before this change and before the reset of the comparison
-stages. The aa_ctl bench and the top-level tests ``top_resets``,
-``top_counters``, ``top_bank_i2c``, ``top_cover_control``, ``top_upset_flops``,
-``top_glitch_valid``, ``top_glitch_valid_upset`` and ``top_campaign_valid``,
-run on the changed RTL with ``make run-ctl COVERAGE=1`` and ``make
-run-top_<name> COVERAGE=1`` and judged by the script of ``make
-coverage-report`` over those nine data files only, reached 143 of 143 lines and
-84 of 84 branches of aa_ctl (19 of 19 lines and 42 of 42 branches in
-``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of 22 branches of the common cells,
-whose comparison stages gained the reset branch. aa_top has no procedural code
-and so no point of its own.
+it. The table shows the figures before this change and before the reset of the
+comparison stages. The README records the figures of a later ``.ci/run``, on
+the tree before the last change of aa_out, whose judgement failed only because
+``top_campaign`` failed and left no data file. The aa_ctl bench and the
+top-level tests ``top_resets``, ``top_counters``, ``top_bank_i2c``,
+``top_cover_control``, ``top_upset_flops``, ``top_glitch_valid``,
+``top_glitch_valid_upset`` and ``top_campaign_valid``, run on the changed RTL
+with ``make run-ctl COVERAGE=1`` and ``make run-top_<name> COVERAGE=1`` and
+judged by the script of ``make coverage-report`` over those nine data files
+only, reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19 lines
+and 42 of 42 branches in ``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of 22
+branches of the common cells, whose comparison stages gained the reset branch.
+aa_top has no procedural code and so no point of its own.
+
+The cover point counts below are older still. They come from the first
+instrumented run of the whole list (``JOBS=2``, ``TEST_PARALLEL=2``), on the
+design before the phase vote of the output copies, in which ``top_campaign``,
+``top_upset_flops``, ``top_relock_bank`` and ``top_glitch_valid`` failed and
+left no data, and before ``cov_out_late_slot`` existed. The counts of the later
+runs are not given here.
 
 ====================================  ==========  ==========
 Cover point                           All tests   Top level
@@ -517,9 +565,10 @@ The points hit fewer than ten times in that run were raised afterwards by
 slot after a relock at phase 13. Each test was run alone in an instrumented
 build of the design with the ``m_valid`` terms and kept vote cells (``make
 run-top_cover_control COVERAGE=1``, ``make run-top_cover_upset_write
-COVERAGE=1``), and both passed. Added to the counts
-above, every ``top`` point now has at least ten top-level hits and every other
-point at least ten hits. The whole instrumented list has not been run again.
+COVERAGE=1``), and both passed. Added to the counts above, every ``top`` point
+now has at least ten top-level hits and every other point at least ten hits.
+The later instrumented ``.ci/run`` of the whole list described above included
+both tests.
 
 ====================================  ==========  =================================
 Cover point                           Hits        Test
@@ -653,25 +702,9 @@ took 706 s.
 Design review cases
 -------------------
 
-======================================================  ==========================================
-Case from the design review                             Covering test
-======================================================  ==========================================
-shower crossing followed by an empty one                top_shower_empty, top_link_errors
-quality and late flags of one crossing reaching         top_random, top_accuracy
-another
-exp input beyond the convergence range                  aa_exp unit sweep, top_random
-exp error budget at large energies                      top_accuracy
-corrected energy over 16 bits                           top_max_exponent
-synthesis merging the copies                            not covered by simulation (make synth)
-glitch latched by a single output register              top_campaign
-layer constants read across a swap                      top_swaps, top_bank_i2c
-neighbor-table write between two units                  top_bank_i2c, top_swaps
-multi-byte constant split by a swap                     top_swaps, top_bank_i2c
-upset in the reset synchronizer                         top_campaign
-parity-failed word at BC0                               top_bc0_header
-empty slots raising flags and counts                    top_empty, top_counters
-wide footprint overflowing a cluster sum                aa_clus unit test
-======================================================  ==========================================
+The design review document lists every case found against the architecture,
+in the RTL and by the upset campaign, each with the test or run that covers
+it. That table is the one list of these cases.
 
 Targets
 -------
@@ -680,6 +713,7 @@ Targets
 Target                                              Test                Make target
 ==================================================  ==================  ==========================
 2 LSB on 99 % of 100,000 clusters                   top_accuracy        ``make run-top_accuracy``
+aa_exp error at most 2^-14 over all 16-bit inputs   exp                 ``make run-exp``
 three clusters every crossing, no drops             top_full_occupancy  ``make run-top_full_occupancy``
 no corrupted word over 200,000 crossings            top_campaign        ``make campaign``
 fixed latency of ten crossings                      every test          ``make top``
@@ -691,12 +725,11 @@ make target that measured it.
 Status
 ------
 
-Every top-level test was run with ``+verilator+seed+7`` on the design as it
-stands. The full list and its pass or fail state is the output of ``make
-test``, and tests that run and fail are listed with their reason in
-``dv/known_failing.txt``. The accuracy run compared 100,217 clusters with the
-model and with the NumPy reference (100.000 percent within 2 LSB, worst miss
-1 LSB), and the random run compared 27,674 crossings, both without a mismatch.
+Every test runs with ``+verilator+seed+7`` (``VSIM_RUN`` in the Makefile).
+The full list and its pass or fail state is the output of ``make test``, and
+tests that run and fail are listed with their reason in
+``dv/known_failing.txt``. The README gives the measured results of the last
+recorded runs, each with its make target and the tree it ran on.
 
 The following points are known weak:
 
@@ -704,10 +737,12 @@ The following points are known weak:
   through the backdoor, because two whole banks take about 18 million cycles,
 * the upset counters are checked only within bounds, because the testbench
   cannot tell register-file copies from control-state copies by path,
-* a hardware reset is started only at phase 4 of the crossing grid,
-* ``top_campaign`` runs 3,000 crossings in CI, and ``make campaign`` has run
-  151,000 of its 200,000 crossings once, before the last fixes, with the
-  results given in the README,
+* ``top_resets`` starts its hardware resets only at phase 4 of the crossing
+  grid, and ``top_reset_counters`` and ``top_reset_ports`` start theirs at
+  phases 12 and 13 and at phases drawn from the fixed seed,
+* ``top_campaign`` runs 3,000 crossings in CI. ``make campaign`` ran all
+  200,000 crossings on the RTL before the reset changes, with the results
+  given in the README, and has not run on the current RTL,
 * the blocked window after a swap is placed to the cycle by the window tests,
   whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
   the swap strobe, and by ``top_swap_window_relock`` at both ends of two
@@ -717,8 +752,8 @@ The following points are known weak:
   tells the model of a bank byte after the crossing that starts in its judging
   cycle and of a control byte before it. Relocks at other phases and a swap
   carried by a relock strobe are not placed at the ends of a window. These
-  tests and the other swap tests had not run on the changed testbench when
-  this was written,
+  tests and the other swap tests are in the list of ``make test``, but no run
+  of them on the current testbench is recorded in this plan,
 * the swap check was run on the RTL before the final merge, with the bank
   change allowed anywhere in the fourteen cycles after the strobe, in
   ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
