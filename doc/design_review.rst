@@ -8,8 +8,8 @@ failed on the architecture as first written. Cases
 the RTL it failed on. Cases 15 and 16 also give the reason why the output path
 samples the packing logic three times instead of holding it, and case 17 the
 reason why every strobe is examined. The table gives the fix that is now in the
-specification and the test or run that covers it. Test names are make targets
-of the form ``run-<name>``.
+specification and the test or run that covers it. A test name is run by the
+make target ``run-<name>``, and other runs are named by their make target.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +49,7 @@ of the form ``run-<name>``.
      - serious
      - Internal budget of about 2^-17. The merged stage takes its directions
        from parallel compares and its values from constant tables.
-     - exp, top_accuracy
+     - exp, top_accuracy, make synth (timing of aa_exp)
    * - 5
      - One saturated cell with any correction exceeded 16 bits, so every large
        cluster saturated and the energy order became a tie-break.
@@ -63,29 +63,29 @@ of the form ``run-<name>``.
      - serious
      - Each copy is a kept leaf cell with its own reset tree, and ``make
        synth`` counts the flops of every copy in the netlist.
-     - make synth (copy count built; its first full run stopped before the
-       count)
+     - make synth (copy count of every protected register)
    * - 7
      - A glitch on the input of a single output register was latched and held
        for the whole crossing.
      - serious
      - Three staging copies and three output registers, voted at the port
        (see cases 15 and 16 for the final timing).
-     - top_campaign
+     - top_campaign, make campaign (200,000 crossings)
    * - 8
      - Layer-one constants are read over fifteen cycles, so a swap between two
        reads mixed two banks in one crossing.
      - serious
      - A ten-entry triplicated bank history. Every section bus carries the bank
        of the crossing its reader serves.
-     - top_swaps, wts
+     - top_swaps, top_relock_bank, wts, make formal (aa_wts_swap)
    * - 9
      - A neighbor-table write landed between seeding and clustering, so one
        crossing used two tables.
      - serious
      - Every constant read after the receiver is banked and changes only by
        swap. Registers read by the receiver apply from the next crossing.
-     - top_bank_i2c, top_swaps
+     - wts (both neighbor-table readers), top_bank_i2c, top_swaps. No
+       top-level test writes the neighbor table over I2C.
    * - 10
      - A two-byte bias written to the inactive bank was split by a swap between
        its bytes.
@@ -93,13 +93,13 @@ of the form ``run-<name>``.
      - Swaps are armed over I2C, bank writes are refused while armed and for
        ten crossings after a swap, and multi-byte constants commit on their
        last byte.
-     - top_bank_i2c, wts
+     - top_swaps, the top_swap_window tests, top_campaign, top_bank_i2c, wts
    * - 11
      - A single upset in the reset synchronizer reset all copies of every
        triplicated register without any correction being counted.
      - serious
      - Three reset synchronizers and trees. Tree k resets copy k.
-     - top_campaign
+     - top_campaign, top_upset_flops, make campaign
    * - 12
      - A word with a parity error at BC0 marked a healthy link misaligned until
        the next resync.
@@ -113,7 +113,7 @@ of the form ``run-<name>``.
      - minor
      - Slot valid bits from seeding. Empty slots have zero features, raise no
        flag, count nothing and are sent as zero words.
-     - top_empty, top_counters, feat
+     - top_empty, top_showers, top_counters, feat
    * - 14
      - A programmed footprint of 43 saturated cells wrapped a 23-bit cluster sum
        and broke the energy invariant.
@@ -168,7 +168,8 @@ of the form ``run-<name>``.
        Failed on the RTL before the fix in top_glitch_enable.
      - serious
      - Staging copy, output register and m_valid copy *k* decode their
-       enables from phase register copy *k*.
+       enables from phase register copy *k* (see case 32 for the final
+       decode).
      - top_glitch_enable
    * - 21
      - One flip of the packer's fill flop zeroed a whole crossing, one glitch
@@ -178,7 +179,8 @@ of the form ``run-<name>``.
      - serious
      - The fill and event flops are replaced by decodes of the voted fill
        state, the voted header and the result registers. m_valid is three
-       copies, each from its own phase copy, voted and counted.
+       copies, each from its own phase copy, voted and counted (see case 36
+       for the final form).
      - top_glitch_valid
    * - 22
      - A glitch captured in one output register stayed wrong for the whole
@@ -289,7 +291,7 @@ of the form ``run-<name>``.
        different delays.
      - minor
      - The ``m_valid`` copies are compared through two registered levels like
-       every other control source.
+       every other control source (see case 36, which removes these copies).
      - ctl, top_upset_flops
    * - 35
      - An upset in a reset synchronizer stage at phase 12 reset copy *k* of
@@ -353,14 +355,14 @@ of the form ``run-<name>``.
      - The checker compares every copy load and every correction event with
        exact one-cycle rules and excuses a comparison-path upset only when it
        has seen that stage change.
-     - run-tmr_prop, make tmr_prop-faults, make campaign
+     - tmr_prop, make tmr_prop-faults, make campaign
    * - 42
      - The register file showed the receiver's ``MISALIGN`` offset unmasked.
        It read zero for an aligned link only because aa_rx cleared it.
      - minor
      - aa_ctl_regs reads the offset of an aligned link as zero, with an
        assertion.
-     - run-ctl
+     - ctl
    * - 43
      - With an asynchronous release of ``rst`` the reset trees can leave reset
        one cycle apart. A strobe in that cycle is taken by one copy only, so
@@ -396,7 +398,7 @@ of the form ``run-<name>``.
        never by a vote of the trees. The rule of seven samples after power-up
        is dropped, and the shortest legal reset is two samples of ``rst`` at
        any time.
-     - top_reset_counters, make formal (aa_tmr_reg), run-tmr_prop, run-ctl
+     - top_reset_counters, make formal (aa_tmr_reg), tmr_prop, ctl
    * - 47
      - ``rst`` sampled high just before an output slot: in the first cycle of
        reset ``m_valid`` and the words from before the reset were still at the
@@ -410,7 +412,7 @@ of the form ``run-<name>``.
        releases SDA on the vote of the trees. The reset section gives every
        edge from the first sample of ``rst`` to the first strobe and START
        that are taken.
-     - top_reset_ports, run-ctl
+     - top_reset_ports, ctl
    * - 48
      - A glitch on the reset vote of one output copy in phase 13 or 0, with
        the fix of case 47 gating each copy's word ahead of the data vote: in
