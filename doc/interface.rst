@@ -61,12 +61,13 @@ Reset
 trees. Each synchronizer samples ``rst`` in two chains of two flip-flops and
 asserts its tree only while both chains are set. Tree *k* resets copy *k* of
 every protected register, and the copy comparisons and their OR trees are reset
-by tree 0 (see Redundancy). Hardware reset returns every register to its
-default in the register tables, clears the link delay lines to all-zero words,
-unlocks the phase, clears the fill counter and empties the copy comparisons, so
-no correction event is in flight after it and every counter reads 0. Nothing
-relies on the values that registers hold at power-up. The block has a single
-clock domain, so a reset of one clock domain alone is this hardware reset.
+by tree 0 (see Redundancy and upsets). Hardware reset returns every register to
+its default in the register tables, clears the link delay lines to all-zero
+words, unlocks the phase, clears the fill counter and empties the copy
+comparisons, so no correction event is in flight after it and every counter
+reads 0. Nothing relies on the values that registers hold at power-up. The
+block has a single clock domain, so a reset of one clock domain alone is this
+hardware reset.
 
 The table counts rising edges of ``clk`` twice. Edge A0 is the first edge at
 which ``rst`` is sampled high, and A1, A2 and so on follow it. Edge B0 is the
@@ -576,16 +577,16 @@ that cycle, it executes once, at the end of cycle 1:
   crossings before it keep the old bank,
 * ``STATUS.ACTIVE_BANK`` takes the other bank and ``STATUS.ARMED`` clears at
   that edge,
-* the blocked window of the bank rules starts at that edge, and
+* the blocked window (see Bank space) starts at that edge, and
 * ``CNT_SWAP`` counts one, within eight cycles of that edge.
 
 A ``CTRL.ARM`` write that commits at the end of cycle 0 of crossing *n* or
 earlier arms the swap for the command of crossing *n*. A write that commits at
-the end of cycle 1 applies after the command, as listed under concurrent
+the end of cycle 1 applies after the command, as listed under Concurrent
 requests. A bank-swap command while not armed is ignored. It changes no bank and
 no arm state, and it is counted in ``CNT_UNARMED`` and ``STATUS.UNARMED_SWAP``.
-Every crossing is computed wholly with the bank that was active when it
-started, whatever later swaps do.
+Every crossing is computed wholly with the bank that is active in its cycle 2,
+whatever later swaps do.
 
 I2C target
 ----------
@@ -602,8 +603,8 @@ stretch the clock and does not answer a general call.
 * The target does not acknowledge another device address and then ignores the
   bus until the next START or STOP.
 
-The pointer wraps from 0xFFFF to 0x0000. A data byte that is refused (see the
-bank rules) is not acknowledged, and the pointer still increments.
+The pointer wraps from 0xFFFF to 0x0000. A data byte that is refused (see Bank
+space) is not acknowledged, and the pointer still increments.
 
 SCL and SDA pass through a two-flop synchronizer and a spike filter that accepts a
 new level once it has been stable for 32 cycles. The target samples SDA and
@@ -682,7 +683,7 @@ at 0x0040 + 2k.
 *k*   Name                Counts
 ====  ==================  ============================================================
 0-11  CNT_LINK0 to 11     parity and BC errors of link 0 to 11, one per crossing
-12    CNT_STROBE          strobes at a wrong phase and missing strobes
+12    CNT_STROBE          ignored strobes at another phase and missing strobes
 13    CNT_FCMD            fast-command words with bad parity or a reserved bit
 14    CNT_UNARMED         bank-swap commands while not armed
 15    CNT_REFUSED         refused bank writes
@@ -885,7 +886,8 @@ Register write and crossing start                  the write applies from the fi
 Resync and link reset in one crossing              both act, then the crossing's words are taken
 Two strobes closer than 14 cycles                  the second is examined as a strobe at another phase
 Relock strobe in old phase 13                      the output due at the old phase 0, which falls in
-                                                   the relock cycle, is still sent with ``m_valid``
+                                                   the cycle after the relock strobe, is still sent
+                                                   with ``m_valid``
 Write to a read-only register                      acknowledged and dropped
 =================================================  ===================================================
 
