@@ -8,6 +8,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 VIOLATIONS = re.compile(r"^\[INFO DRT-\d+\]\s+Number of violations = (\d+)\.?$")
+NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
+COUNT = re.compile(r"^[0-9]+$")
 COUNTS = ("signal_nets", "unrouted_nets", "cells", "flops")
 FIGURES = ("area", "utilization")
 COLUMNS = ("Unit", "Size used", "Cells", "Area (um2)", "Util.", "WC setup (ps)", "WC TNS (ps)",
@@ -24,6 +26,8 @@ def read_lines(path):
             return handle.read().splitlines()
     except OSError as error:
         raise UnitError(f"cannot read {path}: {error.strerror}")
+    except UnicodeDecodeError:
+        raise UnitError(f"cannot read {path}: not text")
 
 
 def parse_result(path):
@@ -32,24 +36,25 @@ def parse_result(path):
     for line in read_lines(path):
         fields = line.split()
         if fields and fields[0] == "size" and len(fields) > 1:
-            result["size"] = " ".join(fields[1:])
+            key, value = "size", " ".join(fields[1:])
         elif len(fields) == 3 and fields[0] in ("setup_slack", "hold_slack", "setup_tns") \
                 and fields[1] in CORNERS:
             if fields[2] == "none":
                 raise UnitError(f"no {fields[0].split('_')[0]} path at corner {fields[1]}")
-            try:
-                result[(fields[0], fields[1])] = float(fields[2])
-            except ValueError:
+            if not NUMBER.match(fields[2]):
                 raise UnitError(f"unparsed line {line!r}")
-        elif len(fields) == 2 and fields[0] in COUNTS and fields[1].isdigit():
-            result[fields[0]] = int(fields[1])
-        elif len(fields) == 2 and fields[0] in FIGURES:
-            try:
-                result[fields[0]] = float(fields[1])
-            except ValueError:
-                raise UnitError(f"unparsed line {line!r}")
+            key, value = (fields[0], fields[1]), float(fields[2])
+        elif len(fields) == 2 and fields[0] in COUNTS and COUNT.match(fields[1]):
+            key, value = fields[0], int(fields[1])
+        elif len(fields) == 2 and fields[0] in FIGURES and NUMBER.match(fields[1]):
+            key, value = fields[0], float(fields[1])
         else:
             raise UnitError(f"unparsed line {line!r}")
+
+        # A second value for one key would leave the verdict to the order of the lines
+        if key in result:
+            raise UnitError(f"repeated line {line!r}")
+        result[key] = value
     keys = [(check, corner) for check in ("setup_slack", "hold_slack", "setup_tns") for corner in CORNERS]
     for key in keys + list(COUNTS) + list(FIGURES) + ["size"]:
         if key not in result:
@@ -73,16 +78,28 @@ def judge(work, unit):
     route_log = os.path.join(logs, "5_2_route.log")
     final_log = os.path.join(logs, "6_report.log")
     row = [unit] + ["-"] * (len(COLUMNS) - 2) + ["FAIL"]
+    commit_path = os.path.join(work, f"{unit}_commit.txt")
     try:
-        row[12] = read_lines(os.path.join(work, f"{unit}_commit.txt"))[0]
+        commit = read_lines(commit_path)[0].strip()
     except (UnitError, IndexError):
-        pass
+        commit = ""
+    row[12] = commit or "-"
     try:
         if not os.path.exists(final_log):
             raise UnitError("the flow did not reach its final report")
         result = parse_result(result_path)
         if os.path.getmtime(result_path) < os.path.getmtime(route_log):
             raise UnitError("the result is older than the routing")
+
+        # The commit file is written when a run starts. A flow log written since then with an
+        # older result means that the last run stopped before its result, because the flow
+        # keeps the logs of a failed step and the results of earlier runs.
+        if not commit:
+            raise UnitError(f"no source commit in {commit_path}")
+        started = os.path.getmtime(commit_path)
+        if os.path.getmtime(result_path) < started and \
+                any(os.path.getmtime(os.path.join(logs, name)) > started for name in os.listdir(logs)):
+            raise UnitError(f"the last run, started from {commit}, stopped before writing its result")
         violations = route_violations(route_log)
     except (UnitError, OSError) as error:
         return row, [str(error)]
