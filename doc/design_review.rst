@@ -3,13 +3,18 @@ Design review
 
 Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
-failed on the architecture as first written. Cases
-19 to 48 were found later in the RTL and in the upset campaign, and each names
-the RTL it failed on. Cases 15 and 16 also give the reason why the output path
-samples the packing logic three times instead of holding it, and case 17 the
-reason why every strobe is examined. The table gives the fix that is now in the
-specification and the test or run that covers it. A test name is run by the
-make target ``run-<name>``, and other runs are named by their make target.
+failed on the architecture as first written. Cases 19 to 48 were found later,
+in the RTL, its checkers and tests, and the upset campaign. A case that failed
+on the RTL names the module, register or signal that it failed on. Cases 37,
+38 and 41 were faults of the campaign and of two checkers, and they name the
+test or checker instead. Case 43 is a behaviour of the reset synchronizers that
+the specification states and the RTL keeps, and case 45 was a gap in the
+specification that needed no RTL change. Cases 15 and 16 also give the reason
+why the output path samples the packing logic three times instead of holding
+it, and case 17 the reason why every strobe is examined. The table gives the
+fix that is now in the specification and the test or run that covers it. A
+test name is run by the make target ``run-<name>``, and other runs are named by
+their make target.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +241,8 @@ make target ``run-<name>``, and other runs are named by their make target.
      - ctl
    * - 28
      - The copy comparison of a 6,144-bit bank ORed every bit in one cycle, a
-       path across the whole bank.
+       path across the whole bank (``mismatch_reg`` of aa_tmr_reg, loaded from
+       a compare of the three whole copies).
      - minor
      - The comparison is two registered OR levels, so a disagreement is
        flagged exactly two cycles later for every width.
@@ -244,7 +250,8 @@ make target ``run-<name>``, and other runs are named by their make target.
    * - 29
      - A relock crossing has no phase 0, so the blocked window after a swap,
        counted in phase-0 cycles, stayed blocked one crossing longer than the
-       specification allows.
+       specification allows (``block_reg`` of aa_wts_swap counted down only at
+       phase 0).
      - minor
      - The window counts crossing starts and ends at the start of the tenth
        crossing.
@@ -366,7 +373,9 @@ make target ``run-<name>``, and other runs are named by their make target.
    * - 43
      - With an asynchronous release of ``rst`` the reset trees can leave reset
        one cycle apart. A strobe in that cycle is taken by one copy only, so
-       the lock waits for the next strobe and one correction is counted.
+       the lock waits for the next strobe and one correction is counted. Each
+       of the three aa_reset_sync cells samples ``rst`` on its own, so their
+       ``rst_out`` can fall one cycle apart.
      - minor
      - The reset section states the effect and asks for a synchronous release
        or no strobe in that cycle.
@@ -374,7 +383,9 @@ make target ``run-<name>``, and other runs are named by their make target.
    * - 44
      - The comparison stages that carry corrections to the upset counters have
        no reset, so a reset of one edge just after power-up counts a
-       correction.
+       correction (``group_reg`` of aa_or_tree, in the copy comparisons of
+       aa_tmr_reg and aa_ctl_phase and in the group trees of aa_ctl and
+       aa_wts).
      - minor
      - First the reset section asked for ``rst`` to be sampled high at least
        seven times after power-up. Case 46 replaces this with a reset of the
@@ -392,7 +403,8 @@ make target ``run-<name>``, and other runs are named by their make target.
      - A reset of two edges from random power-up state, or a short reset in
        traffic: the copy comparisons and OR-tree stages kept their values
        through reset, so a power-up value or a correction in flight was counted
-       after it and a ``CNT_UPSET_*`` counter could read 1.
+       after it and a ``CNT_UPSET_*`` counter could read 1 (the ``group_reg``
+       stages of aa_or_tree named in case 44).
      - minor
      - Every comparison and OR-tree stage is reset by reset tree 0 directly,
        never by a vote of the trees. The rule of seven samples after power-up
@@ -404,7 +416,9 @@ make target ``run-<name>``, and other runs are named by their make target.
        reset ``m_valid`` and the words from before the reset were still at the
        port, and SDA stayed driven in an acknowledge slot, because the
        registers clear one cycle after the trees rise. The specification said
-       the port is quiet during reset.
+       the port is quiet during reset. In aa_out, ``valid_term`` and the
+       inputs of ``u_data_vote`` had no reset term, and in aa_ctl_i2c
+       ``i2c_sda_oe`` was ``sda_oe_reg`` alone.
      - minor
      - Each output copy holds its ``m_valid`` term low while its own vote of
        the reset trees is set, a vote of the three copy reset votes zeroes
@@ -419,6 +433,8 @@ make target ``run-<name>``, and other runs are named by their make target.
        those phases the copies hold different crossings, so the zeroed copy
        and the copy still holding the old crossing outvoted the new one and
        ``m_data`` changed inside the cycle (``top_campaign``, crossing 468).
+       The gate was ``port_words`` of aa_out, each copy's ``word_reg`` masked
+       by its ``copy_reset``.
      - serious
      - The copies' words enter the data vote ungated, and ``m_data`` is zeroed
        after the vote by a kept vote of the three copy reset votes, so a glitch

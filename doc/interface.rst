@@ -632,10 +632,16 @@ Register map
 ------------
 
 Addresses are 16 bits. The control space 0x0000 to 0x00FF holds 8-bit registers
-of aa_ctl. The bank space 0x8000 to 0xBFFF holds the two banks. Unused addresses
-read as zero. Writes to unused addresses are dropped, and are acknowledged
-unless a bank rule below refuses them. Bits above a
-register's width read as zero and are ignored on write.
+of aa_ctl. The bank space 0x8000 to 0xBFFF holds the two banks. An address
+that no table below lists is unused, and so is every address outside the two
+spaces (0x0100 to 0x7FFF and 0xC000 to 0xFFFF). Unused addresses read as zero.
+Writes to unused addresses are dropped, and are acknowledged unless a bank rule
+below refuses them. Bits above a register's width read as zero and are ignored
+on write. ``CLEAR`` is the only write-only register, and it reads as 0x00. A
+read has no effect beyond the pointer increment, except that a read of a
+counter's low byte loads the snapshot register described below. A read of
+``CLEAR``, ``STATUS``, ``LINK_ERR_STICKY`` or an unused address therefore
+clears nothing.
 
 A register wider than eight bits occupies consecutive addresses, least
 significant byte first. Writes to its bytes collect in a holding register and
@@ -644,7 +650,9 @@ register has one lane per byte position, and the control space and the bank
 space each have their own. A byte at position *p* of a constant is kept in lane
 *p*, and the last byte commits together with lanes 0 to *p* - 1 as they stand,
 whichever constant wrote them. A commit does not clear the lanes, so you should
-write every byte of a constant, lowest first, as auto-increment does.
+write every byte of a constant, lowest first, as auto-increment does. A read
+returns the committed value of a register or constant and never a lane of the
+holding register.
 
 A read of a counter's low byte captures its high byte in a snapshot register,
 which remembers the counter it came from. A read of that counter's high byte
@@ -767,7 +775,7 @@ before it, so no taken byte can reach a crossing whose output is sent.
 Unused offsets inside a bank follow the same rules as the constants. A refused
 byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
 ``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
-bank are always allowed and return the committed values.
+bank are always allowed.
 
 Redundancy and upsets
 ---------------------
@@ -913,9 +921,9 @@ aa_clus        35                   49              ring labels, sums, counts, u
 aa_feat        62                   76              3 x 24 features, flags, sideband
 aa_l1          74 + 4c              78 + 4c         32 activations and flags of cluster c
 aa_l23         94 + 4c              98 + 4c         z, q and flags of cluster c
-aa_exp         116 + 4c             129 + 4c        Eout, q and flags of cluster c
-aa_out         132                  138             packing inputs
-staging        136, 137, 138        139             three staging copies
+aa_exp         116 + 4c             130 + 4c        Eout, q and flags of cluster c
+aa_out         132                  143             packing inputs
+staging        136, 137, 138        150, 151, 152   three staging copies
 output regs    139                  153             voted to the port
 =============  ===================  ==============  =============================================
 

@@ -882,8 +882,12 @@ What each job drives and checks:
 * aa_out runs crossing *n* from reset at cycle 115 to cycle 153. The cluster
   results, sideband, quality threshold, bank and fill state hold the crossing's
   values only inside their windows of the internal schedule and are free
-  everywhere else. The proof compares the whole header with one formed from the
-  field tables, and words 1 to 3 with a reference order in which a kept cluster
+  everywhere else. The harness holds the aa_exp results of cluster *c* from
+  cycle 117 + 4c through 129 + 4c, one cycle less than the schedule gives,
+  because aa_out takes all three at the end of cycle 129. A shorter window
+  leaves one more cycle free, so the proof also holds for the full window.
+  The proof compares the whole header with one formed from the field tables,
+  and words 1 to 3 with a reference order in which a kept cluster
   goes behind every kept cluster of higher energy and behind those of equal
   energy and lower rank. It also checks on their own that the kept clusters come
   first, that no kept cluster is lost or duplicated, that energies never rise
