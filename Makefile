@@ -22,6 +22,14 @@ VSIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-
               -O2 -j $(JOBS) --build-jobs $(JOBS) $(VSIM_OPT) -Irtl/common
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+7
 
+# Layout size defines of a unit, read from the layout config so that the benches of the
+# reduced builds follow it
+PNR_CONFIG := syn/pnr/config.mk
+pnr_size    = $(shell awk -v name=PNR_SIZE_$(1) '$$1 == name && $$2 == "=" { \
+                line = $$0; \
+                while (line ~ /\\$$/ && (getline more) > 0) line = substr(line, 1, length(line) - 1) " " more; \
+                sub(/^[^=]*=[ \t]*/, "", line); print line }' $(PNR_CONFIG))
+
 # Test lists, extended by the bench fragments
 UNIT_TESTS :=
 TOP_TESTS  :=
