@@ -20,3 +20,18 @@ run-feat_no_shape:
 	  --Mdir $(BUILD)/feat/no_shape $(FEAT_SOURCES)
 	@echo "feat_no_shape: running the AA_NO_SHAPE build"
 	$(BUILD)/feat/no_shape/Vtb_feat $(VSIM_RUN)
+
+# Feature extraction at its layout size, padded to the cells of the reference model
+UNIT_TESTS += feat_reduced
+
+FEAT_REDUCED_SIZE = $(call pnr_size,aa_feat)
+
+.PHONY: run-feat_reduced
+run-feat_reduced:
+	@test -n "$(FEAT_REDUCED_SIZE)" || { echo "feat_reduced: no PNR_SIZE_aa_feat in $(PNR_CONFIG), FAIL"; exit 1; }
+	@echo "feat_reduced: building the layout size $(FEAT_REDUCED_SIZE)"
+	@mkdir -p $(BUILD)/feat
+	$(VERILATOR) $(VSIM_FLAGS) $(FEAT_FLAGS) $(addprefix +define+,$(FEAT_REDUCED_SIZE)) --top-module tb_feat \
+	  --Mdir $(BUILD)/feat/reduced $(FEAT_SOURCES)
+	@echo "feat_reduced: running the layout size"
+	$(BUILD)/feat/reduced/Vtb_feat $(VSIM_RUN)

@@ -1,4 +1,8 @@
 // Feature extraction unit testbench
+//
+// The reference model is fixed at 48 cells. At the layout size the bench pads each crossing
+// with empty cells, folds the directed cells into the smaller grid, and expects zero for the
+// features and cluster slots that the size defines remove.
 `timescale 1ns / 1ps
 `include "aa_defines.vh"
 
@@ -7,6 +11,21 @@ module tb_feat;
   localparam int NC = `AA_NUM_CLUS;
   localparam int NF = `AA_NUM_FEAT;
   localparam int NCELL = `AA_NUM_CELLS;
+  localparam int MODEL_CELLS = 48;
+`ifdef AA_FEAT_CLUSTERS
+  localparam int CLUSTERS = `AA_FEAT_CLUSTERS;
+`else
+  localparam int CLUSTERS = NC;
+`endif
+`ifdef AA_FEAT_KEPT
+  localparam int KEPT = `AA_FEAT_KEPT;
+`else
+  localparam int KEPT = (1 << NF) - 1;
+`endif
+  localparam bit ALL_KEPT = (KEPT == (1 << NF) - 1);
+  localparam int F_U_MEAN = 4;
+  localparam int F_V_MEAN = 5;
+  localparam int F_COV_UV = 8;
   localparam int CROSSINGS = 1600;
   localparam int DIRECTED = 16;
   localparam int FIRST_INPUT = `AA_T_CLUS + 1;
@@ -139,8 +158,8 @@ module tb_feat;
 
   // Reference model entry point
   import "DPI-C" function void aa_unit_features(
-    input int energy[NCELL],
-    input int ring[NC*NCELL],
+    input int energy[MODEL_CELLS],
+    input int ring[NC*MODEL_CELLS],
     input int seed[NC],
     input longint sums[NC*4],
     input int counts[NC*4],
@@ -161,8 +180,8 @@ module tb_feat;
 
   // Expected features of crossing n from the model
   function automatic void compute_expected(int n);
-    int energy[NCELL];
-    int ring[NC*NCELL];
+    int energy[MODEL_CELLS];
+    int ring[NC*MODEL_CELLS];
     int seed[NC];
     longint sums[NC*4];
     int counts[NC*4];
@@ -174,11 +193,13 @@ module tb_feat;
     int ubar[NC];
     int vbar[NC];
 
+    energy = '{default: 0};
+    ring = '{default: 0};
     for (int i = 0; i < NCELL; i++) energy[i] = int'(cell_energy[n][i]);
     for (int c = 0; c < NC; c++) begin
       longint e = 0;
       for (int i = 0; i < NCELL; i++) begin
-        ring[NCELL*c+i] = int'(ring_code[n][c][i]);
+        ring[MODEL_CELLS*c+i] = int'(ring_code[n][c][i]);
         if (ring_code[n][c][i] != `AA_RING_NONE) e += cell_energy[n][i];
       end
       if (slot_valid[n][c] && e != longint'(sum_all[n][c]))
@@ -197,10 +218,22 @@ module tb_feat;
                      shift[n], feat, raw, clip, flags, ubar, vbar);
 
     for (int c = 0; c < NC; c++) begin
-      expect_sat[n][c] = flags[c][`AA_FLAG_FEAT_SAT];
-      expect_mean[n][c][0] = ubar[c] >> 3;
-      expect_mean[n][c][1] = vbar[c] >> 3;
-      for (int f = 0; f < NF; f++) expect_feature[n][c][f] = feat[NF*c+f];
+      bit clipped = 1'b0;
+      expect_mean[n][c][0] = KEPT[F_U_MEAN] ? ubar[c] >> 3 : 0;
+      expect_mean[n][c][1] = KEPT[F_V_MEAN] ? vbar[c] >> 3 : 0;
+      for (int f = 0; f < NF; f++) begin
+        expect_feature[n][c][f] = KEPT[f] ? feat[NF*c+f] : 0;
+        if (KEPT[f] && clip[NF*c+f] != 0) clipped = 1'b1;
+      end
+      expect_sat[n][c] = ALL_KEPT ? flags[c][`AA_FLAG_FEAT_SAT] : clipped;
+
+      // Expect the slots that are not computed to be captured as empty
+      if (c >= CLUSTERS) begin
+        expect_sat[n][c]  = 1'b0;
+        expect_mean[n][c] = '{0, 0};
+        for (int f = 0; f < NF; f++) expect_feature[n][c][f] = 0;
+        continue;
+      end
       if (!slot_valid[n][c]) begin
         hits_empty++;
         continue;
@@ -208,11 +241,12 @@ module tb_feat;
 
       // Tally the corner cases reached
       if ((sum_all[n][c] & (sum_all[n][c] - 1)) == 0) hits_exact_recip++;
-      if (raw[NF*c+8] < 0) hits_negative_cov++;
+      if (raw[NF*c+F_COV_UV] < 0) hits_negative_cov++;
       if (sum_all[n][c] == NCELL * E_MAX) hits_full_energy++;
       if (count_all[n][c] == 1) hits_single_cell++;
       for (int f = 0; f < NF; f++) begin
         if (NO_SHAPE && f >= `AA_SHAPE_FIRST && f <= `AA_SHAPE_LAST) continue;
+        if (!KEPT[f]) continue;
         if (shift[n][f] == 0) hits_shift_zero++;
         if (shift[n][f] == 31) hits_shift_max++;
         if (clip[NF*c+f] > 0) hits_clip_high++;
@@ -369,7 +403,7 @@ module tb_feat;
     case (n % 8)
       0: begin
         // Single cells at the grid corners
-        int cells[3] = '{0, 29, 47};
+        int cells[3] = '{0, 29 % NCELL, 47 % NCELL};
         for (int c = 0; c < NC; c++) begin
           cell_energy[n][cells[c]] = (c == 0) ? 1 : (c == 1) ? 3 : E_MAX;
           ring_code[n][c][cells[c]] = `AA_RING_0;
@@ -380,11 +414,12 @@ module tb_feat;
       1: begin
         // Power-of-two sums
         for (int c = 0; c < NC; c++) begin
-          int first = 10 * c + 3;
+          int first = (10 * c + 3) % NCELL;
+          int second = (first + 1) % NCELL;
           cell_energy[n][first] = 1 << (17 - c);
-          cell_energy[n][first+1] = 1 << (17 - c);
+          cell_energy[n][second] = 1 << (17 - c);
           ring_code[n][c][first] = `AA_RING_0;
-          ring_code[n][c][first+1] = `AA_RING_1;
+          ring_code[n][c][second] = `AA_RING_1;
           seed_index[n][c] = first;
           slot_valid[n][c] = 1'b1;
         end
@@ -426,9 +461,9 @@ module tb_feat;
       6: begin
         // Anti-diagonal pair for a negative covariance
         cell_energy[n][8] = 5000;
-        cell_energy[n][40] = 7000;
+        cell_energy[n][40 % NCELL] = 7000;
         ring_code[n][0][8] = `AA_RING_0;
-        ring_code[n][0][40] = `AA_RING_2;
+        ring_code[n][0][40 % NCELL] = `AA_RING_2;
         seed_index[n][0] = 8;
         slot_valid[n][0] = 1'b1;
       end
@@ -492,7 +527,7 @@ module tb_feat;
       mismatches++;
     end
     for (int c = 0; c < NC; c++) begin
-      bit valid = slot_valid[n][c];
+      bit valid = slot_valid[n][c] && (c < CLUSTERS);
       if (feat_valid[c] !== valid || feat_sat[c] !== expect_sat[n][c] ||
           sb_link_err[c] !== (valid & link_err[n][c]) ||
           sb_energy[`AA_SUM_W*c+:`AA_SUM_W] !== (valid ? 24'(sum_all[n][c]) : 24'd0) ||
@@ -531,6 +566,9 @@ module tb_feat;
     for (int n = 0; n < CROSSINGS; n++) make_crossing(n);
     $display("tb_feat: %0d crossings prepared (shape features %s)", CROSSINGS,
              NO_SHAPE ? "removed" : "present");
+    if (!ALL_KEPT || CLUSTERS != NC || NCELL != MODEL_CELLS)
+      $display("tb_feat: %0d cells, %0d computed cluster slots, feature mask %h", NCELL, CLUSTERS,
+               KEPT);
     phase = '0;
     clus_ring = '0;
     clus_valid = '0;
@@ -588,7 +626,7 @@ module tb_feat;
              hits_exact_recip, hits_single_cell, hits_full_energy, hits_negative_cov);
     if (hits_clip_high == 0 || hits_clip_low == 0 || hits_shift_zero == 0 || hits_shift_max == 0 ||
         hits_exact_recip == 0 || hits_single_cell == 0 || hits_full_energy == 0 ||
-        (!NO_SHAPE && hits_negative_cov == 0) || hits_empty == 0)
+        (!NO_SHAPE && KEPT[F_COV_UV] && hits_negative_cov == 0) || hits_empty == 0)
       $fatal(1, "FAIL: a directed case was not reached");
     if (upsets != 0) $fatal(1, "FAIL: upset raised in %0d cycles, none injected", upsets);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
