@@ -269,7 +269,8 @@ takes too long for CI.
 Unit benches
 ------------
 
-Ten units are checked by eight benches of their own, run by ``make unit``.
+Ten units are checked by eight benches of their own, run by ``make unit``,
+and three of them also run at the unit's layout size (see Layout sizes).
 Each bench drives the unit's ports on the crossing schedule of the interface
 specification and checks every result cycle. The seeding, clustering and feature benches now take
 their expected values from the C model's own functions (``aa_seed``,
@@ -321,6 +322,70 @@ checks in each of them that ``m_valid`` and ``i2c_sda_oe`` are low and
 ``m_data`` is zero. It ends with a reset of two cycles while the target drives
 the acknowledge slot, a strobe in the first cycle after it, and reads of the
 three upset counters, which must read zero.
+
+Layout sizes
+^^^^^^^^^^^^
+
+aa_seed, aa_feat and aa_clus are laid out at a reduced size (see the layout
+section of the README), and their benches also run at that size. Each of these
+targets reads the unit's ``PNR_SIZE_`` defines from ``syn/pnr/config.mk`` when
+it builds, so the simulated size always follows the layout config. A target
+fails when the config has no such line.
+
+==============  ==================================  =====================================================
+Test            Size (layout defines)               Bench
+==============  ==================================  =====================================================
+seed_reduced    24 cells, 6 links, 2 cells per      ``dv/unit/seed/tb_seed_reduced.sv``: the directed
+                broadcast beat                      cases of the seed bench placed on the 24-cell grid,
+                                                    two seeds in the last broadcast beat, 800 random
+                                                    crossings
+feat_reduced    24 cells, cluster slot 0 only,      ``dv/unit/feat/tb_feat.sv``, with the directed cells
+                features 0 and 6                    folded into the 24-cell grid
+clus_reduced    8 cells, 2 links                    ``dv/unit/clus/tb_clus_reduced.sv``: the directed
+                                                    cases of the clustering bench placed on the 8-cell
+                                                    grid, a bad link in one footprint only, 800 random
+                                                    crossings
+==============  ==================================  =====================================================
+
+The C model is fixed at 48 cells and 12 links, and no separate reference was
+written. Its seeding, clustering and feature routines do not depend on the
+grid size, so the benches call them (``aa_seed``, ``aa_cluster`` and
+``aa_features``) on the reduced crossing padded to 48 cells. The padding cells
+have zero energy, empty neighbor rows and columns and good links, so they can
+never be a candidate, a neighbor or part of a footprint, and the model's result
+is that of the reduced grid. For aa_feat the bench expects zero in every
+feature outside ``AA_FEAT_KEPT``, an empty result in every cluster slot past
+``AA_FEAT_CLUSTERS``, a zero centroid where its mean feature is dropped, and a
+saturation flag from the kept features only, as these defines are described
+in the README.
+
+All three are in the unit test list, so ``make unit`` and CI run them. The
+times below are the CPU times of ``make run-NAME JOBS=2`` (for example
+``make run-seed_reduced JOBS=2``) as the test runner of ``make unit`` records
+them, build included, one target at a time on a loaded machine, plain and with
+``COVERAGE=1`` as CI builds them. The build takes almost all of it, so the
+seeding and clustering targets keep the bench loops rolled (``--unroll-count
+1``) as the feature benches do.
+
+==============  =============================================  =======  ==============  ======
+Test            Checked                                        Plain    ``COVERAGE=1``  Result
+==============  =============================================  =======  ==============  ======
+seed_reduced    816 crossings, 11,424 result cycles            53 s     67 s            pass
+feat_reduced    1,600 crossings, 3 slots each, in the first    50 s     66 s            pass
+                and the last held cycle
+clus_reduced    811 crossings, 11,354 result cycles            33 s     43 s            pass
+==============  =============================================  =======  ==============  ======
+
+The simulation itself takes under 0.3 s of CPU time in each.
+
+Their coverage data join that of the other tests. In a ``COVERAGE=1`` run of
+the seed, clus, feat and feat_no_shape benches, judged by
+``dv/coverage/coverage_report.py`` with and without the data of these three
+targets, they added one line point in aa_seed (at the sixth level of the
+merge tree, which at 24 cells only registers the final list), which they
+reached, and no point in aa_clus or aa_feat. All
+three units stayed at 100 percent of lines and branches in that run. The
+coverage results below come from an earlier CI run without these targets.
 
 Coverage
 --------

@@ -23,7 +23,7 @@ run-clus_reduced:
 	@test -n "$(CLUS_REDUCED_SIZE)" || { echo "clus_reduced: no PNR_SIZE_aa_clus in $(PNR_CONFIG), FAIL"; exit 1; }
 	@echo "clus_reduced: building bench in $(CLUS_REDUCED_DIR) with $(CLUS_REDUCED_SIZE)"
 	@mkdir -p $(CLUS_REDUCED_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) $(addprefix +define+,$(CLUS_REDUCED_SIZE)) -CFLAGS "-I$(CURDIR)/dv/model" \
+	$(VERILATOR) $(VSIM_FLAGS) --unroll-count 1 $(addprefix +define+,$(CLUS_REDUCED_SIZE)) -CFLAGS "-I$(CURDIR)/dv/model" \
 	  --top-module tb_clus_reduced -Mdir $(CLUS_REDUCED_DIR) -o tb_clus_reduced \
 	  -f rtl/clus/aa_clus.f dv/unit/seed/aa_fe_pkg.sv dv/bind/aa_clus_chk.sv \
 	  dv/unit/clus/tb_clus_reduced.sv $(FE_MODEL_C)

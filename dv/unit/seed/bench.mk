@@ -25,7 +25,7 @@ run-seed_reduced:
 	@test -n "$(SEED_REDUCED_SIZE)" || { echo "seed_reduced: no PNR_SIZE_aa_seed in $(PNR_CONFIG), FAIL"; exit 1; }
 	@echo "seed_reduced: building bench in $(SEED_REDUCED_DIR) with $(SEED_REDUCED_SIZE)"
 	@mkdir -p $(SEED_REDUCED_DIR)
-	$(VERILATOR) $(VSIM_FLAGS) $(addprefix +define+,$(SEED_REDUCED_SIZE)) -CFLAGS "-I$(CURDIR)/dv/model" \
+	$(VERILATOR) $(VSIM_FLAGS) --unroll-count 1 $(addprefix +define+,$(SEED_REDUCED_SIZE)) -CFLAGS "-I$(CURDIR)/dv/model" \
 	  --top-module tb_seed_reduced -Mdir $(SEED_REDUCED_DIR) -o tb_seed_reduced \
 	  -f rtl/seed/aa_seed.f dv/unit/seed/aa_fe_pkg.sv dv/bind/aa_seed_chk.sv \
 	  dv/unit/seed/tb_seed_reduced.sv $(FE_MODEL_C)
