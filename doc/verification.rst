@@ -378,6 +378,19 @@ clus_reduced    811 crossings, 11,354 result cycles            33 s     43 s    
 
 The simulation itself takes under 0.3 s of CPU time in each.
 
+Two deliberate test bugs, each in a copy of the RTL outside the repository,
+showed that the targets reach the logic that only the layout size uses. Both
+were caught.
+
+=============  =====================================================  ============
+File           Deliberate test bug                                    Caught by
+=============  =====================================================  ============
+aa_seed.v      the candidate count that the sixth merge level passes  seed_reduced
+               on unmerged is zero
+aa_clus.v      the ring sums add no group total (``GROUPS - 1``       clus_reduced
+               groups, which is none at 8 cells)
+=============  =====================================================  ============
+
 Their coverage data join that of the other tests. In a ``COVERAGE=1`` run of
 the seed, clus, feat and feat_no_shape benches, judged by
 ``dv/coverage/coverage_report.py`` with and without the data of these three
