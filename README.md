@@ -249,67 +249,59 @@ RTL.
 
 ## Known issues
 
-Each line names a missed target, a weakness or a part not built, with its
-reason. Tests that run and fail are also listed in `dv/known_failing.txt`.
+Every item below is a missed target, a weakness or a part not built, with its
+reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
-Layout and gate level:
+### Layout and gate level
 
 - `make pnr` has not produced the layouts a release needs. aa_out passes
   whole (6,199 cells, 44% utilization, WC setup +103.5 ps, BC hold +16.9 ps,
-  WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL before
-  the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1 and aa_l23 were queued and not reached, and aa_out was not laid out again on the final RTL, whose port gating changed it. The runs were slow because the machine was
-  loaded: a 6,000-cell unit took about 70 minutes from start to routed.
-- The reduced aa_wts (34,157 cells in the flow's synthesis step) is not laid
-  out yet. It keeps all 21 constant arrays of both banks with every constant
-  at full width, the five-byte holding register (filled by the 48-bit neighbor
-  row), the 21 read bytes and their merge, the ten-entry bank history, the swap
-  logic, the twelve reader selects and the three-level upset tree. Each
-  section keeps its offset predecode, but only the word counts shrink, so the
-  byte-position and read folds over the words of a section are at most one
-  level deep instead of ten (768 layer-one weights), and the copy comparison
-  keeps its two registered levels but a widest fan-in of 13 (the read bytes)
-  instead of 79 (a bank of layer-one weights).
+  WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL
+  before the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass
+  on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1
+  and aa_l23 were queued and not reached, aa_seed, aa_feat and aa_wts were not
+  laid out at their reduced sizes, and aa_out was not laid out again on the
+  final RTL, whose port gating changed it. The runs were slow because the
+  machine was loaded: a 6,000-cell unit took about 70 minutes from start to
+  routed.
+- The reduced aa_wts (34,157 cells in the flow's synthesis step) shrinks only
+  the word counts of its sections. Its byte-position and read folds are
+  therefore at most one level deep instead of ten (768 layer-one weights), and
+  its copy comparison has a widest fan-in of 13 (the read bytes) instead of 79
+  (a bank of layer-one weights).
+- The reduced aa_feat computes cluster slot 0 and features 0 and 6 only, and
+  leaves out the stages that no kept feature reads, because they would take
+  the layout past 35,000 cells. These are the SUV subtraction with the diagonal
+  projection and its weighted sum, the ring-sum fetch of the ring fractions,
+  the seed coordinate table, the count capture and the whole v side, and its
+  column adder trees (5 of 8 slots at 24 cells) are three levels deep but not
+  full.
+- The reduced aa_seed (24 cells, 2 per broadcast beat) ORs 2 losing compares
+  per cell instead of 4 and merges in five tree levels instead of six. Six
+  merging levels need more than 32 cells, and 36 cells with 3 per beat
+  synthesize to 43,059 cells in the flow's synthesis step, over the
+  40,000-cell limit.
+- At reduced size the aa_l23 head sums 2 terms instead of 16, and aa_cal and
+  aa_clus sum 2 and 1 group totals instead of 6, because these depths follow
+  the sizes that were reduced.
+- No make target lints or simulates a unit at its layout size. `make lint`
+  covers the shipped builds only, and the unit benches and the C model assume
+  the full cell grid and bank layout.
 - The `AA_WTS_` size defines are meant for a unit layout only. aa_top sizes the
   section buses from the shared defines, so a top-level build with them set
-  would connect ports of different widths. The reduced aa_wts is checked by
-  Verilator `-Wall`, slang and the flow's synthesis step, and no simulation
-  runs it, because the unit bench and the C model assume the full bank
-  layout.
-- The reduced aa_feat leaves out some kinds of stage, because no kept feature
-  reads them and keeping them would take the layout past 35,000 cells: the SUV
-  subtraction with the diagonal projection and its weighted sum, the
-  ring-sum fetch of the ring fractions, the seed coordinate table and the
-  count capture. The v side (row projection, SV and SVV sums, v ratios) is a
-  copy of the u side and is left out too. At 24 cells the largest column group
-  holds 5 of its 8 slots, so the column adder trees are three levels deep but
-  not full, and only cluster slot 0 is computed.
+  would connect ports of different widths.
 - An `AA_FEAT_KEPT` mask that keeps none of features 4 to 8 (for example 1)
   leaves the cell energies of the moments unread, and Verilator `-Wall` then
-  warns on them. Only the masks of the layout, the default and 769 were
-  linted.
-- The size parameters of aa_feat were checked with `make lint`, `make elab`
-  and the aa_feat benches (`make run-feat`, `make run-feat_no_shape`). No
-  top-level test was run on them, because the C++ compile of the top-level
-  build was ended by a terminate signal from outside the build, and there was
-  no time to start it again.
-- At reduced size the aa_l23 head sums 2 terms instead of 16, and the reduced
-  aa_cal and aa_clus sum 2 and 1 group totals instead of 6, because these
-  depths follow the sizes that were reduced.
-- The layout size of aa_seed is 24 cells with 2 cells per beat, so it keeps
-  its 12 broadcast beats, the 18-bit energy compares, the six register levels
-  of the merge tree and the full merge of two three-key lists on 25-bit keys.
-  Each cell ORs 2 losing compares instead of 4, and the tree merges in five
-  levels, because 24 leaves need only five halvings and its sixth level only
-  registers the final list. Six merging levels need more than 32 cells, and
-  36 cells with 3 per beat synthesize to 43,059 cells in the flow's synthesis
-  step, over the 40,000-cell limit. The layout of aa_seed was not run, and its
-  reduced build was linted and synthesized only, never simulated.
+  warns on them.
 - aa_seed accepts only sizes that divide the cells evenly into at most 13
   beats and fit six merge levels (at most 64 cells). Nothing checks this at
   elaboration, and a cell count that is not a multiple of `AA_SEED_BCAST`
   leaves its last cells out of the broadcast without a warning.
 - Unit input hold is met by inserted buffers (648 on aa_out), because every
   earliest arrival of the SDC is a single clock-to-output of 20 or 40 ps.
+- `make pnr-report` was checked on fabricated result folders only, and it
+  passes a unit laid out from a tree with local changes (a commit ending in
+  `-modified`).
 - The top Makefile includes `syn/*.mk`, which also reads `syn/config.mk`, so
   its exports (`DESIGN_NAME` and the synthesis hierarchy options) reach the
   environment of every target. The layout config sets those options itself.
@@ -318,21 +310,21 @@ Layout and gate level:
   Verilator. Both gate-level checks ran aa_ctl, aa_out, the reset synchronizers
   and the logic of aa_top as gates (41,474 of 2,120,578 cells) and the other
   nine units as RTL.
+- `make synth`, `make gate-top` and `make gate-reset` ran on the RTL before
+  the last change of aa_out, which moved the reset gate of `m_data` after the
+  data vote and added one kept voter, and were not rerun. The layouts of aa_cal
+  and aa_exp do not include aa_out.
 - `gate_random` runs with the reset banks, because a netlist has no bank
   backdoor and loading a bank over I2C takes millions of cycles, so every
   weight and scale is zero. The gate build leaves out the upset injector, the
   bound checkers and the cover, reset and swap tests, because they name RTL
   internals. Verilator starts registers at random values, not X, so only the
   Icarus bench checks reset from X, and neither simulator uses cell timing.
-- `make synth`, `make gate-top` and `make gate-reset` ran on the RTL before
-  the last change of aa_out, which moved the reset gate of `m_data` after the
-  data vote and added one kept voter, and were not rerun. The layouts of aa_cal
-  and aa_exp do not include aa_out.
 - The expected values of the Icarus reset bench (register defaults, `STATUS`
   after lock and fill, the header of an empty crossing) are typed from the
   specification, because Icarus has no DPI to the C model.
 
-Synthesis and timing:
+### Synthesis and timing
 
 - The timing of `make synth` is taken before placement. OpenROAD buffers every
   net by gain (160,732 buffers in 192,126 nets), wire load is not modelled and
@@ -341,14 +333,14 @@ Synthesis and timing:
   +328 ps), whose multiplier select is decoded from a phase copy in the same
   cycle, and the standardization multiply of aa_feat (+477 ps). No placement
   or routing of the full design was run.
-- The main figures are taken with the three reset trees unbuffered. Their
-  drivers are the three nets over the capacitance limit (about 318.8 fF against
-  184.32 fF), and 1,544 nets are over their slew limit. A second pass buffers
-  the reset trees and repairs the design again (27,599 more buffers in 89,522
-  nets), after which no net is over a limit and the reset paths are timed.
-- The port gating in reset adds a combinational path from the reset trees
-  through a kept vote to `m_data`, `m_valid` and `i2c_sda_oe`. The main timing
-  pass leaves reset paths out, and only the second pass times it.
+- The main figures are taken with the three reset trees unbuffered and leave
+  the reset paths out. The tree drivers are the three nets over the
+  capacitance limit (about 318.8 fF against 184.32 fF), and 1,544 nets are
+  over their slew limit. A second pass buffers the reset trees and repairs the
+  design again (27,599 more buffers in 89,522 nets), after which no net is over
+  a limit and the reset paths are timed, among them the combinational path
+  that the port gating in reset adds from the reset trees through a kept vote
+  to `m_data`, `m_valid` and `i2c_sda_oe`.
 - Every comparison and OR-tree stage resets from tree 0, so tree 0 carries more
   load than trees 1 and 2.
 - The synthesis keeps every unit as a module, so nothing is optimized across
@@ -360,8 +352,15 @@ Synthesis and timing:
   `make synth-report` on the results of the synthesis step of `make synth`,
   because that run stopped at its copy check on a report-script fault (the
   liberty decompression notes in the cell statistics), which is fixed.
+- The layout SDC and the synthesis SDC budget the chip pins differently. The
+  unit layouts give the pin inputs a latest arrival of 400 ps and the pin
+  outputs 1,000 ps, while `make synth` sets every pin delay to 30 percent of
+  the cycle at the latest and 5 percent at the earliest.
+- The paths from the aa_feat sideband into the delay lines of aa_top, and those
+  from the reset vote and the sideband shift decode of aa_top, lie in aa_top,
+  which no unit layout holds, so only `make synth` times them.
 
-Upsets and glitches:
+### Upsets and glitches
 
 - `make campaign` (200,000 crossings) and `make upset-sweep` were not rerun on
   the final RTL, whose comparison stages now reset and whose ports are gated in
@@ -377,17 +376,9 @@ Upsets and glitches:
   and the kind of bank burst vary. Upsets meet I2C writes 27 to 37 times per
   seed within two cycles of a write commit, because the bus itself is slow.
   `top_cover_upset_write` covers the case directly.
-- The aa_ctl checker judges each phase copy from its own history, so two
-  different copies upset in consecutive cycles pass it, which the aa_ctl bench
-  shows for every ordered pair at phases 13 and 0 and at phases 6 and 7
-  (`make run-ctl`). In a cycle that begins a crossing the checker cannot tell a
-  new upset of a copy from an unrepaired one, so an unrepaired copy is caught
-  one cycle later there.
-- `top_phase_copy_pairs` (the same pairs at the top level) and
-  `top_campaign_valid`, whose draw no longer keeps the upsets of consecutive
-  crossings two cycles apart, were not run on this tree, because the top-level
-  build did not finish in time. Neither was `top_phase_copy_boundary`,
-  `top_campaign`, `top_glitch_valid`, `top_cover_control` or a reset test.
+- In a cycle that begins a crossing the aa_ctl checker cannot tell a new upset
+  of a phase copy from an unrepaired one, so an unrepaired copy is caught one
+  cycle later there.
 - The counter bounds of the campaign still allow two events for each
   synchronizer stage upset, although one stage upset resets nothing, because
   two such upsets in consecutive crossings can set both chains for a cycle.
@@ -411,168 +402,156 @@ Upsets and glitches:
   wire of another copy into aa_out defeats the vote, because it is two faults
   in one triplicated register. The specification places these wires outside
   the output path.
-- With an asynchronous release of `rst`, the three reset trees can leave reset
-  one cycle apart. A strobe in that cycle is then lost and one correction is
-  counted, and a disagreement in that cycle is dropped when tree 0 leaves reset
-  last. The specification asks for a synchronous release, and the reset tests
-  drive `rst` synchronously only.
 - The register checker reads every copy 1 ps after the clock edge and takes
   any later change as an upset, so an injection in the first picosecond of a
   cycle would fail it falsely (every injection of the testbench is at 900 ps).
   It names the comparison stages of the protection cell and assumes two of
-  them. The aa_tmr_reg proof has its own harness and does not use this checker.
+  them, and the aa_tmr_reg proof has its own harness and does not use it.
+- `top_reset_counters` flips its WTS and REG copies three and two cycles
+  before `rst` rises, so their events reach the counters at A2 and A3, inside
+  reset. Only the CTL flip one cycle before the rise, and an event-path flip
+  that lands in the first two stages of a group, show that a reset empties the
+  comparison stages.
 
-Verification:
+### Verification
 
-- `top_swap_window_last` is listed as failing. The specification now gives
-  the cycle in which a bank byte is judged (the cycle that ends 40 edges after
-  the first edge with SCL high for its eighth bit) and places cycle 140 after
-  a swap strobe, the first cycle of crossing n + 10, after the blocked window,
-  so a byte judged there is taken. The design took that byte in the last run,
-  but the changed testbench, the new window tests `top_swap_window_inside_first`,
-  `top_swap_window_inside_last` and `top_swap_window_relock`, and the other swap
-  tests had not run when this was written.
+- `top_swap_window_last` is listed in `dv/known_failing.txt`. It expects a
+  bank byte judged in cycle 140 after a swap strobe, the first cycle of
+  crossing n + 10, to be taken, because the specification places that cycle
+  after the blocked window (Aachen-MLP interface specification, I2C target and
+  Bank space).
 - The ends of the blocked window are placed to the cycle only without a relock
   and with a relock at phase 9 of crossing n + 4 or at phase 5 of crossing
   n + 9. Relocks at other phases and a swap carried by a relock strobe are
   checked for the bank of every crossing (`top_relock_bank`) but not at the
   ends of the window.
-- `.ci/run` misses its budget of 30 minutes on 8 cores and 150 core-minutes.
-  The last run took 54 minutes 51 seconds and 180 core-minutes while layout
-  and gate-level runs shared the machine. The instrumented top-level build took
-  2,102 s, most of it in two large generated C++ files compiled one after the
-  other, and the top-level tests cost about 0.7 ms of CPU per simulated cycle
-  because the testbench acts at several times in each cycle, each of which
-  evaluates the design again. Fewer testbench time points and shorter I2C
-  stretches are the next steps. In that run
-  `top_campaign` failed on a fault of the port gating in reset, which was
-  fixed afterwards (design review case 48) and passed on its own with the
-  other output-path tests; the whole list was not run again.
-- The split of the generated top-level code and the new CI schedule were not
-  measured in a whole `.ci/run`, and no cold top-level build before and after
-  the split was completed, because the machine ran out of memory and swap at a
-  load average of about 35 while they ran. The expected gain in the top-level
-  build is wall time on many cores (every file compiles on its own across the
-  jobs), not CPU time. Per-file rates taken while the machine swapped put the
-  simulation code at 2,400 to 3,300 s of CPU time, against 2,532 s for the
-  whole instrumented build of the last CI run, and each split file loads the
-  110 MB precompiled header again. With 2 or 3 jobs the wall time hardly
-  changes, because that many compile units already ran side by side.
-- The five largest functions of the top-level build are the coroutines of the
-  testbench's processes, which Verilator cannot split (the largest has 42,470
-  lines in a 3.3 MB file), and one scheduling function of 31,190 lines was not
-  split by `--output-split-cfuncs` either. They set the floor of the build's
-  wall time on many cores.
-- Simulation speed after the split into functions of about 2,000 statements
-  was not compared with the build before it (`make run-top_random` was not
-  run on both).
-- The mutant table now starts with the tests, so the wall time of its CI step
+- The swap check never judges a swap that is still open when a run ends or a
+  reset comes, so a missing bank change, event or count in the last fourteen
+  cycles before either is not reported.
+- The top-level build and tests set most of the CI time against its budget of
+  30 minutes on 8 cores and 150 core-minutes. The five largest functions of
+  the build are coroutines of the testbench's processes, which Verilator
+  cannot split (the largest has 42,470 lines in a 3.3 MB file), and
+  `--output-split-cfuncs` does not split one scheduling function of 31,190
+  lines either, so they set the floor of the build's wall time on many cores.
+- The split of the generated top-level code into files can shorten the wall
+  time of the build only on many cores and not its CPU time, because every
+  file compiles on its own and loads the 110 MB precompiled header again.
+- Every testbench time point makes Verilator evaluate the design again, and
+  most tests still have four time points per cycle and the campaign about five
+  (see Aachen-MLP verification, Time points in a cycle).
+- The mutant table starts with the tests, so the wall time of its CI step
   includes the wait for the unit benches. A mutant baseline takes the test
-  run's verdict only when `git status` shows a clean tree; with any local
-  change every baseline runs in its own copy as before.
+  run's verdict only when `git status` shows a clean tree, and with any local
+  change every baseline runs in its own copy.
 - The unit benches run at nice 5 during `make ci`, and the checks at nice -5,
   so on a machine shared with other work the unit benches and the mutant rows
   that wait for them finish later. The memory guard of `make ci` reads the
   free memory once at the start.
-- The testbench time points were merged (see Aachen-MLP verification, Time
-  points in a cycle), which leaves four time points per cycle in most tests
-  instead of seven, and about five in the campaign instead of ten. Each time
-  point makes Verilator evaluate the design again. The merged testbench passes
-  Verilator's elaboration, but no top-level test has been run on it yet, the
-  CPU time of the top-level tests has not been measured since, and the logs of
-  `top_random`, `top_campaign`, `top_campaign_valid`, `top_glitch_valid` and
-  `top_upset_flops` have not been compared with runs of the previous
-  testbench. The saving is therefore a count of time points and not a
-  measured figure.
-- The proofs' wall-clock limits (900 s in `aa_clus.sby`, `FORMAL_LIMIT` of
-  1,200 s) and the mutant limit (900 s) count time lost to machine load. At a
-  load average of 30 with swap in use, `aa_clus_ring1` and `aa_ctl_phase` timed
-  out although both pass alone. The mutant runner's limit includes the bench
-  build.
-- `top_reset_counters` and `top_reset_ports` stay long (514 s and 168 s of
-  CPU in the last CI run), because a full read of the control space over I2C
-  took about 230,000 cycles at the old bus timing and still takes about
-  222,000 at the shortest timing that the specification allows.
-  `top_reset_counters` runs initial-state seed 7 in CI, and
-  `make run-top_reset_counters FULL=1` runs seeds 3, 7 and 11.
-- The top-level testbench now drives the I2C bus at the shortest timing of
-  the specification (SCL low and high for 96 cycles, SDA changed 48 cycles
-  after each SCL fall), reads all 30 counters in one transfer, and reads or
-  writes other neighboring registers together. `top_cover_upset_write` writes
-  its 30 weights in one transfer and reads them back in another. This change
-  passed Verilator lint but was not simulated, because the top-level build did
-  not finish on the loaded machine before the deadline, so no top-level test
-  has run on it and the CPU and cycle figures above are those of the old
-  timing. By the transfer lengths, `top_counters` should drop from 765,094 to
-  about 286,000 cycles, `top_cover_upset_write` from 563,291 to about 159,000
-  and `top_relock_bank` from 453,867 to about 215,000, while `top_bank_i2c`,
-  `top_reset_counters` and `top_reset_ports` gain only 4 to 8 percent.
-- Only `top_mask_tp` drives the bus at irregular, slower timing, with every
-  SCL phase, START hold, SDA hold and bus-free time drawn up to 160 cycles.
-  The swap window tests and `top_reset_ports` plan their cycles from the
-  regular timing and cannot run at another.
-- The specification gives no bus-free time between a STOP and the next START.
-  The testbench leaves SDA high for 48 cycles, its figure for SDA around an
-  SCL edge, which the 32-cycle filter accepts.
+- The wall-clock limits of the proofs (900 s in `aa_clus.sby`, `FORMAL_LIMIT`
+  of 1,200 s) and of the mutant runs (900 s, bench build included) count time
+  lost to machine load, so a proof or a mutant row can time out on a loaded
+  machine.
+- `top_reset_counters` and `top_reset_ports` are long, because a full read of
+  the control space over I2C takes about 222,000 cycles even at the shortest
+  bus timing that the specification allows. CI runs `top_reset_counters` from
+  initial-state seed 7 only, and `make run-top_reset_counters FULL=1` runs
+  seeds 3, 7 and 11.
+- The top-level testbench drives the I2C bus at the shortest timing of the
+  specification (SCL low and high for 96 cycles, SDA changed 48 cycles after
+  each SCL fall). Only `top_mask_tp` draws every SCL phase, START hold, SDA
+  hold and bus-free time up to 160 cycles, and the swap window tests and
+  `top_reset_ports` plan their cycles from the regular timing and cannot run
+  at another.
 - `top_cover_upset_write` upsets 30 neighboring weights from a random start
   rather than 30 weights drawn anywhere in the layer-one array.
-- `top_glitch_valid` still reads counters 16 to 24 and `CNT_UPSET_CTL` in ten
-  transfers, about 115,000 of its 127,120 cycles. One transfer for counters
-  16 to 24 would save about 63,000.
-- After a reset the registers are read only once the phase has locked, because
-  the I2C target ignores the bus until then. By the specification an I2C START
-  one cycle before the first cycle after reset is taken like one in that cycle,
-  and an SDA line held low through the end of reset while SCL is high is taken
-  as a START once the phase has locked, because the filters restart high.
-- The aa_ctl and aa_out checkers and the control and output cover points take
-  the reset from the bench's own view of `rst`, which the top-level bench
-  delays by the two synchronizer edges of the specification. With an
-  asynchronous release of `rst` the trees may leave reset one cycle apart, as
-  the specification allows, and `a_reset_trees` would then fire. The reset
-  tests drive `rst` synchronously only.
-- `cov_out_late_slot` counted 11 in `top_cover_control` against ten relocks at
-  phase 13, in a run in which it had no reset term. The test relocks exactly
-  ten times at phase 13, and no other relock sets the late-slot flag, so the
-  eleventh hit was a cycle before the first reset, in which the phase, lock and
-  late-slot copies hold power-up values and their vote can raise `m_valid` at
-  any phase. This follows from the cover code and the test. No log shows the
-  cycle, because the cover point is only built into an instrumented run. The
-  reset term added since came from the design's reset trees, which also start
-  random, and now comes from the bench's view of `rst`. The count was not
-  measured again.
+- `top_glitch_valid` reads counters 16 to 24 and `CNT_UPSET_CTL` in ten
+  transfers, which make up most of its length, where one transfer could read
+  counters 16 to 24.
+- Two cover points of `top_cover_control` counted one hit more than the test
+  has events, `cov_ctl_swap_executed` 12 against eleven swaps and
+  `cov_out_late_slot` 11 against ten relocks at phase 13. Each extra hit is
+  explained from the cover code and the test, not from a log, as a power-up
+  value before the first reset (of the swap event register, and of the phase,
+  lock and late-slot copies), which the cover points now ignore because they
+  count only after the first full reset and outside reset, as the bench sees
+  `rst`.
 - m30 is waived. Its proof by phase abstraction from a common all-zero state
   holds for a phase that counts by one, but no change of its own line can
-  differ under the miter, and the planted fault on line 158 of the same case
-  statement was found by random simulation of the miter in 3.3 s while the
-  proof engine did not decide it within 960 s. m04 is proved equivalent with
-  write data compared only under its write strobes, and its stand-in pin filter
-  is justified by a proved lemma.
+  differ under the miter, and a planted fault on line 158 of the same case
+  statement was found by random simulation of the miter but not decided by the
+  proof engine. m04 is proved equivalent with write data compared only under
+  its write strobes, and its stand-in pin filter is justified by a proved
+  lemma.
 - Verilator's line coverage counts only statements in procedural blocks, so
   continuous assignments are not measured, and toggle coverage is not run. A
   test that ends in `$fatal` writes no coverage data.
 - Cluster sums are proved exactly on a reduced 12-cell grid only, because the
   full grid did not finish, and the unclustered energy is not asserted on its
-  own in the proof. The aa_out proof feeds one phase copy to all three output
-  copies and holds the lock copies set and the late-slot copies clear, so it
-  does not prove the lock and late-slot terms of `m_valid`. No proof injects
-  upsets into aa_clus, aa_out, aa_wts_swap or aa_ctl_phase, and these proofs
-  apply reset only at the start. The aa_ctl_phase proof now uses signal
-  correspondence before its property-directed reachability engine, with the
-  same properties and depth.
+  own in the proof.
+- The aa_out proof feeds one phase copy to all three output copies and holds
+  the lock copies set and the late-slot copies clear, so it does not prove the
+  lock and late-slot terms of `m_valid`. It presents the aa_exp results only
+  through cycle 129 + 4c, one cycle less than aa_exp holds them (130 + 4c),
+  and is sound for the full window.
+- No proof injects upsets into aa_clus, aa_out, aa_wts_swap or aa_ctl_phase,
+  and these proofs apply reset only at the start.
+- The SCL-rise decode of `rtl/ctl/aa_ctl_i2c.v` no longer has its arm for a
+  bit counter past the acknowledge slot, and the reachability proof of that
+  arm was deleted with it. No assertion checks that the bit counter is at the
+  acknowledge slot on every SCL rise past the data bits, which the plain
+  `else` now assumes.
 - Where the specification gives only a bound, the aa_ctl bench checks the bound
-  (`fill_done`, `locked`, the delay of a bank upset event). The aa_wts bench
-  does not check the section buses for crossings started before the last
-  relock, because their outputs are flushed. In the aa_ctl bench the bank store
-  is a stand-in, so aa_ctl with the real aa_wts is exercised only at the top
-  level.
+  (`fill_done`, `locked`, the delay of a bank upset event). In the aa_ctl bench
+  the bank store is a stand-in, so aa_ctl with the real aa_wts is exercised
+  only at the top level.
+- The aa_wts bench does not check the section buses for crossings started
+  before the last relock, because their outputs are flushed.
 - `top_bank_i2c` loads only parts of each bank over I2C and the rest through
   the testbench backdoor, because a whole bank takes about 18 million cycles.
+  No top-level test writes the neighbor table, `THR`, `SEED_THR`, `L1R` or
+  `L2R` over I2C in traffic (Design review, case 9). Only `GAIN`, `ESHIFT`,
+  `FEAT`, `L1W`, `L2W`, `HW` and `HR` bytes are written at the top level, and
+  the aa_wts bench checks both neighbor-table section buses.
+- No top-level test alternates high and low quality scores and saturating
+  weights crossing by crossing (Design review, case 2). `top_random` mixes them
+  at random, and the mac bench checks the flags per cluster.
+- No directed top-level test drives the exponential stage at its clamp edges
+  (Design review, case 3). `cov_exp_input_low_edge` and
+  `cov_exp_input_high_edge` are reached only by random traffic with the
+  `random_s1` weights.
+- No test reads `CLEAR` after a write to it, or the unused control addresses
+  0x0080 to 0x00FF, 0x0100 to 0x7FFF (apart from 0x4000, which is only
+  written) and 0xC000 to 0xFFFE. The read-as-zero rule is checked only at
+  reset for 0x0000 to 0x007F, and at 0x0005 and 0xFFFF in the aa_ctl bench.
 
-Design:
+### Specification
 
-- The exponential stage's largest internal error is 2^-16.81, a little above
-  the budget of about 2^-17, although far inside the 2^-14 target.
-- The data pipelines of aa_l1 and aa_l23 carry no reset. They are rebuilt
-  from the phase within two crossings and are masked by the fill counter, and
-  their ReLU and accumulator-bound assertions are held off for two crossings
-  after power-up and after every phase jump.
+- The specification gives no bus-free time between a STOP and the next START.
+  The testbench leaves SDA high for 48 cycles, its figure for SDA around an
+  SCL edge, which the 32-cycle filter accepts.
+- With an asynchronous release of `rst` the three reset trees can leave reset
+  one cycle apart, as the specification allows (Aachen-MLP interface
+  specification, Reset). A strobe in that cycle is then lost and one
+  correction is counted, and a disagreement in that cycle is dropped when
+  tree 0 leaves reset last.
+- The reset tests drive `rst` synchronously only. The aa_ctl and aa_out
+  checkers and the control and output cover points take the reset from the
+  bench's own view of `rst`, delayed by the two synchronizer edges of the
+  specification, so `a_reset_trees` would fire on an asynchronous release
+  that leaves the trees one cycle apart.
+- After a reset the registers can be read only once the phase has locked,
+  because the I2C target ignores the bus until then. A START one cycle before
+  the first cycle after reset is taken like one in that cycle, and an SDA line
+  held low through the end of reset while SCL is high is taken as a START once
+  the phase has locked, because the filters restart high.
+- The largest internal error of the exponential stage is 2^-16.81
+  (`make run-exp`), a little above its budget of about 2^-17 (Exponential
+  stage, Word lengths), although far inside the 2^-14 target.
+- The specification says that every register takes its reset value in reset
+  (Aachen-MLP interface specification, Reset), but data-path registers carry
+  no reset, for example the CORDIC iterations of aa_exp, the requantization
+  stages and the pipelines of aa_l1 and aa_l23. The pipelines of aa_l1 and
+  aa_l23 are rebuilt from the phase within two crossings and are masked by the
+  fill counter, and their ReLU and accumulator-bound assertions are held off
+  for two crossings after power-up and after every phase jump.
