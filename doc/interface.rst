@@ -65,7 +65,10 @@ by tree 0 (see Redundancy and upsets). Hardware reset returns every register to
 its default in the register tables, clears the link delay lines to all-zero
 words, unlocks the phase, clears the fill counter and empties the copy
 comparisons, so no correction event is in flight after it and every counter
-reads 0. Nothing relies on the values that registers hold at power-up. The
+reads 0. Registers of the data path (the pipeline stages that hold one
+crossing's data) have no reset, because every crossing overwrites them and
+``m_data`` stays zero until the first output after lock. Nothing relies on the
+values that registers hold at power-up. The
 block has a single clock domain, so a reset of one clock domain alone is this
 hardware reset.
 
@@ -83,8 +86,8 @@ A1                The trees are asserted, and the block is in reset from the
                   cycle after A1 through the cycle after B0. In every cycle of
                   reset ``m_valid`` and ``i2c_sda_oe`` are low and ``m_data``
                   is zero.
-A2 to B1          Every register takes its reset value. Inputs sampled at
-                  these edges are ignored.
+A2 to B1          Every register with a reset takes its reset value. Inputs
+                  sampled at these edges are ignored.
 B1                The trees are released. The cycle after B1 is the first
                   cycle after reset.
 B2                Inputs are taken normally from this edge on. A strobe
