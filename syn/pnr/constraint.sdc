@@ -46,10 +46,14 @@ budget {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} \
   {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} 800 40
 
 # Bank status and read byte, voted in aa_wts
-budget {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_blocked wts_unarmed_swap \
+budget {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_unarmed_swap \
   wts_refused wts_swapped wts_upset} \
-  {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_blocked wts_unarmed_swap \
+  {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_unarmed_swap \
   wts_refused wts_swapped wts_upset} 650 40
+
+# Blocked flag, voted in aa_wts and closed in the same cycle by the crossing start that
+# aa_wts decodes from the voted phase, so it follows the phase by a compare and two gates
+budget {wts_blocked} {wts_blocked} 800 40
 
 # Section buses, voted copies through the bank select of the reading stage
 set sections {cal_gain cal_thr seed_thr seed_nbr clus_nbr feat_offset feat_scale feat_shift
