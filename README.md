@@ -93,9 +93,8 @@ in `build/ccache`, which starts empty in every run, so a mutant copy
 recompiles only the files that its fault changes. `.ci/run` checks the tools,
 installs ccache and NumPy if they are missing, calls `make ci`, and prints the
 wall time and the CPU time (user plus system of every child) at the end. The
-last measured run took 54 minutes 51 seconds and 180 core-minutes on 8 cores,
-over the budget, with the top-level build alone taking 35 minutes, before the
-top-level build was split and the schedule changed (see Known issues).
+last run took 84 minutes and 224 core-minutes on a machine shared with layout
+and synthesis runs (see Measured results).
 
 | Target | What it does | In CI |
 |---|---|---|
@@ -131,29 +130,29 @@ aa_rx is checked by the top-level tests only.
 
 All figures below come from the make targets named, run on this repository with
 Verilator 5.052 and the OpenROAD flow of the machine. The simulation figures
-come from the last CI run, on the tree before the last change of aa_out (the
-reset gate of `m_data`), except those of `make campaign` and
-`make upset-sweep`, which were measured before the reset changes, as the known
-issues say.
+come from one `.ci/run` of the release tree before its last changes, which
+added the three layout-size unit benches and changed documents and layout
+scripts only. `make campaign` and `make upset-sweep` were measured on the RTL
+before the reset changes, as the known issues say.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
-| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 27,674 of the random run | `make run-top_accuracy`, `make run-top_random` |
-| Three clusters per crossing at full occupancy | no drops | 513 of 513 valid crossings carried three clusters, none dropped | `make run-top_full_occupancy` |
+| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,972 of the random run | `make run-top_accuracy`, `make run-top_random` |
+| Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings of full-occupancy showers carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the RTL before the reset changes: 200,000 crossings (8 seeds of 25,000) with 0 corrupted words, 0 `m_valid` faults and 0 failed assertions, every one of the 645 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed; not rerun on the final RTL | `make campaign` |
-| Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, all 232 combinations of glitch kind, cycle and offset taken at least eight times, 0 corrupted words, 0 `m_valid` faults, measured while the draw kept the upsets of consecutive crossings two cycles apart and not rerun without that spacing | `make run-top_campaign_valid` |
-| Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words (before the reset changes) | `make run-top_upset_flops`, `make upset-sweep` |
+| Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, every one of the 232 combinations of glitch kind, cycle and offset taken in each of 8 full rounds of the bin list, 0 corrupted words, 0 `m_valid` faults, 0 failed assertions | `make run-top_campaign_valid` |
+| Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words on the RTL before the reset changes and was not rerun | `make run-top_upset_flops`, `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
-| Size | none stated | 2,120,578 cells, 152,036 flops, 228,442 um2; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 17 kept voters of 534 bits, each its own cells | `make synth` |
+| Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | 3 of 11 units pass (aa_cal at a reduced size, aa_exp and aa_out whole); the others were not laid out or did not finish (see Layout) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | passed, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
 | Reset from X | control outputs and state known after reset | passed, with the same units as gates (see Gate-level checks) | `make gate-reset` |
-| Formal proofs | every job proves | 9 of 9 jobs pass in the CI run of the final tree (engines, depths and times in the verification plan) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 810 of 810 lines and 314 of 314 branches (100%), every cover point hit, the thinnest ten times (`cov_tb_upset_on_write`), over the CI run of the tree before the last aa_out change; that run's judgement failed only because `top_campaign` failed and left no data file | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open (619 s in the final CI run) | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: 54 min 51 s wall and 180 core-minutes (lint, elab and formal 392 s and 12.5 core-minutes, tests 3,289 s and 146 core-minutes with a top-level build of 2,102 s, mutants 619 s and 22 core-minutes), on the tree before the last aa_out change, with layout and gate-level runs sharing the machine for part of the time; not run again since the top-level build was split and the schedule changed | `.ci/run` |
+| Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
+| Coverage | 90% of lines and branches, every cover point | 811 of 811 lines and 314 of 314 branches (100%) over the 55 tests of the run, every cover point hit at least ten times, the thinnest `cov_tb_upset_on_write` (10) | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed as measured: 84 min 1 s wall and 224 core-minutes (lint, elab and formal 616 s and 19 core-minutes, tests 5,027 s and 178 core-minutes with a top-level build of 2,578 s and 67 core-minutes, mutants 3,194 s and 27 core-minutes), in a run that shared the 8 cores with five unit layouts and the full synthesis at a load average of about 20 throughout; no run on an otherwise idle machine was made | `.ci/run` |
 
 The synthesis keeps every unit as a module of its own. Its cells, flops and
 area per unit (`make synth`, with the submodules of each unit) are:
@@ -162,17 +161,17 @@ area per unit (`make synth`, with the submodules of each unit) are:
 |---|---|---|---|
 | aa_rx | 25,418 | 4,180 | 3,504.3 |
 | aa_cal | 61,599 | 3,446 | 7,003.6 |
-| aa_seed | 62,792 | 4,606 | 7,414.4 |
-| aa_clus | 71,636 | 3,650 | 8,461.3 |
-| aa_feat | 130,996 | 12,043 | 16,706.2 |
+| aa_seed | 63,785 | 4,606 | 7,566.8 |
+| aa_clus | 69,447 | 3,650 | 8,280.4 |
+| aa_feat | 133,380 | 12,043 | 16,942.7 |
 | aa_l1 | 182,952 | 9,476 | 22,128.0 |
 | aa_l23 | 136,205 | 7,038 | 16,596.2 |
 | aa_exp | 13,972 | 1,717 | 1,920.0 |
 | aa_wts | 1,393,534 | 102,094 | 140,165.9 |
-| aa_out | 6,396 | 889 | 829.9 |
+| aa_out | 6,129 | 889 | 808.7 |
 | aa_ctl | 33,364 | 2,505 | 3,412.0 |
 | aa_top itself (sideband delay lines, reset synchronizers) | 1,714 | 392 | 300.6 |
-| total | 2,120,578 | 152,036 | 228,442.4 |
+| total | 2,121,499 | 152,036 | 228,629.2 |
 
 ### Layout
 
