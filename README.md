@@ -144,7 +144,7 @@ before the reset changes, as the known issues say.
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the RTL before the reset changes: 200,000 crossings (8 seeds of 25,000) with 0 corrupted words, 0 `m_valid` faults and 0 failed assertions, every one of the 645 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed; not rerun on the final RTL | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, every one of the 232 combinations of glitch kind, cycle and offset taken in each of 8 full rounds of the bin list, 0 corrupted words, 0 `m_valid` faults, 0 failed assertions | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words on the RTL before the reset changes and was not rerun | `make run-top_upset_flops`, `make upset-sweep` |
-| Clock | 560 MHz at the ASAP7 slow corner | met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
+| Clock | 560 MHz at the ASAP7 slow corner | on the RTL before the last change of aa_out, met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit; the timing step on the release RTL was stopped in its first buffering pass to free memory for the layouts | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | 3 of 11 units pass (aa_cal at a reduced size, aa_exp and aa_out whole); the others were not laid out or did not finish (see Layout) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | passed, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
@@ -309,10 +309,12 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
   Verilator. Both gate-level checks ran aa_ctl, aa_out, the reset synchronizers
   and the logic of aa_top as gates (41,474 of 2,120,578 cells) and the other
   nine units as RTL.
-- `make synth`, `make gate-top` and `make gate-reset` ran on the RTL before
-  the last change of aa_out, which moved the reset gate of `m_data` after the
-  data vote and added one kept voter, and were not rerun. The layouts of aa_cal
-  and aa_exp do not include aa_out.
+- The timing step of `make synth` (`make synth-report`) was not rerun on the
+  release RTL. Its run was stopped after 20 minutes in the first buffering
+  pass, at 6.3 GB, because the machine was short of memory for the layouts
+  beside it, so the clock figures are those of the RTL before the last change
+  of aa_out (the reset gate of `m_data` after the data vote and one more kept
+  voter). The synthesis step and the copy count were rerun on the release RTL.
 - `gate_random` runs with the reset banks, because a netlist has no bank
   backdoor and loading a bank over I2C takes millions of cycles, so every
   weight and scale is zero. The gate build leaves out the upset injector, the
