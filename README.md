@@ -150,7 +150,7 @@ before the reset changes, as the known issues say.
 | Gate-level test | the netlist passes one top-level test | passed, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
 | Reset from X | control outputs and state known after reset | passed, with the same units as gates (see Gate-level checks) | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 811 of 811 lines and 314 of 314 branches (100%) over the 55 tests of the run, every cover point hit at least ten times, the thinnest `cov_tb_upset_on_write` (10) | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 812 of 812 lines and 314 of 314 branches (100%), every cover point hit at least ten times, the thinnest `cov_tb_upset_on_write` (10), over 58 tests: the 43 top-level tests of the CI run and all 15 unit benches of the release tree, the three layout-size benches included (811 of 811 lines in the CI run itself) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
 | CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed as measured: 84 min 1 s wall and 224 core-minutes (lint, elab and formal 616 s and 19 core-minutes, tests 5,027 s and 178 core-minutes with a top-level build of 2,578 s and 67 core-minutes, mutants 3,194 s and 27 core-minutes), in a run that shared the 8 cores with five unit layouts and the full synthesis at a load average of about 20 throughout; no run on an otherwise idle machine was made | `.ci/run` |
 
