@@ -283,9 +283,16 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - At reduced size the aa_l23 head sums 2 terms instead of 16, and aa_cal and
   aa_clus sum 2 and 1 group totals instead of 6, because these depths follow
   the sizes that were reduced.
-- No make target lints or simulates a unit at its layout size. `make lint`
-  covers the shipped builds only, and the unit benches and the C model assume
-  the full cell grid and bank layout.
+- The layout sizes of aa_seed, aa_feat and aa_clus are simulated by
+  `seed_reduced`, `feat_reduced` and `clus_reduced`, which call the C model on
+  the reduced crossing padded to 48 cells, so a model fault shared by both
+  sizes cannot be found by them. `feat_reduced` runs only the layout mask
+  (`AA_FEAT_KEPT=65`, one cluster slot). The layout sizes of aa_cal, aa_l1,
+  aa_l23 and aa_wts are not simulated, and `make lint` covers the shipped
+  builds only.
+- The clus bench drives random cell energies after its last crossing but keeps
+  that crossing's total, so its `a_balance` check holds on that extra crossing
+  only because of the values drawn.
 - The `AA_WTS_` size defines are meant for a unit layout only. aa_top sizes the
   section buses from the shared defines, so a top-level build with them set
   would connect ports of different widths.
@@ -298,9 +305,8 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
   leaves its last cells out of the broadcast without a warning.
 - Unit input hold is met by inserted buffers (648 on aa_out), because every
   earliest arrival of the SDC is a single clock-to-output of 20 or 40 ps.
-- `make pnr-report` was checked on fabricated result folders only, and it
-  passes a unit laid out from a tree with local changes (a commit ending in
-  `-modified`).
+- `make pnr-report` passes a unit laid out from a tree with local changes
+  (a commit ending in `-modified`).
 - The top Makefile includes `syn/*.mk`, which also reads `syn/config.mk`, so
   its exports (`DESIGN_NAME` and the synthesis hierarchy options) reach the
   environment of every target. The layout config sets those options itself.
@@ -416,11 +422,6 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Verification
 
-- `top_swap_window_last` is listed in `dv/known_failing.txt`. It expects a
-  bank byte judged in cycle 140 after a swap strobe, the first cycle of
-  crossing n + 10, to be taken, because the specification places that cycle
-  after the blocked window (Aachen-MLP interface specification, I2C target and
-  Bank space).
 - The ends of the blocked window are placed to the cycle only without a relock
   and with a relock at phase 9 of crossing n + 4 or at phase 5 of crossing
   n + 9. Relocks at other phases and a swap carried by a relock strobe are
@@ -464,6 +465,12 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
   hold and bus-free time up to 160 cycles, and the swap window tests and
   `top_reset_ports` plan their cycles from the regular timing and cannot run
   at another.
+- The testbench checks each I2C read byte against the model's values at the
+  SCL rise of the acknowledge before it and after that SCL falls, because the
+  specification lets a read fetch anywhere while SCL is high there (Aachen-MLP
+  interface specification, I2C target). A counter's low byte may lie between
+  the two values. A fetch at another cycle of that stretch is therefore not
+  found.
 - `top_cover_upset_write` upsets 30 neighboring weights from a random start
   rather than 30 weights drawn anywhere in the layer-one array.
 - `top_glitch_valid` reads counters 16 to 24 and `CNT_UPSET_CTL` in ten
@@ -549,9 +556,8 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - The largest internal error of the exponential stage is 2^-16.81
   (`make run-exp`), a little above its budget of about 2^-17 (Exponential
   stage, Word lengths), although far inside the 2^-14 target.
-- The specification says that every register takes its reset value in reset
-  (Aachen-MLP interface specification, Reset), but data-path registers carry
-  no reset, for example the CORDIC iterations of aa_exp, the requantization
+- Data-path registers carry no reset (Aachen-MLP interface specification,
+  Reset), for example the CORDIC iterations of aa_exp, the requantization
   stages and the pipelines of aa_l1 and aa_l23. The pipelines of aa_l1 and
   aa_l23 are rebuilt from the phase within two crossings and are masked by the
   fill counter, and their ReLU and accumulator-bound assertions are held off
