@@ -30,24 +30,24 @@ exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
 
 ## Release status
 
-Release 1.0 is not declared yet. Every feature of the requirements is built,
-and no known issue below is a data corruption or a hang. What stands between
-the block and release 1.0:
+Release 1.0 is not declared. Every feature of the requirements is built, every
+test of `make ci` passes, and no known issue below is a data corruption or a
+hang. Two targets are missed and stand between the block and the release:
 
-- Layout. `make pnr` routes aa_cal (at a reduced size), aa_exp and aa_out
-  with no DRC violation and positive slacks at both corners, but the other
-  eight units are not laid out yet.
-- Gate level and synthesis. Both gate-level checks ran with nine units as RTL,
-  because the whole netlist does not fit a simulator here. `make synth` and
-  both checks ran on the RTL before the last change of aa_out and must be run
-  again.
-- CI time. `.ci/run` is over its budget of 30 minutes on 8 cores and 150
-  core-minutes of CPU time (see Measured results).
-- The window tests follow the judging cycle and window ends that the
-  specification now gives, but had not run on that change when it was
-  committed, so `top_swap_window_last` stays listed as failing until it does.
-- The 200,000-crossing campaign and the sweep of every bank bit were measured
-  on the RTL before the reset changes and were not rerun.
+- Layout. Not every unit has a routed, DRC-clean layout with positive slacks
+  at both corners from `make pnr` on the release tree (see Layout). The
+  detailed routing of a 25,000 to 35,000-cell unit on ASAP7 takes about
+  7.5 GB and an hour on two cores. The runs were started four and more at a
+  time by hand, past the two that `make pnr` sizes for this machine's memory,
+  and the kernel stopped three of them for lack of memory.
+- CI time. The `.ci/run` of the release tree took 84 minutes and
+  224 core-minutes on a machine shared with the layouts, against a budget of
+  30 minutes on 8 cores and 150 core-minutes. No run on an idle machine was
+  made, so the figure that CI itself would measure is not known.
+
+The 200,000-crossing campaign and the sweep of every bank bit were measured on
+the RTL before the reset changes and were not rerun, and the timing step of
+`make synth` was not rerun on the release RTL (see Known issues).
 
 
 ## Features
