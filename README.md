@@ -147,8 +147,8 @@ before the reset changes, as the known issues say.
 | Clock | 560 MHz at the ASAP7 slow corner | on the RTL before the last change of aa_out, met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit; the timing step on the release RTL was stopped in its first buffering pass to free memory for the layouts | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | 3 of 11 units pass (aa_cal at a reduced size, aa_exp and aa_out whole); the others were not laid out or did not finish (see Layout) | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | passed, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
-| Reset from X | control outputs and state known after reset | passed, with the same units as gates (see Gate-level checks) | `make gate-reset` |
+| Gate-level test | the netlist passes one top-level test | passed on the netlist before the last change of aa_out, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
+| Reset from X | control outputs and state known after reset | passed on the release netlist, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 812 of 812 lines and 314 of 314 branches (100%), every cover point hit at least ten times, the thinnest `cov_tb_upset_on_write` (10), over 58 tests: the 43 top-level tests of the CI run and all 15 unit benches of the release tree, the three layout-size benches included (811 of 811 lines in the CI run itself) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
@@ -235,15 +235,15 @@ slacks are +282.8 ps (aa_cal), +295.7 ps (aa_exp) and +259.6 ps (aa_out).
 ### Gate-level checks
 
 Neither simulator here can hold the whole netlist of `make synth`, so both
-checks swap units of the netlist for their RTL with `GATE_RTL`. The runs below
-used the netlist of the final RTL with aa_ctl, aa_out, the reset synchronizers
-and the logic of aa_top as gates (41,474 cells) and the other nine units as
-RTL.
+checks swap units of the netlist for their RTL with `GATE_RTL`. The reset check
+below used the netlist of `make synth` on the release RTL with aa_ctl, aa_out,
+the reset synchronizers and the logic of aa_top as gates (41,207 cells) and the
+other nine units as RTL.
 
 | Check | Result | Make target |
 |---|---|---|
-| `gate_random` against the C model in Verilator | passed: 300 crossings of random, shower and full-occupancy traffic with link errors, BC0, resync and link reset, 9,302 output slots with 0 mismatches, then `STATUS` and all 30 counters read over I2C and checked by the model | `make gate-top` |
-| Reset from X in Icarus | passed: from X through the shortest reset (two high samples), `m_valid`, `i2c_sda_oe` and `m_data` known and zero from the first cycle of reset, no acknowledge before the lock, lock at the first strobe, ID, REVISION, CTRL and `STATUS` (0x05, locked and fill done) read over I2C, all 30 counters read back zero, 9,629 `m_valid` pulses checked after the lock; 137,114 cycles in 32 minutes | `make gate-reset` |
+| `gate_random` against the C model in Verilator | passed on the netlist of the RTL before the last change of aa_out, not yet on the release netlist: 300 crossings of random, shower and full-occupancy traffic with link errors, BC0, resync and link reset, 9,302 output slots with 0 mismatches, then `STATUS` and all 30 counters read over I2C and checked by the model | `make gate-top` |
+| Reset from X in Icarus | passed on the release netlist: from X through the shortest reset (two high samples), `m_valid`, `i2c_sda_oe` and `m_data` known and zero from the first cycle of reset, no acknowledge before the lock, lock at the first strobe, ID, REVISION, CTRL and `STATUS` (0x05, locked and fill done) read over I2C, all 30 counters read back zero, 9,629 `m_valid` pulses checked after the lock; 137,114 cycles in 41 minutes on a loaded machine | `make gate-reset` |
 
 
 ## Known issues
