@@ -146,8 +146,8 @@ before the reset changes, as the known issues say.
 | Every control flop flipped once | no corrupted word | 5,107 flips over every scanned control flop (8 bits of each bank register), 0 corrupted words, exact upset counts per group; the sweep of every bank bit gave 104,971 flips over 136,375 crossings with 0 corrupted words on the RTL before the reset changes and was not rerun | `make run-top_upset_flops`, `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | on the RTL before the last change of aa_out, met before placement: worst setup slack +287.2 ps, TNS 0, no failing endpoint, after gain-based buffering (160,732 buffers) with no wire load; hold +71.9 ps with an ideal clock; with the reset trees buffered as well, reset paths +720.1 ps setup and +227.7 ps hold, no net over a slew, capacitance or fanout limit; the timing step on the release RTL was stopped in its first buffering pass to free memory for the layouts | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits held in 103,665 flops, the phase, lock and late-slot copies included; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | 3 of 11 units pass (aa_cal at a reduced size, aa_exp and aa_out whole); the others were not laid out or did not finish (see Layout) | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | passed on the netlist before the last change of aa_out, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | missed: 2 of 11 units pass on the release tree (aa_ctl and aa_out, whole), aa_cal and aa_exp passed in an earlier run on the same RTL, and seven did not finish (see Layout) | `make pnr`, `make pnr-report` |
+| Gate-level test | the netlist passes one top-level test | passed on the release netlist, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-top` |
 | Reset from X | control outputs and state known after reset | passed on the release netlist, with aa_ctl, aa_out and the reset synchronizers as gates and the other units as RTL (see Gate-level checks) | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass (engines, depths and times in the verification plan) | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 812 of 812 lines and 314 of 314 branches (100%), every cover point hit at least ten times, the thinnest `cov_tb_upset_on_write` (10), over 58 tests: the 43 top-level tests of the CI run and all 15 unit benches of the release tree, the three layout-size benches included (811 of 811 lines in the CI run itself) | `make coverage` |
@@ -180,30 +180,64 @@ ASAP7, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`. It runs as many
 units at once as the free memory (8 GB each) and the cores (2 each) allow, and
 `PNR_UNIT` picks one. A unit of at most 40,000 cells in `make synth` is laid out
 whole. A larger one is laid out at a reduced size given only as defines of the
-shared header or of the unit's own source (`AA_SEED_BCAST` in aa_seed, the
-`AA_WTS_` defines in the header of aa_wts), so every stage keeps its logic.
-The SDC gives every kind of net
-between units one latest and one earliest arrival time with its reason. The
-receiving unit takes it as its input delay and the driving unit must meet it,
-so the two sides of a boundary always add up to one cycle. No false path or
-multicycle exception is used. `make pnr-report` prints the table from the
-flow's reports and fails a unit on a missing report or corner, an unparsed
-line, an unrouted net, a router DRC violation, or a negative setup or hold
-slack at either corner.
+shared header or of the unit's own source (`AA_SEED_BCAST` in aa_seed,
+`AA_FEAT_CLUSTERS` and `AA_FEAT_KEPT` in aa_feat, the `AA_WTS_` defines in the
+header of aa_wts), so every stage keeps its logic. The SDC gives every kind of
+net between units one latest and one earliest arrival time with its reason.
+The receiving unit takes it as its input delay and the driving unit must meet
+it, so the two sides of a boundary always add up to one cycle. The earliest
+arrivals are counted from the clock at a register of the unit, so that the
+clock tree's insertion delay does not turn them into hold violations at every
+input. No false path or multicycle exception is used. `make pnr-report` prints
+the table from the flow's reports and fails a unit on a missing report or
+corner, a stale or unnumbered result, an unparsed line, an unrouted net, a
+router DRC violation, or a negative setup or hold slack at either corner.
 
-| Unit | Full cells | Size used | Laid-out cells | Area (um2) | Util. | WC setup (ps) | WC TNS | BC hold (ps) | WC hold (ps) | Unrouted | DRC | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| aa_rx | 25,418 | whole | not run | | | | | | | | | queued, not reached |
-| aa_cal | 61,599 | 16 cells, 4 links | 21,950 | 2,485 | 43% | +132.0 | 0.0 | +23.1 | +36.2 | 0 | 0 | pass |
-| aa_seed | 62,792 | 24 cells, 2 per broadcast beat (25,588 cells) | not run | | | | | | | | | not run, see known issues |
-| aa_clus | 71,636 | 8 cells, 2 links (17,066 cells) | not run | | | | | | | | | queued, not reached |
-| aa_feat | 130,996 | 24 cells, 1 cluster slot, features 0 and 6 (35,086 cells) | not run | | | | | | | | | not laid out yet |
-| aa_l1 | 182,952 | 4 neurons (24,461 cells) | not run | | | | | | | | | queued, not reached |
-| aa_l23 | 136,205 | 2 layer-two neurons, head of 2 inputs (23,935 cells) | not run | | | | | | | | | queued, not reached |
-| aa_exp | 13,972 | whole | 15,590 | 2,097 | 42% | +138.3 | 0.0 | +26.3 | +46.8 | 0 | 0 | pass |
-| aa_wts | 1,393,534 | one word per section, two layer-one weights, one neighbor row of 48 bits (34,157 cells) | not run | | | | | | | | | not laid out yet, see known issues |
-| aa_out | 6,396 | whole | 6,199 | 876 | 44% | +103.5 | 0.0 | +16.9 | +14.2 | 0 | 0 | pass, on the RTL before the port gating in reset |
-| aa_ctl | 33,364 | whole | not finished | | | | | | | | | stopped in detailed routing, on the RTL before the reset changes |
+The table below is the output of `make pnr-report` after the `make pnr` runs
+of the release tree (RTL column: the commit each run started from).
+
+| Unit    | Size used | Cells  | Area (um2) | Util. | WC setup (ps) | WC TNS (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | Unrouted | DRC | RTL     | Result |
+| ------- | --------- | ------ | ---------- | ----- | ------------- | ----------- | ------------- | ------------ | ------------ | -------- | --- | ------- | ------ |
+| aa_rx   | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_cal  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | -       | FAIL   |
+| aa_seed | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | 1c8bd10 | FAIL   |
+| aa_clus | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_feat | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_l1   | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_l23  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_exp  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | -       | FAIL   |
+| aa_wts  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
+| aa_out  | whole     | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | b6b88fe | pass   |
+| aa_ctl  | whole     | 32,185 | 3,376      | 40%   | +216.0        | 0.0         | +372.6        | +23.6        | +38.3        | 0        | 0   | 1c8bd10 | pass   |
+
+The units that did not finish stopped at these points. The WC setup slacks
+after clock tree synthesis and global routing come from the flow's reports of
+those steps.
+
+| Unit | Full cells | Size used (flow synthesis cells) | Furthest step | Best figures |
+|---|---|---|---|---|
+| aa_rx | 25,418 | whole (21,590) | detailed routing, stopped twice by the kernel for lack of memory, in its first pass at 60% with 1,721 violations | after clock tree synthesis no setup violation and 230 hold buffers; after global routing WC setup +260.8 ps, TNS 0 |
+| aa_seed | 63,785 | 24 cells, 2 per broadcast beat (25,588) | detailed routing, third pass, still running when the session ended | 508 violations at 50% of the third pass; WC setup +163.0 ps after clock tree synthesis and +120.2 ps after global routing, TNS 0 |
+| aa_feat | 133,380 | 24 cells, 1 cluster slot, features 0 and 6 (35,086) | detailed routing, stopped once by the kernel for lack of memory and started again, first pass still running when the session ended | 612 violations at 30% of the first pass; WC setup +90.7 ps after clock tree synthesis and +66.5 ps after global routing, TNS 0 |
+| aa_wts | 1,393,534 | one word per section, two layer-one weights, one neighbor row of 48 bits (34,157) | detailed routing, stopped by the kernel for lack of memory after its first pass | 3,938 violations after the first pass; WC setup +27.0 ps after clock tree synthesis and +15.9 ps after global routing, TNS 0 |
+| aa_clus | 69,447 | 8 cells, 2 links (17,066) | global routing, stopped by hand | WC setup +307.5 ps after clock tree synthesis, no hold violation |
+| aa_l1 | 182,952 | 4 neurons (24,461) | global routing, stopped by hand | WC setup +0.07 ps after clock tree synthesis, TNS 0, no hold violation |
+| aa_l23 | 136,205 | 2 layer-two neurons, head of 2 inputs (23,935) | global routing, stopped by hand | WC setup -2.1 ps after clock tree synthesis, TNS -3.9 ps, no hold violation |
+| aa_cal | 61,599 | 16 cells, 4 links (21,950) | not run on the release tree | passed in an earlier run on the same RTL with the SDC before the earliest-arrival change: WC setup +132.0 ps, BC setup +282.8 ps, BC hold +23.1 ps, WC hold +36.2 ps, no unrouted net, no DRC |
+| aa_exp | 13,972 | whole (15,590) | not run on the release tree | passed in the same earlier run: WC setup +138.3 ps, BC setup +295.7 ps, BC hold +26.3 ps, WC hold +46.8 ps, no unrouted net, no DRC |
+
+The full cell counts come from `make synth`, and the counts in parentheses
+from the flow's synthesis step at the reduced size. aa_ctl and aa_seed started
+from a commit whose SDC gave `wts_blocked` the 650 ps budget of the other bank
+status outputs, and aa_rx and aa_feat took their steps up to global routing
+from that run and were started again at detailed routing, with the time of
+the SDC set back so that the flow kept those steps. The release SDC gives it 800 ps, because aa_wts
+closes the flag in the cycle of the crossing start that it decodes from the
+voted phase, and that path failed by 73 ps at clock tree synthesis of aa_wts.
+The later input delay only lowers the slack of the paths from that one input
+of aa_ctl, by 150 ps, and the worst setup slack of the whole aa_ctl layout is
+above that at both corners, so the aa_ctl layout meets the release SDC. aa_seed,
+aa_rx and aa_feat have no such port.
 
 aa_feat is reduced by two defines of its own besides the cell count.
 `AA_FEAT_CLUSTERS` is the number of cluster slots that it computes (the others
@@ -214,35 +248,27 @@ projections, weighted sums and ratios that no kept feature reads are not built.
 The layout keeps features 0 and 6 (`AA_FEAT_KEPT=65`, log_e and var_u), so it
 holds the whole reciprocal, the widest ratio multiply (SUU), one log and two
 standardization lanes at full width and depth, and the column projection and
-the SU and SUU weighted sums with all three adder levels in use. Its cell
-count (35,086) comes from the flow's synthesis step alone. The reduced build
-was linted with Verilator `-Wall` and slang under the same defines by hand,
-because `make lint` covers the shipped builds only. At their defaults the
-new parameters give the same cell statistics after `proc; flatten; opt` in
-Yosys as before they were added. The flow's synthesis step of the default
-aa_feat gave 155,134 cells before and 154,783 after, with the same 12,531
-flops and the same submodule counts, so the 351 cells lie in the mapping of
-the unit's own logic. A formal equivalence check of the two was started and
-did not finish, so the default build is shown unchanged by these counts and
-the unit benches only.
-
-Slacks come from `make pnr-report`, and the full cell counts from `make synth`.
-The cell counts in parentheses are those of the flow's synthesis step at the
-reduced size. aa_cal and aa_exp were laid out from the final RTL. The BC setup
-slacks are +282.8 ps (aa_cal), +295.7 ps (aa_exp) and +259.6 ps (aa_out).
+the SU and SUU weighted sums with all three adder levels in use. At their
+defaults the new parameters give the same cell statistics after
+`proc; flatten; opt` in Yosys as before they were added. The flow's synthesis
+step of the default aa_feat gave 155,134 cells before and 154,783 after, with
+the same 12,531 flops and the same submodule counts, so the 351 cells lie in
+the mapping of the unit's own logic. A formal equivalence check of the two was
+started and did not finish, so the default build is shown unchanged by these
+counts and the unit benches only.
 
 
 ### Gate-level checks
 
 Neither simulator here can hold the whole netlist of `make synth`, so both
-checks swap units of the netlist for their RTL with `GATE_RTL`. The reset check
+checks swap units of the netlist for their RTL with `GATE_RTL`. Both checks
 below used the netlist of `make synth` on the release RTL with aa_ctl, aa_out,
 the reset synchronizers and the logic of aa_top as gates (41,207 cells) and the
 other nine units as RTL.
 
 | Check | Result | Make target |
 |---|---|---|
-| `gate_random` against the C model in Verilator | passed on the netlist of the RTL before the last change of aa_out, not yet on the release netlist: 300 crossings of random, shower and full-occupancy traffic with link errors, BC0, resync and link reset, 9,302 output slots with 0 mismatches, then `STATUS` and all 30 counters read over I2C and checked by the model | `make gate-top` |
+| `gate_random` against the C model in Verilator | passed on the release netlist: 300 crossings of random, shower and full-occupancy traffic with link errors, BC0, resync and link reset, then `STATUS` and all 30 counters read over I2C and checked by the model while traffic went on, 8,929 output slots in all with 0 mismatches | `make gate-top` |
 | Reset from X in Icarus | passed on the release netlist: from X through the shortest reset (two high samples), `m_valid`, `i2c_sda_oe` and `m_data` known and zero from the first cycle of reset, no acknowledge before the lock, lock at the first strobe, ID, REVISION, CTRL and `STATUS` (0x05, locked and fill done) read over I2C, all 30 counters read back zero, 9,629 `m_valid` pulses checked after the lock; 137,114 cycles in 41 minutes on a loaded machine | `make gate-reset` |
 
 
@@ -253,16 +279,25 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Layout and gate level
 
-- `make pnr` has not produced the layouts a release needs. aa_out passes
-  whole (6,199 cells, 44% utilization, WC setup +103.5 ps, BC hold +16.9 ps,
-  WC hold +14.2 ps, no unrouted net, no router DRC violation), on the RTL
-  before the reset changes. aa_exp (whole) and aa_cal (16 cells, 4 links) pass
-  on the final RTL. aa_ctl stopped in detailed routing, aa_rx, aa_clus, aa_l1
-  and aa_l23 were queued and not reached, aa_seed, aa_feat and aa_wts were not
-  laid out at their reduced sizes, and aa_out was not laid out again on the
-  final RTL, whose port gating changed it. The runs were slow because the
-  machine was loaded: a 6,000-cell unit took about 70 minutes from start to
-  routed.
+- `make pnr` has not produced the layouts a release needs. Only the units
+  marked pass in the Layout table have a routed, DRC-clean layout with
+  positive slacks at both corners on the release tree. The others stopped at
+  the steps that the second table of Layout gives, with their best figures.
+  The detailed routing of a 25,000 to 35,000-cell unit takes about 7.5 GB on
+  ASAP7, and the routes of aa_rx, aa_wts and aa_feat were stopped by the
+  kernel for lack of memory when four or more layouts ran beside the
+  synthesis and the CI run, past the two at a time that `make pnr` sizes for
+  this machine. aa_l1, aa_l23 and aa_clus were stopped by hand at global
+  routing to free the machine.
+- After clock tree synthesis aa_l23 misses setup at WC by 2.1 ps (TNS
+  -3.9 ps), on the input from aa_l1 into the layer-two input register and on
+  the phase input into the head requantization, and aa_l1 meets it by
+  0.07 ps. Neither was routed, so whether the later repair steps close these
+  paths is not known.
+- aa_cal and aa_exp were not laid out on the release tree. They passed in an
+  earlier run on the same RTL with the SDC before the earliest arrivals were
+  counted from a register of the unit, and the reports of that run were not
+  kept.
 - The reduced aa_wts (34,157 cells in the flow's synthesis step) shrinks only
   the word counts of its sections. Its byte-position and read folds are
   therefore at most one level deep instead of ten (768 layer-one weights), and
@@ -290,6 +325,10 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
   (`AA_FEAT_KEPT=65`, one cluster slot). The layout sizes of aa_cal, aa_l1,
   aa_l23 and aa_wts are not simulated, and `make lint` covers the shipped
   builds only.
+- `tb_seed_reduced` and `tb_clus_reduced` repeat most of `tb_seed` and
+  `tb_clus` (the instance, the padding of the model call and the directed
+  cases) instead of one bench of each unit following the size defines, as
+  `tb_feat` does.
 - The clus bench drives random cell energies after its last crossing but keeps
   that crossing's total, so its `a_balance` check holds on that extra crossing
   only because of the values drawn.
@@ -303,8 +342,10 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
   beats and fit six merge levels (at most 64 cells). Nothing checks this at
   elaboration, and a cell count that is not a multiple of `AA_SEED_BCAST`
   leaves its last cells out of the broadcast without a warning.
-- Unit input hold is met by inserted buffers (648 on aa_out), because every
-  earliest arrival of the SDC is a single clock-to-output of 20 or 40 ps.
+- Every earliest arrival of the SDC is a single clock-to-output of 20 or
+  40 ps after a register clock of the unit, so input hold rests on the clock
+  tree of the receiving unit. aa_rx needed 230 hold buffers at its link inputs
+  after clock tree synthesis, and the other units that reached that step none.
 - `make pnr-report` passes a unit laid out from a tree with local changes
   (a commit ending in `-modified`).
 - The top Makefile includes `syn/*.mk`, which also reads `syn/config.mk`, so
@@ -313,7 +354,7 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - The whole `make synth` netlist was not simulated. From the memory per cell
   measured on unit netlists it needs about 23 GB in Icarus and 60 GB in
   Verilator. Both gate-level checks ran aa_ctl, aa_out, the reset synchronizers
-  and the logic of aa_top as gates (41,474 of 2,120,578 cells) and the other
+  and the logic of aa_top as gates (41,207 of 2,121,499 cells) and the other
   nine units as RTL.
 - The timing step of `make synth` (`make synth-report`) was not rerun on the
   release RTL. Its run was stopped after 20 minutes in the first buffering
