@@ -970,3 +970,73 @@ The default build has every feature. The define ``AA_NO_EXP`` replaces the
 exponential stage by the linear factor given above, and ``AA_NO_SHAPE`` removes
 the moments and ring fractions and drives the six shape features to zero. Both
 keep every port, register, address and the 140-cycle latency.
+
+Layout sizes
+^^^^^^^^^^^^
+
+A unit of more than 40,000 cells is laid out at a reduced size. The size is
+set only through defines, either those of the shared header (cell, link and
+neuron counts) or the unit's own, so every stage keeps its logic and only its
+width or depth shrinks. The layout config ``syn/pnr/config.mk`` holds the
+defines of each reduced unit in its ``PNR_SIZE_`` lines. No reduced size is a
+build of the block.
+
+=======  ====================================================
+Unit     Reduced size
+=======  ====================================================
+aa_cal   16 cells, 4 links
+aa_seed  24 cells, 2 cells per broadcast beat
+aa_clus  8 cells, 2 links
+aa_feat  24 cells, cluster slot 0, features 0 and 6
+aa_l1    4 neurons
+aa_l23   2 layer-two neurons, head of 2 inputs
+aa_wts   one word per section, two layer-one weights, one
+         neighbor row of 48 bits
+=======  ====================================================
+
+The defines of the units themselves are listed below.
+
+======================  ==============================================================
+Define                  Effect
+======================  ==============================================================
+``AA_SEED_BCAST``       cells of aa_seed per broadcast beat
+``AA_FEAT_CLUSTERS``    cluster slots that aa_feat computes. The others are captured
+                        as empty.
+``AA_FEAT_KEPT``        mask of the features that keep their standardization lane,
+                        bit *i* for feature *i*
+``AA_WTS_`` defines     word counts of the sections of aa_wts (``aa_wts_defines.vh``)
+======================  ==============================================================
+
+A feature outside ``AA_FEAT_KEPT`` is zero, and the saturation flag is taken
+from the kept features only. A dropped mean feature also drops its centroid
+from the sideband, and the projections, weighted sums and ratios that no kept
+feature reads are not built. The layout keeps features 0 and 6
+(``AA_FEAT_KEPT=65``, log_e and var_u). It therefore holds the whole
+reciprocal, the widest ratio multiply (SUU), one log and two standardization
+lanes at full width and depth, and the column projection and the SU and SUU
+weighted sums with all three adder levels in use. It leaves out the SUV
+subtraction with the diagonal projection and its weighted sum, the ring-sum
+fetch of the ring fractions, the seed coordinate table, the count capture and
+the whole v side. Its column adder trees (5 of 8 slots at 24 cells) are three
+levels deep but not full.
+
+The other reduced units keep depths that follow their reduced sizes:
+
+* aa_seed ORs 2 losing compares per cell instead of 4 and merges in five tree
+  levels instead of six,
+* the aa_l23 head sums 2 terms instead of 16,
+* aa_cal and aa_clus sum 2 and 1 group totals instead of 6,
+* aa_wts shrinks only the word counts of its sections, so its byte-position
+  and read folds are at most one level deep instead of ten (768 layer-one
+  weights), and its copy comparison has a widest fan-in of 13 (the read bytes)
+  instead of 79 (a bank of layer-one weights).
+
+aa_seed accepts only sizes that divide the cells evenly into at most 13 beats
+and fit six merge levels (at most 64 cells). Note that nothing checks this at
+elaboration, and a cell count that is not a multiple of ``AA_SEED_BCAST``
+leaves its last cells out of the broadcast without a warning. The ``AA_WTS_``
+defines are meant for a unit layout only. aa_top sizes the section buses from
+the shared defines, so a top-level build with them set would connect ports of
+different widths. An ``AA_FEAT_KEPT`` mask that keeps none of features 4 to 8
+(for example 1) leaves the cell energies of the moments unread, and Verilator
+``-Wall`` then warns on them.

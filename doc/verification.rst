@@ -127,6 +127,43 @@ makes it take every Nth flip starting at K. ``+edge_check`` compares
 ``m_valid`` and ``m_data`` with the model 2 ps before every clock edge, which
 ``top_glitch_valid`` and ``top_glitch_valid_upset`` do by default.
 
+Continuous integration
+^^^^^^^^^^^^^^^^^^^^^^
+
+``.ci/run`` checks the tools, installs ccache and NumPy if they are missing,
+calls ``make ci`` and prints the wall time and the CPU time (user plus system
+of every child) at the end. ``make ci`` runs the tests with ``COVERAGE=1``
+beside lint, elab, formal and the mutant table, and judges the coverage data
+as soon as the tests end.
+
+Every step is sized from the number of cores and held to about 2 GB of free
+memory per core. The free memory is read once, at the start.
+
+===================  ===========================================
+Step                 Share
+===================  ===========================================
+top-level build      one compile job per core
+tests                one test per core
+unit bench build     two compile jobs, one below four cores
+mutant runs          half as many as cores
+proofs               a quarter as many as cores
+===================  ===========================================
+
+The unit benches fill the cores while the top-level bench builds. They run at
+nice 5 so that they do not slow that build down, and the checks run at
+nice -5. Every top-level test starts as soon as the top-level build ends,
+ahead of any unit bench still queued, and none starts when that build fails.
+The unit benches, the mutant baselines and the mutant rows compile through one
+ccache in ``build/ccache``, which starts empty in every run, so a mutant copy
+recompiles only the files that its fault changes (see Mutant testing,
+Running).
+
+Each test writes its log to ``build/logs/``. A test that runs and fails but is
+listed with its reason in ``dv/known_failing.txt`` is reported as a known
+failure and does not fail the target. Note that the wall-clock limits of the
+proofs (900 s in ``aa_clus.sby``, ``FORMAL_LIMIT`` of 1,200 s) and of the
+mutant runs (900 s, bench build included) count time lost to machine load.
+
 Tests
 -----
 
@@ -366,8 +403,8 @@ For each build it then writes 10,000 clusters of the ``random_s1`` and
 Layout sizes
 ^^^^^^^^^^^^
 
-aa_seed, aa_feat and aa_clus are laid out at a reduced size (see the layout
-section of the README), and their benches also run at that size. Each of these
+aa_seed, aa_feat and aa_clus are laid out at a reduced size (see Aachen-MLP
+interface specification, Layout sizes), and their benches also run at that size. Each of these
 targets reads the unit's ``PNR_SIZE_`` defines from ``syn/pnr/config.mk`` when
 it builds, so the simulated size always follows the layout config. A target
 fails when the config has no such line.
@@ -396,8 +433,8 @@ never be a candidate, a neighbor or part of a footprint, and the model's result
 is that of the reduced grid. For aa_feat the bench expects zero in every
 feature outside ``AA_FEAT_KEPT``, an empty result in every cluster slot past
 ``AA_FEAT_CLUSTERS``, a zero centroid where its mean feature is dropped, and a
-saturation flag from the kept features only, as these defines are described
-in the README.
+saturation flag from the kept features only, as the interface specification
+describes these defines.
 
 All three are in the unit test list, so ``make unit`` and CI run them. The
 times below are the CPU times of ``make run-NAME JOBS=2`` (for example
@@ -1138,3 +1175,228 @@ aa_tmr_copy.v  a copy refreshes from itself instead of its vote            p_rep
 aa_tmr_reg.v   the comparison leaves out copy 2                            p_counted
 aa_tmr_reg.v   the output is copy 0 instead of the vote                    p_vote
 =============  ==========================================================  ===========
+
+Sign-off runs
+-------------
+
+Synthesis, layout and the gate-level checks run outside CI. The figures below
+come from their runs on the release tree, unless a paragraph says otherwise.
+
+Synthesis
+^^^^^^^^^
+
+``make synth`` synthesizes the full-size design for ASAP7 through the OpenROAD
+flow with every unit kept as a module, so nothing is optimized across unit
+boundaries. It reports the cells, flops and area of each unit, counts the
+copies of every protected register (the phase, lock and late-slot copies
+included) and checks that every kept voter stays a cell of its own. Its timing
+step (``make synth-report``) then buffers every net by gain, times the design
+at the slow corner and checks the reset synchronizers. ``make synth-count``
+gives the unit table and the copy count of an existing result without timing.
+The copy count's failure cases were tried on a small design only.
+
+The timing is taken before placement. Wire load is not modelled and the clock
+is ideal, so placement will use part of the slack. Every pin delay is set to
+30 percent of the cycle at the latest and 5 percent at the earliest. The main
+figures are taken with the three reset trees unbuffered and leave the reset
+paths out. The tree drivers are then the three nets over the capacitance limit
+(about 318.8 fF against 184.32 fF), and 1,544 nets are over their slew limit.
+A second pass buffers the reset trees and repairs the design again, after
+which no net is over a limit and the reset paths are timed, among them the
+combinational path that the port gating in reset adds from the reset trees
+through a kept vote to ``m_data``, ``m_valid`` and ``i2c_sda_oe``. Every
+comparison and OR-tree stage resets from tree 0, so tree 0 carries more load
+than trees 1 and 2.
+
+===================================  =====================================================
+Figure (timing step)                 Value
+===================================  =====================================================
+gain-based buffering                 160,732 buffers in 192,126 nets
+reset tree buffering, second pass    27,599 more buffers in 89,522 nets
+tightest stages                      requantization of layer one and layer two (+287 ps
+                                     and +328 ps), whose multiplier select is decoded
+                                     from a phase copy in the same cycle, and the
+                                     standardization multiply of aa_feat (+477 ps)
+===================================  =====================================================
+
+The timing step was not rerun on the release RTL. Its run was stopped after
+20 minutes in the first buffering pass, at 6.3 GB, to free memory for the
+layouts beside it, so the clock figures are those of the RTL before the last
+change of aa_out (the reset gate of ``m_data`` after the data vote and one more
+kept voter). The synthesis step and the copy count were rerun on the release
+RTL. The release figures come from ``make synth-count`` and
+``make synth-report`` on the results of the synthesis step, because that run
+stopped at its copy check on a report-script fault (the liberty decompression
+notes in the cell statistics), which is fixed.
+
+The cells, flops and area of each unit, with its submodules, are given below
+(``make synth``). The sideband delay lines are dissolved into aa_top and count
+in its own row. The paths from the aa_feat sideband into these delay lines,
+and those from the reset vote and the sideband shift decode of aa_top, lie in
+aa_top, which no unit layout holds, so only ``make synth`` times them.
+
+==========================================================  =========  =======  ==========
+Unit                                                        Cells      Flops    Area (um2)
+==========================================================  =========  =======  ==========
+aa_rx                                                       25,418     4,180    3,504.3
+aa_cal                                                      61,599     3,446    7,003.6
+aa_seed                                                     63,785     4,606    7,566.8
+aa_clus                                                     69,447     3,650    8,280.4
+aa_feat                                                     133,380    12,043   16,942.7
+aa_l1                                                       182,952    9,476    22,128.0
+aa_l23                                                      136,205    7,038    16,596.2
+aa_exp                                                      13,972     1,717    1,920.0
+aa_wts                                                      1,393,534  102,094  140,165.9
+aa_out                                                      6,129      889      808.7
+aa_ctl                                                      33,364     2,505    3,412.0
+aa_top itself (sideband delay lines, reset synchronizers)   1,714      392      300.6
+total                                                       2,121,499  152,036  228,629.2
+==========================================================  =========  =======  ==========
+
+Layout
+^^^^^^
+
+``make pnr`` lays out every unit on its own through the stock OpenROAD flow on
+ASAP7, from one config (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraint.sdc``). It runs as many units at once as the free memory
+(8 GB each) and the cores (2 each) allow, and ``PNR_UNIT`` picks one. A unit of
+at most 40,000 cells in ``make synth`` is laid out whole, and a larger one at
+the reduced size of the interface specification (Layout sizes). The detailed
+routing of a 25,000 to 35,000-cell unit takes about 7.5 GB and an hour on two
+cores. Six merge levels of aa_seed need more than 32 cells, and 36 cells with
+3 per beat synthesize to 43,059 cells in the flow's synthesis step, over the
+40,000-cell limit. The stages that the reduced aa_feat leaves out would take
+its layout past 35,000 cells.
+
+The SDC gives every kind of net between units one latest and one earliest
+arrival time, each with its reason. The receiving unit takes it as its input
+delay and the driving unit must meet it, so the two sides of a boundary always
+add up to one cycle. The earliest arrivals are counted from the clock at a
+register of the unit, so that the insertion delay of the clock tree does not
+turn them into hold violations at every input. Each is a single
+clock-to-output of 20 or 40 ps, so input hold rests on the clock tree of the
+receiving unit. The chip pins get a latest arrival of 400 ps at the inputs and
+1,000 ps at the outputs. ``wts_blocked`` gets 800 ps, where the other bank
+status outputs get 650 ps, because aa_wts closes the flag in the cycle of the
+crossing start that it decodes from the voted phase, and that path failed by
+73 ps at clock tree synthesis of aa_wts. No false path or
+multicycle exception is used.
+
+``make pnr-report`` prints one table from the flow's reports and fails a unit
+on a missing report or corner, a stale or unnumbered result, an unparsed line,
+an unrouted net, a router DRC violation, or a negative setup or hold slack at
+either corner. Note that it passes a unit laid out from a tree with local
+changes (a commit ending in ``-modified``).
+
+The layouts of the release tree were started four and more at a time by hand,
+past the two that ``make pnr`` sizes for this machine, beside the synthesis
+and a CI run. The kernel stopped the detailed routing of aa_rx, aa_wts and
+aa_feat for lack of memory, and aa_l1, aa_l23 and aa_clus were stopped by hand
+at global routing to free the machine. The units that did not finish stopped
+at the points below. The WC setup slacks after clock tree synthesis and global
+routing come from the flow's reports of those steps.
+
+=======  ==========  ================================  ===================================  ===================================
+Unit     Full cells  Size used (flow synthesis cells)  Furthest step                        Best figures
+=======  ==========  ================================  ===================================  ===================================
+aa_rx    25,418      whole (21,590)                    detailed routing, stopped twice by   after clock tree synthesis no setup
+                                                       the kernel for lack of memory, in    violation and 230 hold buffers;
+                                                       its first pass at 60% with 1,721     after global routing WC setup
+                                                       violations                           +260.8 ps, TNS 0
+aa_seed  63,785      24 cells, 2 per broadcast beat    detailed routing, third pass, still  508 violations at 50% of the third
+                     (25,588)                          running when the session ended       pass; WC setup +163.0 ps after
+                                                                                            clock tree synthesis and +120.2 ps
+                                                                                            after global routing, TNS 0
+aa_feat  133,380     24 cells, 1 cluster slot,         detailed routing, stopped once by    612 violations at 30% of the first
+                     features 0 and 6 (35,086)         the kernel for lack of memory and    pass; WC setup +90.7 ps after clock
+                                                       started again, first pass still      tree synthesis and +66.5 ps after
+                                                       running when the session ended       global routing, TNS 0
+aa_wts   1,393,534   one word per section, two         detailed routing, stopped by the     3,938 violations after the first
+                     layer-one weights, one neighbor   kernel for lack of memory after its  pass; WC setup +27.0 ps after clock
+                     row of 48 bits (34,157)           first pass                           tree synthesis and +15.9 ps after
+                                                                                            global routing, TNS 0
+aa_clus  69,447      8 cells, 2 links (17,066)         global routing, stopped by hand      WC setup +307.5 ps after clock tree
+                                                                                            synthesis, no hold violation
+aa_l1    182,952     4 neurons (24,461)                global routing, stopped by hand      WC setup +0.07 ps after clock tree
+                                                                                            synthesis, TNS 0, no hold violation
+aa_l23   136,205     2 layer-two neurons, head of 2    global routing, stopped by hand      WC setup -2.1 ps after clock tree
+                     inputs (23,935)                                                        synthesis, TNS -3.9 ps, no hold
+                                                                                            violation
+aa_cal   61,599      16 cells, 4 links (21,950)        not run on the release tree          passed in an earlier run on the
+                                                                                            same RTL with the SDC before the
+                                                                                            earliest-arrival change: WC setup
+                                                                                            +132.0 ps, BC setup +282.8 ps, BC
+                                                                                            hold +23.1 ps, WC hold +36.2 ps, no
+                                                                                            unrouted net, no DRC
+aa_exp   13,972      whole (15,590)                    not run on the release tree          passed in the same earlier run: WC
+                                                                                            setup +138.3 ps, BC setup
+                                                                                            +295.7 ps, BC hold +26.3 ps, WC
+                                                                                            hold +46.8 ps, no unrouted net, no
+                                                                                            DRC
+=======  ==========  ================================  ===================================  ===================================
+
+The full cell counts come from ``make synth``, and the counts in parentheses
+from the flow's synthesis step at the reduced size. The aa_l23 miss at WC is
+on the input from aa_l1 into the layer-two input register and on the phase
+input into the head requantization. Neither aa_l1 nor aa_l23 was routed, so
+whether the later repair steps close these paths is not known. The reports of
+the earlier run of aa_cal and aa_exp were not kept.
+
+aa_ctl and aa_seed started from a commit whose SDC gave ``wts_blocked`` the
+650 ps budget of the other bank status outputs. aa_rx and aa_feat took their
+steps up to global routing from that run and were started again at detailed
+routing, with the time of the SDC set back so that the flow kept those steps.
+The later input delay only lowers the slack of the paths from that one input
+of aa_ctl, by 150 ps, and the worst setup slack of the whole aa_ctl layout is
+above that at both corners, so the aa_ctl layout meets the release SDC.
+aa_seed, aa_rx and aa_feat have no such port.
+
+The reduced-size defines of aa_feat were checked against its default build.
+At their defaults they give the same cell statistics after
+``proc; flatten; opt`` in Yosys as before they were added. The flow's
+synthesis step of the default aa_feat gave 155,134 cells before and 154,783
+after, with the same 12,531 flops and the same submodule counts, so the 351
+cells lie in the mapping of the unit's own logic. A formal equivalence check
+of the two was started and did not finish, so the default build is shown
+unchanged by these counts and the unit benches only.
+
+Gate-level checks
+^^^^^^^^^^^^^^^^^
+
+Neither simulator here can hold the whole netlist of ``make synth``. From the
+memory per cell measured on unit netlists it needs about 23 GB in Icarus and
+60 GB in Verilator. Both checks therefore swap units of the netlist for their
+RTL with ``GATE_RTL``. The release runs kept aa_ctl, aa_out, the reset
+synchronizers and the logic of aa_top as gates (41,207 of 2,121,499 cells)
+and ran the other nine units as RTL.
+
+``make gate-top`` runs ``gate_random`` on that netlist with the ASAP7 cell
+models in Verilator, against the C model. It runs with the reset banks,
+because a netlist has no bank backdoor and loading a bank over I2C takes
+millions of cycles, so every weight and scale is zero. The gate build leaves
+out the upset injector, the bound checkers and the cover, reset and swap
+tests, because they name RTL internals. Verilator starts registers at random
+values, not X, so only ``make gate-reset`` checks reset from X. It starts the
+netlist from X in Icarus, runs it through the shortest reset and checks the
+control outputs and registers. Its expected values (register defaults,
+``STATUS`` after lock and fill, the header of an empty crossing) are typed
+from the interface specification, because Icarus has no DPI to the C model.
+Neither check uses cell timing.
+
+=====================  ===============================================================  ===================
+Check                  Result                                                           Make target
+=====================  ===============================================================  ===================
+``gate_random``        passed on the release netlist: 300 crossings of random, shower   ``make gate-top``
+against the C model    and full-occupancy traffic with link errors, BC0, resync and
+in Verilator           link reset, then ``STATUS`` and all 30 counters read over I2C
+                       and checked by the model while traffic went on, 8,929 output
+                       slots in all with 0 mismatches
+Reset from X in        passed on the release netlist: from X through the shortest       ``make gate-reset``
+Icarus                 reset (two high samples), ``m_valid``, ``i2c_sda_oe`` and
+                       ``m_data`` known and zero from the first cycle of reset, no
+                       acknowledge before the lock, lock at the first strobe, ID,
+                       REVISION, CTRL and ``STATUS`` (0x05, locked and fill done) read
+                       over I2C, all 30 counters read back zero, 9,629 ``m_valid``
+                       pulses checked after the lock; 137,114 cycles in 41 minutes on
+                       a loaded machine
+=====================  ===============================================================  ===================
