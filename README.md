@@ -24,7 +24,8 @@ I2C target, and fast commands arrive with every crossing.
 
 The specification is [doc/interface.rst](doc/interface.rst), with the
 exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
-[doc/verification.rst](doc/verification.rst) and the design review in
+[doc/verification.rst](doc/verification.rst), the mutant table in
+[doc/mutants.rst](doc/mutants.rst) and the design review in
 [doc/design_review.rst](doc/design_review.rst). Software sees the block through
 [sw/aa_mlp_regs.h](sw/aa_mlp_regs.h).
 
@@ -34,7 +35,7 @@ Release 1.0 is not declared. Every feature of the requirements is built, every
 test of `make ci` passes, and no known issue below is a data corruption or a
 hang. Two missed targets stand between the block and the release:
 
-- Layout. Only aa_ctl and aa_out have a routed, DRC-clean layout with positive slacks at both corners from `make pnr` on the release tree, because the other runs ran out of memory, were stopped by hand or were not made on the release tree.
+- Layout. Only aa_ctl and aa_out have a routed, DRC-clean layout with positive slacks at both corners from `make pnr` on the release tree, because the other runs ran out of memory, were stopped by hand or were not made.
 - CI time. The last `.ci/run` took 84 minutes and 224 core-minutes on a machine shared with the layouts, against 30 minutes on 8 cores and 150 core-minutes, and no run on an idle machine was made.
 
 The 200,000-crossing campaign, the sweep of every bank bit and the timing step
@@ -68,8 +69,7 @@ make ci
 ```
 
 `.ci/run` checks the tools, installs ccache and NumPy where they are missing
-and calls it. How each step is sized from the cores is given in the
-verification plan (Aachen-MLP verification, Continuous integration).
+and calls it (Aachen-MLP verification, Continuous integration).
 
 | Target | What it does | In CI |
 |---|---|---|
@@ -148,9 +148,8 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Synthesis, layout and gate level
 
-- Only aa_ctl and aa_out pass layout on the release tree, because the kernel stopped three routes for lack of memory when more layouts ran than `make pnr` sizes for this machine, three more were stopped by hand, and aa_cal and aa_exp were not run again.
+- Only aa_ctl and aa_out pass layout on the release tree, because the kernel stopped three routes for lack of memory when more layouts ran than `make pnr` sizes for this machine, three more were stopped by hand, and aa_cal and aa_exp were not run again (their earlier passes on the same RTL with the older SDC have no kept reports).
 - aa_l23 misses WC setup by 2.1 ps (TNS -3.9 ps) after clock tree synthesis and aa_l1 meets it by 0.07 ps, and neither was routed, so whether the repair steps close these paths is not known.
-- The passes of aa_cal and aa_exp come from an earlier run on the same RTL with the older SDC, whose reports were not kept.
 - The reduced layouts have shallower folds, merges, sums and comparisons than the full units, and aa_feat leaves out the stages that no kept feature reads, because the depths follow the reduced sizes and those stages would take aa_feat past 35,000 cells.
 - The default aa_feat is shown unchanged by its reduced-size defines only through cell counts and the unit benches, because its equivalence check did not finish.
 - The reduced benches call the C model on the crossing padded to 48 cells, so a model fault shared by both sizes is not found, `feat_reduced` runs only the layout mask, the layout sizes of aa_cal, aa_l1, aa_l23 and aa_wts are not simulated, and no layout size is linted, because `make lint` covers the shipped builds only.
@@ -174,12 +173,11 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 ### Upsets and glitches
 
 - `make campaign` and `make upset-sweep` were not rerun on the final RTL, whose comparison stages reset and whose ports are gated in reset. `top_campaign`, `top_campaign_valid`, `top_upset_flops` and the reset tests run on it in CI.
-- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped.
+- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped. The upset scan leaves out 266 cells, all loop variables of clocked `for` loops that synthesis removes.
 - The campaign's traffic has the same timing in every seed, so upsets meet I2C writes only 27 to 37 times per seed within two cycles of a commit, and `top_cover_upset_write` covers that case directly.
 - The aa_ctl checker catches an unrepaired phase copy one cycle late in a cycle that begins a crossing, because it cannot tell it from a new upset there.
 - The campaign's counter bounds allow two events per synchronizer stage upset, because two such upsets in consecutive crossings can set both chains for a cycle.
 - `top_upset_flops` flips 8 random bits of each bank register (about 1,700 of 101,176 bank flops), because flipping every bank bit takes `make upset-sweep` about 15 minutes.
-- The upset scan leaves out 266 cells, all loop variables of clocked `for` loops that synthesis removes, so no hardware flop is left out.
 - A renamed register shows only as a count mismatch or a swap check failure, because the testbench finds the counter groups, the active bank, the swap event and the `CNT_SWAP` copies by hierarchy name.
 - An upset in the first I2C synchronizer stage is outvoted but not counted, because its copies may resolve a pin edge one cycle apart, and one in a link word, a delay line or the data behind counters 16 to 24 counts as a link error or changes one crossing's count, because these flops are data.
 - An upset of one phase, lock or late-slot copy with a glitch on another copy's wire into aa_out defeats the vote, because it is two faults in one triplicated register outside the output path.
@@ -216,7 +214,6 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 - The specification gives no bus-free time between a STOP and the next START, so the testbench leaves SDA high for 48 cycles, which the 32-cycle filter accepts.
 - An asynchronous release of `rst` can leave the reset trees one cycle apart (Aachen-MLP interface specification, Reset), which loses a strobe, counts one correction and can drop a disagreement, and the reset tests drive `rst` synchronously only, because the checkers take the reset from the bench's view and `a_reset_trees` would fire.
-- Registers can be read only after the phase locks, because the I2C target ignores the bus until then, and a START one cycle before the first cycle after reset is taken like one in that cycle.
-- An SDA line held low with SCL high through the end of reset is taken as a START once the phase locks, because the I2C filters restart high.
+- Registers can be read only after the phase locks, because the I2C target ignores the bus until then, a START one cycle before the first cycle after reset is taken like one in that cycle, and an SDA line held low with SCL high through the end of reset is taken as a START once the phase locks, because the filters restart high.
 - The largest internal error of the exponential stage, 2^-16.81 (`make run-exp`), is a little above its budget of about 2^-17 (Exponential stage, Word lengths), although far inside the 2^-14 target.
 - Data-path registers carry no reset (Aachen-MLP interface specification, Reset), so the ReLU and accumulator-bound assertions of aa_l1 and aa_l23 are held off for two crossings after power-up and every phase jump, while the fill counter masks their pipelines.
