@@ -174,7 +174,7 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 - `make campaign` and `make upset-sweep` were not rerun on the final RTL, whose comparison stages reset and whose ports are gated in reset. `top_campaign`, `top_campaign_valid`, `top_upset_flops` and the reset tests run on it in CI.
 - The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped. The upset scan leaves out 266 cells, all loop variables of clocked `for` loops that synthesis removes.
-- The campaign's traffic has the same timing in every seed, so upsets meet I2C writes only 27 to 37 times per seed within two cycles of a commit, and `top_cover_upset_write` covers that case directly.
+- The campaign's traffic has the same timing in every seed, and only the data and the kind of bank burst vary, so upsets meet I2C writes only 27 to 37 times per seed within two cycles of a commit on the slow bus, and `top_cover_upset_write` covers that case directly.
 - The aa_ctl checker catches an unrepaired phase copy one cycle late in a cycle that begins a crossing, because it cannot tell it from a new upset there.
 - The campaign's counter bounds allow two events per synchronizer stage upset, because two such upsets in consecutive crossings can set both chains for a cycle.
 - `top_upset_flops` flips 8 random bits of each bank register (about 1,700 of 101,176 bank flops), because flipping every bank bit takes `make upset-sweep` about 15 minutes.
@@ -206,8 +206,8 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - No assertion checks that the I2C bit counter is at the acknowledge slot on every SCL rise past the data bits, which the plain `else` of the SCL-rise decode assumes since its unreachable arm and that arm's proof were deleted.
 - aa_ctl runs with the real aa_wts only at the top level, because the aa_ctl bench uses a stand-in bank store and checks only the bound where the specification gives one.
 - The aa_wts bench does not check the section buses for crossings started before the last relock, because their outputs are flushed.
-- `top_bank_i2c` loads only parts of each bank over I2C, because a whole bank takes about 18 million cycles, and no top-level test writes the neighbor table, `THR`, `SEED_THR`, `L1R` or `L2R` over I2C in traffic (Design review, case 9).
-- No directed top-level test alternates quality scores and saturating weights crossing by crossing (Design review, case 2) or drives the exponential stage at its clamp edges (Design review, case 3), so only random traffic reaches these cases, and the mac bench checks the flags per cluster.
+- `top_bank_i2c` loads only parts of each bank over I2C, because a whole bank takes about 18 million cycles, and no top-level test writes the neighbor table, `THR`, `SEED_THR`, `L1R` or `L2R` over I2C in traffic (Design review, case 9). Only `GAIN`, `ESHIFT`, `FEAT`, `L1W`, `L2W`, `HW` and `HR` bytes are, and the aa_wts bench checks both neighbor-table section buses.
+- No directed top-level test alternates quality scores and saturating weights crossing by crossing (Design review, case 2) or drives the exponential stage at its clamp edges (Design review, case 3), so only `top_random` mixes the former, the mac bench checks the flags per cluster, and only random traffic with the `random_s1` weights reaches `cov_exp_input_low_edge` and `cov_exp_input_high_edge`.
 - No test reads `CLEAR` after a write or the unused control addresses 0x0080 to 0x00FF, 0x0100 to 0x7FFF (0x4000 is only written) and 0xC000 to 0xFFFE, and read-as-zero is checked only at reset for 0x0000 to 0x007F and at 0x0005 and 0xFFFF in the aa_ctl bench.
 
 ### Specification
