@@ -19,6 +19,7 @@ module aa_ctl_chk (
     input logic [            2:0] i2c_state,
     input logic [            3:0] i2c_bit,
     input logic                   scl_level,
+    input logic                   scl_rise,
     input logic                   i2c_sda_oe,
     input logic                   wts_req,
     input logic                   wts_done,
@@ -30,6 +31,8 @@ module aa_ctl_chk (
   localparam logic [`AA_PHASE_W-1:0] PHASE_LAST = `AA_PHASE_W'(`AA_CYCLES - 1);
   localparam logic [2:0] I2C_STATE_LAST = 3'd6;
   localparam logic [3:0] I2C_BIT_LAST = 4'd9;
+  localparam logic [3:0] I2C_BIT_LAST_DATA = 4'd7;
+  localparam logic [3:0] I2C_BIT_ACK = 4'd8;
   localparam int WTS_REPLY_MAX = 8;
 
   logic in_reset;
@@ -162,6 +165,14 @@ module aa_ctl_chk (
       (i2c_state <= I2C_STATE_LAST) && (i2c_bit <= I2C_BIT_LAST))
   else $error("I2C target in state %0d bit %0d", i2c_state, i2c_bit);
 
+  // The decode takes every SCL rise past the data bits as the acknowledge
+  // slot, so the count must be exactly there. The filter passes rises and falls
+  // strictly in turn, and the fall after the acknowledge clears the count.
+  a_i2c_ack_slot :
+  assert property (@(posedge clk) disable iff (in_reset || !checking)
+      scl_rise && (i2c_bit > I2C_BIT_LAST_DATA) |-> (i2c_bit == I2C_BIT_ACK))
+  else $error("SCL rise with the I2C bit counter at %0d, past the acknowledge slot", i2c_bit);
+
   // SDA changes only while the filtered clock is low
   a_sda_low_clock :
   assert property (@(posedge clk) disable iff (in_reset || !checking || !settled) $changed(
@@ -223,6 +234,7 @@ bind aa_ctl aa_ctl_chk u_ctl_chk (
     .i2c_state        (u_i2c.state_reg),
     .i2c_bit          (u_i2c.bit_reg),
     .scl_level        (u_i2c.scl_level),
+    .scl_rise         (u_i2c.scl_rise),
     .i2c_sda_oe       (i2c_sda_oe),
     .wts_req          (wts_req),
     .wts_done         (wts_done),
