@@ -611,9 +611,17 @@ space) is not acknowledged, and the pointer still increments.
 
 SCL and SDA pass through a two-flop synchronizer and a spike filter that accepts a
 new level once it has been stable for 32 cycles. The target samples SDA and
-drives it only through the filtered levels. The bus controller must therefore
-hold SCL low and high for at least 96 cycles each (about 171 ns) and keep SDA
-stable for at least 48 cycles before and after each SCL edge.
+drives it only through the filtered levels, so the bus controller must make
+each interval below at least as long as given, in cycles of ``clk`` at 560 MHz.
+
+=============================================  ======  ======
+Interval                                       Cycles  Time
+=============================================  ======  ======
+SCL low, and SCL high                          96      171 ns
+SDA stable before and after each SCL edge      48      86 ns
+bus free, SDA high from a STOP to a START      33      59 ns
+=============================================  ======  ======
+
 Written bytes are timed from edge *E*, the first rising edge of ``clk`` at
 which the ``i2c_scl`` pin is sampled high for the byte's eighth data bit. The
 target acts on that rise at edge *E* + 33, through the synchronizer and the
@@ -630,6 +638,32 @@ bit before it (for the first byte of a read, the acknowledge of the device
 address), a few cycles after the target acts on that SCL rise. A register that
 changes while SCL is high there may be read with its old or its new value, and
 a counter that counts there may show any value it passes through.
+
+The bus-free time is set by the filter alone. The target takes a STOP only
+when SDA has been sampled high at 32 consecutive edges, and 33 cycles give a
+controller that is not synchronous to ``clk`` those 32 samples. The target is
+idle from the edge at which it takes the STOP, and it takes a START in any
+state. Every access of a byte ends before its acknowledge slot does, so
+nothing is pending at a STOP and the target needs no further cycles. The
+START is taken 33 edges after its SDA fall is first sampled, like any other
+new level.
+
+If SDA is sampled high at fewer than 32 consecutive edges between a STOP and
+a START, the filter removes that pulse as a spike and the target sees neither
+condition. It continues the transfer before the STOP, in which the SCL pulse
+of the STOP is a data bit of value zero, followed by the bits of the next
+transfer. The outcome depends on how that transfer ended:
+
+* After a read, which the controller ends without acknowledge, or after a
+  transfer to another device, the target ignores the bus, so the next device
+  address is not acknowledged.
+* After a write, the STOP's bit and the first seven bits of the next device
+  address form one data byte (the 7-bit device address with bit 7 clear). It
+  is written at the pointer under the rules of any written byte, its eighth
+  bit being the last address bit. The target gives the acknowledge of that
+  byte during the R/W bit, and the device address is not acknowledged.
+
+In both cases the transfer ends at the next STOP that the target takes.
 
 Register map
 ------------

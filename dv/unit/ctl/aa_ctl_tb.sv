@@ -1193,6 +1193,89 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after SCL disturbances");
   endtask
 
+  // SDA must be sampled high at this many edges between a STOP and a START
+  localparam int BUS_FREE_SAMPLES = 32;
+
+  // End a transfer with a STOP and start the next one after SDA has been
+  // sampled high at the given number of edges
+  task automatic i2c_stop_start(int samples);
+    wait_cycles(HALF / 2);
+    sda_low = 1'b1;
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(HALF);
+    sda_low = 1'b0;
+    wait_cycles(samples);
+    i2c_start();
+  endtask
+
+  task automatic test_bus_free();
+    bit ack;
+    bit level;
+    bit [7:0] value;
+    bit [7:0] expected;
+    bit [7:0] address = {DEVICE, 1'b0};
+    $display("[%0d] test: START after a STOP with SDA high for %0d and %0d samples", cyc,
+             BUS_FREE_SAMPLES, BUS_FREE_SAMPLES - 1);
+
+    // Take both conditions at the shortest bus-free time
+    i2c_address(`AA_ADDR_LINK_DELAY + 6, ack);
+    i2c_byte_out(8'h01, data_pointer, ack);
+    data_pointer = data_pointer + 1;
+    i2c_stop_start(BUS_FREE_SAMPLES);
+    i2c_byte_out(address, -1, ack);
+    if (!ack) fail("device address not acknowledged after the shortest bus-free time");
+    i2c_byte_out(8'h00, -1, ack);
+    i2c_byte_out(8'(`AA_ADDR_LINK_DELAY + 8), -1, ack);
+    data_pointer = `AA_ADDR_LINK_DELAY + 8;
+    i2c_byte_out(8'h03, data_pointer, ack);
+    if (!ack) fail("write after the shortest bus-free time not acknowledged");
+    data_pointer = data_pointer + 1;
+
+    // Hide both conditions after a write with one sample fewer. The STOP's
+    // data bit and seven address bits then form a byte written at the pointer.
+    $display("[%0d] START %0d samples after a STOP that ends a write", cyc, BUS_FREE_SAMPLES - 1);
+    i2c_stop_start(BUS_FREE_SAMPLES - 1);
+    for (int i = 7; i >= 2; i--) i2c_bit_out(address[i]);
+    wait_cycles(HALF / 2);
+    sda_low = !address[1];
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    pending.push_back('{data_pointer, {1'b0, DEVICE}, cyc + COMMIT_CYCLES + 1});
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+
+    // Expect the target to acknowledge that byte in the R/W bit and leave the
+    // device address unanswered
+    wait_cycles(HALF / 2);
+    sda_low = !address[0];
+    if (i2c_sda_oe !== 1'b1) fail("hidden byte not acknowledged in the R/W bit");
+    wait_cycles(HALF / 2);
+    scl_low = 1'b0;
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+    i2c_bit_in(level);
+    if (!level) fail("device address acknowledged after a hidden START");
+    data_pointer = data_pointer + 1;
+    i2c_stop();
+    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+
+    // Hide both conditions after a read, which leaves the target ignoring the bus
+    $display("[%0d] START %0d samples after a STOP that ends a read", cyc, BUS_FREE_SAMPLES - 1);
+    i2c_address(`AA_ADDR_LINK_DELAY + 9, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    if (!ack) fail("read address not acknowledged");
+    expected = expected_read(`AA_ADDR_LINK_DELAY + 9);
+    i2c_byte_in(1'b0, value);
+    if (value !== expected) fail($sformatf("LINK_DELAY9 read %h, expected %h", value, expected));
+    i2c_stop_start(BUS_FREE_SAMPLES - 1);
+    i2c_byte_out(address, -1, ack);
+    if (ack) fail("device address acknowledged after a hidden START that followed a read");
+    i2c_stop();
+    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+  endtask
+
   task automatic test_packing();
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
@@ -1410,6 +1493,7 @@ module aa_ctl_tb;
     test_reset_in_acknowledge();
     test_phase_copy_boundary();
     test_phase_copy_pairs();
+    test_bus_free();
     wait_cycles(200);
     $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
