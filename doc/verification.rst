@@ -34,7 +34,8 @@ strobe control      normal strobes, missing strobes, strobes at another phase,
                     and relocks at another phase with a resync
 I2C controller      bit-level open-drain bus at the shortest timing that the
                     specification allows (SCL low and high for 96 cycles, SDA
-                    changed 48 cycles after each SCL fall), pointer writes,
+                    changed 48 cycles after each SCL fall, the bus free for
+                    33 cycles after each STOP), pointer writes,
                     auto-increment for every run of neighboring registers,
                     and repeated start
 bank loader         weight sets from ``dv/tests/cases`` over I2C, or through
@@ -150,8 +151,9 @@ top_link_delay      delays 0 to 7, showers, BC0 every 25 crossings, faults      
 top_bc0_header      a header bit flipped at BC0 on each link in turn            no misalignment from a bad word
 top_misalign        wrong BC at BC0, recovery by BC0 and by resync              misalignment offset and clearing
 top_mask_tp         masked links with faults, test pattern on four links, the   mask over test pattern, I2C at
-                    I2C bus at random timing, each SCL phase, START hold, SDA   irregular and slower timing
-                    hold and bus-free time drawn up to 160 cycles
+                    I2C bus at random timing, each SCL phase, START hold and    irregular and slower timing
+                    SDA hold drawn up to 160 cycles, the bus-free time from 33
+                    to 160 cycles and exactly 33 with a probability of 1 in 4
 top_bank_i2c        parts of both banks written over I2C and read back, swaps   bank writes and reads over I2C
 top_swaps           unarmed, armed and back-to-back swaps, refused writes,      swap with resync, refused write to
                     swap with a resync at phase 0 and at phase 5                the active bank
@@ -346,9 +348,12 @@ In the aa_ctl bench the bank store is a stand-in that returns the address
 XOR 0x5A and refuses on command. The bench drives the three reset trees from
 ``rst`` directly, so every cycle with ``rst`` high is a cycle of reset, and it
 checks in each of them that ``m_valid`` and ``i2c_sda_oe`` are low and
-``m_data`` is zero. It ends with a reset of two cycles while the target drives
+``m_data`` is zero. It runs a reset of two cycles while the target drives
 the acknowledge slot, a strobe in the first cycle after it, and reads of the
-three upset counters, which must read zero.
+three upset counters, which must read zero. Its last case sends a START after
+a STOP with SDA sampled high at 32 edges, the shortest that the I2C target
+section allows, and then at 31 edges after a write and after a read, and
+expects the outcome that the section gives for a START that comes too soon.
 
 Two unit tests are not in the table. ``tmr_prop`` drives the protection cell
 (aa_tmr_reg) with its property checker bound and is described under Register
@@ -1034,6 +1039,16 @@ once for each pair and position. With the former rule, which required every
 copy to agree one cycle after any disagreement, the aa_ctl bench passed the six
 pairs at phases 13 and 0 and failed at the first pair inside a crossing
 (copies 0 and 1 at phases 6 and 7).
+
+The aa_ctl checker also asserts that the bit counter of the I2C target is
+exactly at the acknowledge slot at every SCL rise that the filter passes while
+the counter is past the eighth data bit (``a_i2c_ack_slot``). The SCL-rise
+decode takes every such rise as the acknowledge, through a plain ``else``, so
+a counter that reached the slot after it would go unnoticed there. The aa_ctl
+bench (``make run-ctl``) and the top-level tests ``top_bank_i2c``,
+``top_relock_bank``, ``top_counters`` and ``top_mask_tp`` were run with it,
+on the testbench with the bus-free time of the I2C target section, and all
+passed without it firing.
 
 The aa_ctl and aa_out checkers and the control and output cover points take the
 reset from the bench and not from the reset trees, whose synchronizers start at

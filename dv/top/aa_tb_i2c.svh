@@ -5,8 +5,14 @@
 localparam int I2C_HALF = 96;
 localparam int I2C_SETUP = 48;
 
+// Shortest bus-free time between a STOP and the next START
+localparam int I2C_BUS_FREE = 33;
+
 // Longest phase of the irregular timing
 localparam int I2C_SLOWEST = 160;
+
+// Irregular STOPs that keep exactly the shortest bus-free time, one in this many
+localparam int I2C_BUS_FREE_SHORTEST_ONE_IN = 4;
 
 // A data byte written and waiting for its commit
 typedef struct {
@@ -107,6 +113,13 @@ function automatic int i2c_time(int shortest);
   return i2c_irregular ? int'($urandom_range(I2C_SLOWEST, shortest)) : shortest;
 endfunction
 
+// Bus-free time after a STOP, drawn up to I2C_SLOWEST with its shortest value
+// kept in a share of the irregular draws
+function automatic int i2c_bus_free();
+  if (!i2c_irregular || $urandom_range(I2C_BUS_FREE_SHORTEST_ONE_IN - 1, 0) == 0) return I2C_BUS_FREE;
+  return int'($urandom_range(I2C_SLOWEST, I2C_BUS_FREE));
+endfunction
+
 // Draw the SCL low phase and the cycle in it at which SDA changes
 function automatic void i2c_low_phase(output int low, output int change);
   low = i2c_time(I2C_HALF);
@@ -131,8 +144,8 @@ task automatic i2c_repeated_start();
   i2c_start();
 endtask
 
-// Release SDA as soon as the hold after the SCL rise allows, and leave the bus
-// free for the same time before the next START
+// Release SDA as soon as the hold after the SCL rise allows, then leave the bus
+// free before the next START
 task automatic i2c_stop();
   int low;
   int change;
@@ -143,7 +156,7 @@ task automatic i2c_stop();
   scl_drive = 1'b1;
   i2c_wait(i2c_time(I2C_SETUP));
   sda_drive = 1'b1;
-  i2c_wait(i2c_time(I2C_SETUP));
+  i2c_wait(i2c_bus_free());
 endtask
 
 // Read the model for the next read byte at the SCL rise of the acknowledge before it
