@@ -3,13 +3,13 @@ Design review
 
 Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
-failed on the architecture as first written. Cases 19 to 48 were found later,
+failed on the architecture as first written. Cases 19 to 49 were found later,
 in the RTL, its checkers and tests, and the upset campaign. A case that failed
 on the RTL names the module, register or signal that it failed on. Cases 37,
 38 and 41 were faults of the campaign and of two checkers, and they name the
 test or checker instead. Case 43 is a behaviour of the reset synchronizers that
-the specification states and the RTL keeps, and case 45 was a gap in the
-specification that needed no RTL change. Cases 15 and 16 also give the reason
+the specification states and the RTL keeps, and cases 45 and 49 were gaps in
+the specification that needed no RTL change. Cases 15 and 16 also give the reason
 why the output path samples the packing logic three times instead of holding
 it, and case 17 the reason why every strobe is examined. The table gives the
 fix that is now in the specification and the test or run that covers it. A
@@ -440,3 +440,14 @@ their make target.
        after the vote by a kept vote of the three copy reset votes, so a glitch
        on one of them is outvoted.
      - top_campaign, top_campaign_valid, top_reset_ports
+   * - 49
+     - A STOP and the next START with SDA sampled high at fewer than 32
+       edges between them: the spike filter of ``aa_ctl_filter`` removes that
+       pulse, so the target sees neither condition and continues the earlier
+       transfer. After a write it writes the next device address at the
+       pointer and does not acknowledge the address. The specification gave
+       no bus-free time.
+     - minor (specification)
+     - The I2C target section gives a bus-free time of 33 cycles and the
+       outcome of a START that comes sooner. The RTL is unchanged.
+     - ctl, top_bank_i2c, top_counters, top_relock_bank
