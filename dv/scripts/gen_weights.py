@@ -263,6 +263,70 @@ def pm127_set():
     return bank
 
 
+def pass_feature(bank, feature, scale):
+    """Feature standardized as its raw value times scale, with no offset or shift."""
+    bank.feat_offset[feature] = 0
+    bank.feat_scale[feature] = scale
+    bank.feat_shift[feature] = 0
+
+
+def unit_requant(neurons):
+    """Bias 0, multiplier 1 and shift 0, so a neuron passes its accumulator on."""
+    table = np.zeros((neurons, 3), dtype=np.int64)
+    table[:, 1] = 1
+    return table
+
+
+def exp_edges_set():
+    bank = Bank()
+
+    # z = -32769 + u + 10922 v from the seed position alone. Row 0 (cells 0 to 3)
+    # gives -32769 (clipped), -32768, -32767 and -32766, and row 6 (cells 37 to 42)
+    # gives 32765, 32766, 32767 and then 32768 to 32770 (clipped). Row 7 always clips.
+    pass_feature(bank, 15, 1)
+    pass_feature(bank, 16, 43)
+    bank.w1[0, 15] = 1
+    bank.w1[1, 16] = 1
+    bank.r1 = unit_requant(L1_N)
+    bank.w2[0, 0] = 1
+    bank.w2[1, 1] = 1
+    bank.w2[2, 1] = 1
+    bank.r2 = unit_requant(L2_N)
+    bank.r2[3, 0] = 258
+    bank.wh[0, 0:4] = (1, 127, 127, -127)
+    bank.rh = unit_requant(HEAD_N)
+    bank.rh[0, 0] = -3
+    bank.qthr = 0
+    bank.eshift = 2
+    return bank
+
+
+def quality_alternate_set():
+    bank = Bank()
+
+    # The seed position decides both cases. Seeds with u >= 4 saturate layer one
+    # (127 u + 4 > 511) and clip z (1000 + 8128 u > 32767), and seeds with v >= 4
+    # have q = 33 + v at or above QTHR = 37.
+    pass_feature(bank, 15, 1)
+    pass_feature(bank, 16, 1)
+    bank.w1[0, 16] = 1
+    bank.w1[1, 15] = 127
+    bank.w1[2, 15] = 64
+    bank.r1 = unit_requant(L1_N)
+    bank.r1[1, 0] = 4
+    bank.w2[0, 0] = 1
+    bank.w2[1, 2] = 1
+    bank.r2 = unit_requant(L2_N)
+    bank.wh[0, 1] = 127
+    bank.wh[1, 0] = 1
+    bank.rh = unit_requant(HEAD_N)
+    bank.rh[0, 0] = 1000
+    bank.rh[1, 0] = 33
+    bank.qthr = 37
+    bank.eshift = 3
+    return bank
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
@@ -275,6 +339,8 @@ def main():
         ("pm127", pm127_set(), "all weights +-127, no seed"),
         ("random_s1", random_set(SEED_RANDOM_S1, 2, 16), f"seed SEED_RANDOM_S1 = {SEED_RANDOM_S1}"),
         ("random_s2", random_set(SEED_RANDOM_S2, 3, 40), f"seed SEED_RANDOM_S2 = {SEED_RANDOM_S2}"),
+        ("exp_edges", exp_edges_set(), "log correction at and beyond both clamp edges"),
+        ("quality_alternate", quality_alternate_set(), "quality cut and saturation from the seed position"),
     ]
     for name, bank, note in sets:
         path = os.path.join(args.out, f"{name}.bank")
