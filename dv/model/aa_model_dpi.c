@@ -92,6 +92,17 @@ void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_e
   *word_index = s->word_index;
 }
 
+int aa_model_slot_flags(void *model, int slot) {
+  if (slot < 0 || slot >= AA_NUM_CLUS) return 0;
+  return ((aa_ref *)model)->last.slot[slot].flags;
+}
+
+void *aa_model_clone(void *model) {
+  aa_ref *copy = aa_ref_new();
+  if (copy) *copy = *(const aa_ref *)model;
+  return copy;
+}
+
 long long aa_model_exp(int z) { return (long long)aa_exp_y(z); }
 
 void aa_model_upset_event(void *model, int group) { aa_ref_upset_event((aa_ref *)model, group); }

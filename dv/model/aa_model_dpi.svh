@@ -59,6 +59,12 @@ import "DPI-C" function void aa_model_slot_info(
   output int word_index
 );
 
+// Flags of one slot of the crossing passed last, bit k for AA_FLAG_* bit k
+import "DPI-C" function int aa_model_slot_flags(input chandle model, input int slot);
+
+// A second instance with the whole state of this one, banks and crossings in flight included
+import "DPI-C" function chandle aa_model_clone(input chandle model);
+
 // Exponential stage alone: Y for a log correction z, as defined in the
 // exponential stage document
 import "DPI-C" function longint aa_model_exp(input int z);
