@@ -40,14 +40,14 @@ their make target.
      - serious
      - Quality and late flags travel with their cluster through both network
        units and the exponential stage.
-     - top_random, mac
+     - top_random, top_quality_alternate, mac
    * - 3
      - An exponential input of 2.0 was clamped at the hyperbolic convergence
        limit, so most of the 16-bit input range failed by construction.
      - serious
      - The log correction is signed Q15 (-1 to 1), wholly inside convergence.
        The head's saturation is the exp clamp.
-     - exp, top_random
+     - exp, top_exp_clamp, top_random
    * - 4
      - A 2^-14 exponential error moves a corrected energy of 48,000 by 3.8 LSB,
        and merging four full-width iterations needs about 3.8 ns.
@@ -89,8 +89,8 @@ their make target.
      - serious
      - Every constant read after the receiver is banked and changes only by
        swap. Registers read by the receiver apply from the next crossing.
-     - wts (both neighbor-table readers), top_bank_i2c, top_swaps. No
-       top-level test writes the neighbor table over I2C.
+     - wts (both neighbor-table readers), top_bank_i2c, top_swaps,
+       top_bank_map_i2c (a neighbor-table row written over I2C in traffic)
    * - 10
      - A two-byte bias written to the inactive bank was split by a swap between
        its bytes.

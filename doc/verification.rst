@@ -45,6 +45,9 @@ swap check          every armed swap of the model against the design's active
                     bank, swap event, ``CNT_SWAP`` and header bank bit
 injectors           register-copy upsets, reset synchronizer upsets and
                     output-path glitches, all by hierarchical force
+probe models        copies of the model taken in mid-run, each with one bank
+                    constant set back through the backdoor, counting the
+                    crossings whose words differ from the model's
 ==================  ===========================================================
 
 The I2C controller tells the model of each written byte at its commit cycle,
@@ -197,6 +200,24 @@ top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          
                     in all at phase 13, ten bank writes refused because the     after a relock at phase 13
                     bank is active and ten because a swap is armed, ten
                     armed swaps with a resync at phase 0 or at another phase
+top_exp_clamp       the ``exp_edges`` set, whose log correction follows the     both clamp edges, and -32768,
+                    seed position, with up to three seeds per crossing on the   -32767, 32766 and 32767 each
+                    cells that give -32769 to -32766 and 32765 to 32770, six    reached exactly, at least ten times
+                    templates of three seeds in three consecutive crossings     each, in shared and consecutive
+                    each and 150 random crossings, then ``CNT_EXP_CLAMP`` read  crossings, clamp flags on the port
+                                                                                and the counter equal to the model
+top_quality\_       the ``quality_alternate`` set and 200 crossings of three    quality and flags that stay with
+alternate           seeds, in which every slot flips between kept and cut and   their crossing, quality at
+                    between saturated and clean from one crossing to the        ``QTHR`` and one below, every kind
+                    next, then 100 crossings of three kept saturated clusters   of crossing counted
+                    and of three cut clean ones in turn, which also flip the
+                    header flags, then the saturation and cut counters read
+top_bank_map_i2c    one constant of every bank section (gain, threshold,        every section of the bank map over
+                    ``SEED_THR``, a neighbor row, FEAT, L1W, L1R, L2W, L2R,     I2C, each write seen in the output
+                    HW, HR, ``QTHR`` and ``ESHIFT``) written to bank B at       after the swap
+                    drawn I2C timing in shower traffic and read back, then an
+                    armed swap and 40 crossings, with one probe model per
+                    write that lacks it
 top_glitch_pack     three showers per crossing, then in four rounds one random  a packing glitch at every staging
                     bit of the packing logic and then one of the packed words   and output load edge
                     held wrong across the edge that ends each cycle from 132

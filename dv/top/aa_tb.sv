@@ -94,6 +94,7 @@ module aa_tb;
   `include "aa_tb_i2c.svh"
   `include "aa_tb_score.svh"
   `include "aa_tb_banks.svh"
+  `include "aa_tb_probe.svh"
   `include "aa_tb_inject.svh"
   `include "aa_tb_tests.svh"
 `ifdef AA_TB_GATE
@@ -105,6 +106,7 @@ module aa_tb;
   `include "aa_tb_glitch.svh"
 `ifndef AA_TB_GATE
   `include "aa_tb_tests_swap.svh"
+  `include "aa_tb_tests_corner.svh"
 `endif
 
   // Report an error, printing the first few in full
@@ -139,7 +141,7 @@ module aa_tb;
 `ifdef AA_TB_GATE
     if (!known_gate_test(test_name)) begin
 `else
-    if (!known_test(test_name) && !known_reset_test(test_name)) begin
+    if (!known_test(test_name) && !known_reset_test(test_name) && !known_corner_test(test_name)) begin
 `endif
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");

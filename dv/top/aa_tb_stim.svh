@@ -291,6 +291,7 @@ function automatic void model_crossing(bit offphase, int phase, bit has_strobe,
   taken = 1;
   if (offphase) taken = aa_model_strobe_at_phase(model, links, fcmd, phase, words);
   else aa_model_crossing(model, links, fcmd, has_strobe, words);
+  probe_crossing(offphase, phase, has_strobe, links, fcmd, taken, words);
   if (taken) begin
     expect_crossing(cyc + LATENCY, crossing_index, words);
     reader_crossing(cyc, crossing_index, words[`AA_HDR_BANK]);
