@@ -76,7 +76,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Self-checking unit and top-level tests
 # The top-level build and the unit benches first, then the top-level runs, the longest
 # ones first so that none of them starts last
-TOP_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_relock_bank top_cover_control \
+TOP_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_bank_map_i2c top_relock_bank top_cover_control \
             top_random top_upset_flops top_campaign
 TOP_ORDER = $(foreach test,$(TOP_FIRST),$(filter $(test),$(TOP_TESTS))) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 

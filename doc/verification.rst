@@ -270,6 +270,47 @@ pairs               one cycle later, for every ordered pair of copies, first    
                     position, with no glitch
 ==================  ==========================================================  ====================================
 
+Corner tests of the data path and the bank map
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_exp_clamp`` and ``top_quality_alternate`` take their log correction,
+quality and saturation from the seed position alone, through the weight sets
+``exp_edges`` and ``quality_alternate`` of ``dv/scripts/gen_weights.py``, so
+that placing the seeds chooses the head output of every slot. Each test reads
+the model's log correction, quality and flags of every slot and fails when a
+case it needs was not reached. ``top_bank_map_i2c`` runs one copy of the model
+per written constant, taken after the arm write, with that constant set back
+to its old value. A write whose copy sends the same words as the model in
+every crossing after the swap fails the test, because the output could then
+not show a lost write.
+
+The figures below come from one run of each make target on the default seed.
+
+====================================  =====  ==========================================================
+Target                                Run    Result
+====================================  =====  ==========================================================
+``make run-top_exp_clamp``            9 s    pass, -32768 reached exactly 30 times and clipped 35
+                                             times, -32767 34 times, 32766 31 times, 32767 exactly 35
+                                             times and clipped 139 times, 102 crossings with two or
+                                             more edge clusters, 174 clamped clusters and
+                                             ``CNT_EXP_CLAMP`` 174
+``make run-top_quality_alternate``    15 s   pass, plans 0 to 3 in 100, 100, 50 and 50 crossings, 298
+                                             crossings with every slot flipped from the one before,
+                                             ``CNT_L1_SAT``, ``CNT_EXP_CLAMP`` and ``CNT_QCUT`` 450
+                                             each
+``make run-top_bank_map_i2c``         148 s  pass, 13 constants written and read back, each write
+                                             changed the words of 8 (``QTHR``) to 31 (FEAT offset) of
+                                             the 41 crossings after the swap, 927 slots sent with
+                                             bank B
+====================================  =====  ==========================================================
+
+``top_bank_map_i2c`` runs well over a minute because its 13 writes and 13
+reads at drawn bus timing (28 data bytes each way) take about 355,000
+cycles. In ``top_exp_clamp`` the head requantization
+has a shift of 0, so no rounding tie lands on a clamp edge (an accumulator
+of 65,535 at a shift of 1 must round to 32,768 and then clip). That case is not
+covered by a top-level test.
+
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^
 
