@@ -46,6 +46,9 @@ swap check          every armed swap of the model against the design's active
                     bank, swap event, ``CNT_SWAP`` and header bank bit
 injectors           register-copy upsets, reset synchronizer upsets and
                     output-path glitches, all by hierarchical force
+probe models        copies of the model taken in mid-run, each with one bank
+                    constant set back through the backdoor, counting the
+                    crossings whose words differ from the model's
 ==================  ===========================================================
 
 The I2C controller tells the model of each written byte at its commit cycle,
@@ -236,6 +239,24 @@ top_cover_control   ten unarmed swaps, ten bad fast-command words, ten          
                     in all at phase 13, ten bank writes refused because the     after a relock at phase 13
                     bank is active and ten because a swap is armed, ten
                     armed swaps with a resync at phase 0 or at another phase
+top_exp_clamp       the ``exp_edges`` set, whose log correction follows the     both clamp edges, and -32768,
+                    seed position, with up to three seeds per crossing on the   -32767, 32766 and 32767 each
+                    cells that give -32769 to -32766 and 32765 to 32770, six    reached exactly, at least ten times
+                    templates of three seeds in three consecutive crossings     each, in shared and consecutive
+                    each and 150 random crossings, then ``CNT_EXP_CLAMP`` read  crossings, clamp flags on the port
+                                                                                and the counter equal to the model
+top_quality\_       the ``quality_alternate`` set and 200 crossings of three    quality and flags that stay with
+alternate           seeds, in which every slot flips between kept and cut and   their crossing, quality at
+                    between saturated and clean from one crossing to the        ``QTHR`` and one below, every kind
+                    next, then 100 crossings of three kept saturated clusters   of crossing counted
+                    and of three cut clean ones in turn, which also flip the
+                    header flags, then the saturation and cut counters read
+top_bank_map_i2c    one constant of every bank section (gain, threshold,        every section of the bank map over
+                    ``SEED_THR``, a neighbor row, FEAT, L1W, L1R, L2W, L2R,     I2C, each write seen in the output
+                    HW, HR, ``QTHR`` and ``ESHIFT``) written to bank B at       after the swap
+                    drawn I2C timing in shower traffic and read back, then an
+                    armed swap and 40 crossings, with one probe model per
+                    write that lacks it
 top_glitch_pack     three showers per crossing, then in four rounds one random  a packing glitch at every staging
                     bit of the packing logic and then one of the packed words   and output load edge
                     held wrong across the edge that ends each cycle from 132
@@ -287,6 +308,47 @@ pairs               one cycle later, for every ordered pair of copies, first    
                     every crossing of a 40-crossing campaign run per pair and
                     position, with no glitch
 ==================  ==========================================================  ====================================
+
+Corner tests of the data path and the bank map
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_exp_clamp`` and ``top_quality_alternate`` take their log correction,
+quality and saturation from the seed position alone, through the weight sets
+``exp_edges`` and ``quality_alternate`` of ``dv/scripts/gen_weights.py``, so
+that placing the seeds chooses the head output of every slot. Each test reads
+the model's log correction, quality and flags of every slot and fails when a
+case it needs was not reached. ``top_bank_map_i2c`` runs one copy of the model
+per written constant, taken after the arm write, with that constant set back
+to its old value. A write whose copy sends the same words as the model in
+every crossing after the swap fails the test, because the output could then
+not show a lost write.
+
+The figures below come from one run of each make target on the default seed.
+
+====================================  =====  ==========================================================
+Target                                Run    Result
+====================================  =====  ==========================================================
+``make run-top_exp_clamp``            9 s    pass, -32768 reached exactly 30 times and clipped 35
+                                             times, -32767 34 times, 32766 31 times, 32767 exactly 35
+                                             times and clipped 139 times, 102 crossings with two or
+                                             more edge clusters, 174 clamped clusters and
+                                             ``CNT_EXP_CLAMP`` 174
+``make run-top_quality_alternate``    15 s   pass, plans 0 to 3 in 100, 100, 50 and 50 crossings, 298
+                                             crossings with every slot flipped from the one before,
+                                             ``CNT_L1_SAT``, ``CNT_EXP_CLAMP`` and ``CNT_QCUT`` 450
+                                             each
+``make run-top_bank_map_i2c``         148 s  pass, 13 constants written and read back, each write
+                                             changed the words of 8 (``QTHR``) to 31 (FEAT offset) of
+                                             the 41 crossings after the swap, 927 slots sent with
+                                             bank B
+====================================  =====  ==========================================================
+
+``top_bank_map_i2c`` runs well over a minute because its 13 writes and 13
+reads at drawn bus timing (28 data bytes each way) take about 355,000
+cycles. In ``top_exp_clamp`` the head requantization
+has a shift of 0, so no rounding tie lands on a clamp edge (an accumulator
+of 65,535 at a shift of 1 must round to 32,768 and then clip). That case is not
+covered by a top-level test.
 
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^
