@@ -221,7 +221,10 @@ is below one output LSB, and the final rounding adds at most half an LSB.
 
 The accuracy target of the stage is a relative error of ``P / (E · 2^45)``
 against exp(*Z* / 2^15) of at most 2^-14 over all 65,536 inputs, for a set of
-raw energies that includes *E* = 1 and *E* = 2^24 - 1.
+raw energies that includes *E* = 1 and *E* = 2^24 - 1. ``make run-exp``
+sweeps every input with *E* = 1, again with *E* = 2^24 - 1 and once more with
+mixed energies, and measures a largest relative error of 7.88e-6 (2^-16.95) at
+*Z* = -27373 for both end energies, with no product above 2^-14.
 
 Pipeline
 --------

@@ -322,10 +322,12 @@ aa_feat   feat,          single cells, power-of-two sums, the whole grid    the 
                          31, garbage in empty slots
 aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
 aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
-aa_exp    exp,           exhaustive sweep of the 16-bit input, rounding     its own C reference and C library
-          exp_no_exp     ties, clips and empty slots, with the 2^-14 bound  exp, ``dv/unit/exp/exp_ref.c``
-                         checked in the default build only, and the
-                         linear factor in the ``AA_NO_EXP`` build
+aa_exp    exp,           exhaustive sweep of the 16-bit input with E = 1,   its own C reference and C library
+          exp_no_exp     with the largest energy and with mixed energies,   exp, ``dv/unit/exp/exp_ref.c``
+                         clips and empty slots, the 2^-14 bound on the
+                         product in the default build only, rounding ties
+                         in the ``AA_NO_EXP`` build and none in the default
+                         build, where the arithmetic rules them out
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
@@ -597,7 +599,9 @@ judged by the script of ``make coverage-report`` over those nine data files
 only, reached 143 of 143 lines and 84 of 84 branches of aa_ctl (19 of 19 lines
 and 42 of 42 branches in ``aa_ctl_i2c.v``) and 89 of 89 lines and 22 of 22
 branches of the common cells, whose comparison stages gained the reset branch.
-aa_top has no procedural code and so no point of its own.
+aa_top has no procedural code and so no point of its own. The aa_exp figures
+were measured before the gain compensation moved into the energy multiply,
+and the changed stage has not been through a coverage run since.
 
 The cover point counts below are older still. They come from the first
 instrumented run of the whole list (``JOBS=2``, ``TEST_PARALLEL=2``), on the

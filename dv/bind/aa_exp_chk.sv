@@ -5,26 +5,26 @@
 module aa_exp_chk (
     input logic                                  clk,
     input logic [               `AA_PHASE_W-1:0] phase,
-    input logic [               `AA_EXP_Y_W-1:0] y,
+    input logic [               `AA_EXP_X_W-1:0] factor,
     input logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0]    exp_energy,
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]    exp_quality,
     input logic [              `AA_NUM_CLUS-1:0] exp_valid,
     input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]    exp_flags,
-    input logic [               `AA_EXP_Y_W-1:0] scale_y,
-    input logic [                 `AA_SUM_W-1:0] scale_energy,
-    input logic [     `AA_SUM_W+`AA_EXP_Y_W-1:0] scale_product
+    input logic [                 `AA_SUM_W-1:0] energy_delayed,
+    input logic [              `AA_EXP_EG_W-1:0] scale_energy,
+    input logic [`AA_EXP_X_W+`AA_EXP_EG_W-1:0]   scale_product
 );
 
   localparam logic [`AA_EOUT_W-1:0] EOUT_MAX = '1;
 
-  // Factor bounds: exp(-1) and exp(1 - 2^-15) at 20 fraction bits, widened by
-  // the 2^-14 accuracy limit. The linear factor of AA_NO_EXP spans 0 to 65535.
+  // Factor bounds: K exp(-1) and K exp(1 - 2^-15) at 24 fraction bits, widened
+  // by the 2^-14 accuracy limit. The linear factor of AA_NO_EXP spans 0 to 65535.
 `ifdef AA_NO_EXP
-  localparam int Y_MIN = 0;
-  localparam int Y_MAX = 65535;
+  localparam int X_MIN = 0;
+  localparam int X_MAX = 65535;
 `else
-  localparam int Y_MIN = 385727;
-  localparam int Y_MAX = 2850412;
+  localparam int X_MIN = 5111081;
+  localparam int X_MAX = 37769527;
 `endif
 
   // Random power-up state leaves the factor pipeline within two crossings
@@ -48,19 +48,38 @@ module aa_exp_chk (
   // Every 16-bit correction is legal, so the factor always lies in range
   a_factor_range :
   assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
-    int'(y) >= Y_MIN && int'(y) <= Y_MAX)
-  else $error("exp factor %0d outside %0d to %0d", y, Y_MIN, Y_MAX);
+    int'(factor) >= X_MIN && int'(factor) <= X_MAX)
+  else $error("exp factor %0d outside %0d to %0d", factor, X_MIN, X_MAX);
+
+  localparam int EG_W = `AA_EXP_EG_W;
+
+`ifndef AA_NO_EXP
+  // The energy carries the reciprocal gain
+  localparam int GAIN_LATENCY = 3;
+  localparam logic [EG_W-1:0] GAIN = EG_W'(`AA_EXP_GAIN);
+
+  a_energy_gain :
+  assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
+    scale_energy == EG_W'($past(energy_delayed, GAIN_LATENCY)) * GAIN)
+  else $error("exp energy times gain %0d differs from %0d x %0d", scale_energy,
+              $past(energy_delayed, GAIN_LATENCY), GAIN);
+`else
+  // The energy enters the multiply without the gain
+  a_energy_plain :
+  assert property (@(posedge clk) scale_energy == EG_W'(energy_delayed))
+  else $error("exp energy %0d differs from %0d", scale_energy, energy_delayed);
+`endif
 
   // The partial products of the energy multiply add up to the full product
-  localparam int PROD_W = `AA_SUM_W + `AA_EXP_Y_W;
-  localparam int PROD_LATENCY = 2;
+  localparam int PROD_W = `AA_EXP_X_W + `AA_EXP_EG_W;
+  localparam int PROD_LATENCY = 3;
 
   a_energy_product :
   assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
     scale_product == PROD_W'($past(scale_energy, PROD_LATENCY)) *
-                     PROD_W'($past(scale_y, PROD_LATENCY)))
+                     PROD_W'($past(factor, PROD_LATENCY)))
   else $error("exp energy product %0d differs from %0d x %0d", scale_product,
-              $past(scale_energy, PROD_LATENCY), $past(scale_y, PROD_LATENCY));
+              $past(scale_energy, PROD_LATENCY), $past(factor, PROD_LATENCY));
 
   for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_clus
     localparam logic [`AA_PHASE_W-1:0] LOAD_PHASE = `AA_PHASE_W'((`AA_T_EXP + c * `AA_CLUS_STRIDE) % `AA_CYCLES);
@@ -103,14 +122,14 @@ module aa_exp_chk (
 endmodule
 
 bind aa_exp aa_exp_chk u_exp_chk (
-    .clk          (clk),
-    .phase        (phase),
-    .y            (y),
-    .exp_energy   (exp_energy),
-    .exp_quality  (exp_quality),
-    .exp_valid    (exp_valid),
-    .exp_flags    (exp_flags),
-    .scale_y      (y),
-    .scale_energy (energy_at_y),
-    .scale_product(u_scale.product_reg)
+    .clk           (clk),
+    .phase         (phase),
+    .factor        (factor),
+    .exp_energy    (exp_energy),
+    .exp_quality   (exp_quality),
+    .exp_valid     (exp_valid),
+    .exp_flags     (exp_flags),
+    .energy_delayed(energy_delayed),
+    .scale_energy  (scale_energy),
+    .scale_product (u_scale.product_reg)
 );

@@ -23,17 +23,18 @@ module aa_exp (
   localparam integer EOUT_W = `AA_EOUT_W;
   localparam integer QUAL_W = `AA_QUAL_W;
   localparam integer FLAG_W = `AA_FLAG_W;
-  localparam integer Y_W = `AA_EXP_Y_W;
+  localparam integer X_W = `AA_EXP_X_W;
+  localparam integer EG_W = `AA_EXP_EG_W;
   localparam integer PHASE_W = `AA_PHASE_W;
 
   // Take cluster c in cycle ENTRY + 4c and register it at the end of EXIT + 4c
   localparam integer ENTRY = `AA_T_L23 + 1;
   localparam integer EXIT = `AA_T_EXP;
   localparam integer STRIDE = `AA_CLUS_STRIDE;
-  // The CORDIC has Y ready 18 cycles after it takes z, the scale path then
-  // needs three more, which together fill the 21 cycles from ENTRY to EXIT.
-  localparam integer CORDIC_LATENCY = 18;
-  localparam integer ENERGY_DELAY = CORDIC_LATENCY;
+  // The CORDIC has x ready 16 cycles after it takes z, and the scale path
+  // needs five more, which together fill the 21 cycles from ENTRY to EXIT.
+  // The energy meets x after its own three-cycle gain multiply.
+  localparam integer CORDIC_LATENCY = 16;
   localparam integer SIDE_DELAY = EXIT - ENTRY;
   localparam integer ENTRY_CYCLE_0 = ENTRY % `AA_CYCLES;
   localparam integer ENTRY_CYCLE_1 = (ENTRY + STRIDE) % `AA_CYCLES;
@@ -43,16 +44,21 @@ module aa_exp (
   localparam [FLAG_W-1:0] OUT_SAT_BIT = {{(FLAG_W - 1) {1'b0}}, 1'b1} << `AA_FLAG_OUT_SAT;
 
 `ifdef AA_NO_EXP
-  localparam integer Y_FRAC = `AA_CORR_FRAC;
+  localparam integer CORR_W = `AA_CORR_W;
+  localparam integer FRAC = `AA_CORR_FRAC;
+  localparam integer ENERGY_DELAY = CORDIC_LATENCY;
 `else
-  localparam integer Y_FRAC = `AA_EXP_Y_FRAC;
+  localparam integer GAIN_LATENCY = 3;
+  localparam integer FRAC = `AA_EXP_P_FRAC;
+  localparam integer ENERGY_DELAY = CORDIC_LATENCY - GAIN_LATENCY;
 `endif
 
   reg  [             SUM_W-1:0] entry_energy;
-  wire [             SUM_W-1:0] energy_at_y;
+  wire [             SUM_W-1:0] energy_delayed;
   wire [ENERGY_DELAY*SUM_W-1:0] unused_energy_taps;
   wire [ SIDE_DELAY*SIDE_W-1:0] unused_side_taps;
-  wire [               Y_W-1:0] y;
+  wire [               X_W-1:0] factor;
+  wire [              EG_W-1:0] scale_energy;
   wire [            SIDE_W-1:0] side_in;
   wire [            SIDE_W-1:0] side_out;
   wire [            QUAL_W-1:0] side_quality;
@@ -70,7 +76,7 @@ module aa_exp (
     endcase
   end
 
-  // Hold the energy until the factor is ready
+  // Hold the energy while the CORDIC runs
   aa_delay #(
       .WIDTH(SUM_W),
       .DEPTH(ENERGY_DELAY)
@@ -79,7 +85,7 @@ module aa_exp (
       .en  (1'b1),
       .d   (entry_energy),
       .taps(unused_energy_taps),
-      .q   (energy_at_y)
+      .q   (energy_delayed)
   );
 
   // Carry quality, valid and flags alongside
@@ -100,39 +106,49 @@ module aa_exp (
 
 `ifdef AA_NO_EXP
   // Form the linear factor 1 + z and match the CORDIC latency
-  wire [`AA_CORR_W-1:0] linear_y;
-  wire [ENERGY_DELAY*`AA_CORR_W-1:0] unused_linear_taps;
+  wire [               CORR_W-1:0] linear_y;
+  wire [               CORR_W-1:0] linear_delayed;
+  wire [CORDIC_LATENCY*CORR_W-1:0] unused_linear_taps;
 
-  assign linear_y = {~l23_corr[`AA_CORR_W-1], l23_corr[`AA_CORR_W-2:0]};
+  assign linear_y = {~l23_corr[CORR_W-1], l23_corr[CORR_W-2:0]};
 
   aa_delay #(
-      .WIDTH(`AA_CORR_W),
-      .DEPTH(ENERGY_DELAY)
+      .WIDTH(CORR_W),
+      .DEPTH(CORDIC_LATENCY)
   ) u_linear_delay (
       .clk (clk),
       .en  (1'b1),
       .d   (linear_y),
       .taps(unused_linear_taps),
-      .q   (y[`AA_CORR_W-1:0])
+      .q   (linear_delayed)
   );
 
-  assign y[Y_W-1:`AA_CORR_W] = {(Y_W - `AA_CORR_W) {1'b0}};
+  // Take the energy without the gain
+  assign factor       = {{(X_W - CORR_W) {1'b0}}, linear_delayed};
+  assign scale_energy = {{(EG_W - SUM_W) {1'b0}}, energy_delayed};
 `else
-  // Compute exp(z) and remove the CORDIC gain
+  // Compute K exp(z)
   aa_exp_cordic u_cordic (
       .clk(clk),
       .s_z(l23_corr),
-      .m_y(y)
+      .m_x(factor)
+  );
+
+  // Multiply the energy by the reciprocal gain while the CORDIC runs
+  aa_exp_energy u_energy (
+      .clk     (clk),
+      .s_energy(energy_delayed),
+      .m_energy(scale_energy)
   );
 `endif
 
   // Multiply, shift by k, round and saturate
   aa_exp_scale #(
-      .Y_FRAC(Y_FRAC)
+      .FRAC(FRAC)
   ) u_scale (
       .clk     (clk),
-      .s_y     (y),
-      .s_energy(energy_at_y),
+      .s_factor(factor),
+      .s_energy(scale_energy),
       .s_shift (out_eshift),
       .m_energy(scaled_energy),
       .m_clip  (scaled_clip)

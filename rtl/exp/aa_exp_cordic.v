@@ -5,7 +5,7 @@
 module aa_exp_cordic (
     input  wire                   clk,
     input  wire [ `AA_CORR_W-1:0] s_z,
-    output wire [`AA_EXP_Y_W-1:0] m_y
+    output wire [`AA_EXP_X_W-1:0] m_x
 );
 
   localparam integer ITERS = `AA_EXP_ITERS;
@@ -132,11 +132,7 @@ module aa_exp_cordic (
     x_last_reg <= x_last_next;
   end
 
-  // Remove the CORDIC gain
-  aa_exp_gain u_gain (
-      .clk(clk),
-      .s_x(x_last_reg),
-      .m_y(m_y)
-  );
+  // Hand x on with the gain still in it
+  assign m_x = x_last_reg;
 
 endmodule

@@ -3,79 +3,109 @@
 `include "aa_exp_tables.vh"
 
 module aa_exp_scale #(
-    parameter integer Y_FRAC = 20
+    parameter integer FRAC = 45
 ) (
     input  wire                    clk,
-    input  wire [ `AA_EXP_Y_W-1:0] s_y,
-    input  wire [   `AA_SUM_W-1:0] s_energy,
+    input  wire [ `AA_EXP_X_W-1:0] s_factor,
+    input  wire [`AA_EXP_EG_W-1:0] s_energy,
     input  wire [`AA_ESHIFT_W-1:0] s_shift,
     output wire [  `AA_EOUT_W-1:0] m_energy,
     output wire                    m_clip
 );
 
-  localparam integer Y_W = `AA_EXP_Y_W;
-  localparam integer E_W = `AA_SUM_W;
+  localparam integer F_W = `AA_EXP_X_W;
+  localparam integer E_W = `AA_EXP_EG_W;
   localparam integer OUT_W = `AA_EOUT_W;
-  localparam integer E_LO_W = E_W / 2;
-  localparam integer E_HI_W = E_W - E_LO_W;
-  localparam integer Y_LO_W = Y_W / 2;
-  localparam integer Y_HI_W = Y_W - Y_LO_W;
-  localparam integer PROD_W = E_W + Y_W;
-  localparam integer QUOT_W = PROD_W - Y_FRAC;
+  localparam integer PART_W = 16;
+  localparam integer F_HI_W = F_W - PART_W;
+  localparam integer E_TOP_W = E_W - 2 * PART_W;
+  localparam integer PROD_W = F_W + E_W;
+  localparam integer ROW_LO_W = PART_W + E_W;
+  localparam integer ROW_HI_W = F_HI_W + E_W;
+  localparam integer HIGH_W = PROD_W - FRAC + 1;
+  localparam integer QUOT_W = HIGH_W - 1;
 
-  wire [       E_LO_W-1:0] energy_lo;
-  wire [       E_HI_W-1:0] energy_hi;
-  wire [       Y_LO_W-1:0] y_lo;
-  wire [       Y_HI_W-1:0] y_hi;
-  reg  [E_LO_W+Y_LO_W-1:0] lo_lo_reg;
-  reg  [E_LO_W+Y_HI_W-1:0] lo_hi_reg;
-  reg  [E_HI_W+Y_LO_W-1:0] hi_lo_reg;
-  reg  [E_HI_W+Y_HI_W-1:0] hi_hi_reg;
-  wire [       PROD_W-1:0] product_next;
-  reg  [       PROD_W-1:0] product_reg;
-  wire [       PROD_W-1:0] shifted;
-  wire [       PROD_W-1:0] shift_mask;
-  wire                     sticky;
-  wire [       QUOT_W-1:0] quotient;
-  wire                     half;
-  wire                     below_half;
-  reg  [        OUT_W-1:0] quotient_reg;
-  reg                      round_up_reg;
-  reg                      over_reg;
-  wire [          OUT_W:0] rounded;
+  wire [        PART_W-1:0] factor_lo;
+  wire [        F_HI_W-1:0] factor_hi;
+  wire [        PART_W-1:0] energy_0;
+  wire [        PART_W-1:0] energy_1;
+  wire [       E_TOP_W-1:0] energy_2;
+  reg  [      2*PART_W-1:0] lo_0_reg;
+  reg  [      2*PART_W-1:0] lo_1_reg;
+  reg  [PART_W+E_TOP_W-1:0] lo_2_reg;
+  reg  [ F_HI_W+PART_W-1:0] hi_0_reg;
+  reg  [ F_HI_W+PART_W-1:0] hi_1_reg;
+  reg  [F_HI_W+E_TOP_W-1:0] hi_2_reg;
+  wire [      ROW_LO_W-1:0] row_lo_next;
+  wire [      ROW_HI_W-1:0] row_hi_next;
+  reg  [      ROW_LO_W-1:0] row_lo_reg;
+  reg  [      ROW_HI_W-1:0] row_hi_reg;
+  wire [        PROD_W-1:0] product_next;
+  reg  [        PROD_W-1:0] product_reg;
+  reg  [        HIGH_W-1:0] high_reg;
+  reg                       low_reg;
+  wire [        HIGH_W-1:0] shifted;
+  wire [        HIGH_W-1:0] shift_mask;
+  wire                      sticky;
+  wire [        QUOT_W-1:0] quotient;
+  wire                      half;
+  wire                      below_half;
+  reg  [         OUT_W-1:0] quotient_reg;
+  reg                       round_up_reg;
+  reg                       over_reg;
+  wire [           OUT_W:0] rounded;
 
-  assign energy_lo = s_energy[E_LO_W-1:0];
-  assign energy_hi = s_energy[E_W-1:E_LO_W];
-  assign y_lo      = s_y[Y_LO_W-1:0];
-  assign y_hi      = s_y[Y_W-1:Y_LO_W];
+  assign factor_lo = s_factor[PART_W-1:0];
+  assign factor_hi = s_factor[F_W-1:PART_W];
+  assign energy_0  = s_energy[PART_W-1:0];
+  assign energy_1  = s_energy[2*PART_W-1:PART_W];
+  assign energy_2  = s_energy[E_W-1:2*PART_W];
 
-  // Form four partial products of about 12 by 11 bits, well inside one cycle
+  // Form six partial products, none wider than 16 by 16
   always @(posedge clk) begin
-    lo_lo_reg <= {{Y_LO_W{1'b0}}, energy_lo} * {{E_LO_W{1'b0}}, y_lo};
-    lo_hi_reg <= {{Y_HI_W{1'b0}}, energy_lo} * {{E_LO_W{1'b0}}, y_hi};
-    hi_lo_reg <= {{Y_LO_W{1'b0}}, energy_hi} * {{E_HI_W{1'b0}}, y_lo};
-    hi_hi_reg <= {{Y_HI_W{1'b0}}, energy_hi} * {{E_HI_W{1'b0}}, y_hi};
+    lo_0_reg <= {{PART_W{1'b0}}, factor_lo} * {{PART_W{1'b0}}, energy_0};
+    lo_1_reg <= {{PART_W{1'b0}}, factor_lo} * {{PART_W{1'b0}}, energy_1};
+    lo_2_reg <= {{E_TOP_W{1'b0}}, factor_lo} * {{PART_W{1'b0}}, energy_2};
+    hi_0_reg <= {{PART_W{1'b0}}, factor_hi} * {{F_HI_W{1'b0}}, energy_0};
+    hi_1_reg <= {{PART_W{1'b0}}, factor_hi} * {{F_HI_W{1'b0}}, energy_1};
+    hi_2_reg <= {{E_TOP_W{1'b0}}, factor_hi} * {{F_HI_W{1'b0}}, energy_2};
   end
 
-  // Sum the partial products
-  assign product_next = {hi_hi_reg, {(E_LO_W + Y_LO_W) {1'b0}}} +
-      {{(PROD_W - E_LO_W - Y_HI_W - Y_LO_W) {1'b0}}, lo_hi_reg, {Y_LO_W{1'b0}}} +
-      {{(PROD_W - E_HI_W - Y_LO_W - E_LO_W) {1'b0}}, hi_lo_reg, {E_LO_W{1'b0}}} +
-      {{(PROD_W - E_LO_W - Y_LO_W) {1'b0}}, lo_lo_reg};
+  // Sum each factor slice's row. Slices 0 and 2 of a row do not overlap, so
+  // they are joined and only slice 1 is added.
+  assign row_lo_next = {lo_2_reg, lo_0_reg} +
+      {{(ROW_LO_W - 3 * PART_W) {1'b0}}, lo_1_reg, {PART_W{1'b0}}};
+  assign row_hi_next = {hi_2_reg, {(2 * PART_W - F_HI_W - PART_W) {1'b0}}, hi_0_reg} +
+      {{(ROW_HI_W - 2 * PART_W - F_HI_W) {1'b0}}, hi_1_reg, {PART_W{1'b0}}};
+
+  always @(posedge clk) begin
+    row_lo_reg <= row_lo_next;
+    row_hi_reg <= row_hi_next;
+  end
+
+  // Add the rows
+  assign product_next = {{(PROD_W - ROW_LO_W) {1'b0}}, row_lo_reg} + {row_hi_reg, {PART_W{1'b0}}};
 
   always @(posedge clk) begin
     product_reg <= product_next;
   end
 
-  // Shift by k, folding the bits shifted out into a sticky bit
-  assign shifted    = product_reg >> s_shift;
-  assign shift_mask = ~({PROD_W{1'b1}} << s_shift);
-  assign sticky     = |(product_reg & shift_mask);
+  // Keep the bits from the half position of k = 0 up, and fold the bits
+  // below it into one
+  always @(posedge clk) begin
+    high_reg <= product_reg[PROD_W-1:FRAC-1];
+    low_reg  <= |product_reg[FRAC-2:0];
+  end
 
-  // Split at the fixed fraction point for half-to-even rounding
-  assign quotient   = shifted[PROD_W-1:Y_FRAC];
-  assign half       = shifted[Y_FRAC-1];
-  assign below_half = (|shifted[Y_FRAC-2:0]) | sticky;
+  // Shift by k, folding the bits shifted out into a sticky bit
+  assign shifted    = high_reg >> s_shift;
+  assign shift_mask = ~({HIGH_W{1'b1}} << s_shift);
+  assign sticky     = |(high_reg & shift_mask);
+
+  // Split at the half bit for half-to-even rounding
+  assign quotient   = shifted[HIGH_W-1:1];
+  assign half       = shifted[0];
+  assign below_half = low_reg | sticky;
 
   always @(posedge clk) begin
     quotient_reg <= quotient[OUT_W-1:0];

@@ -11,8 +11,8 @@
 `define AA_EXP_X_W         26
 `define AA_EXP_GAIN_FRAC   21
 `define AA_EXP_GAIN_W      22
-`define AA_EXP_Y_FRAC      20
-`define AA_EXP_Y_W         22
+`define AA_EXP_EG_W        46
+`define AA_EXP_P_FRAC      45
 `define AA_EXP_ATANH_W     24
 `define AA_EXP_THRESH_W    17
 `define AA_EXP_ZC_W        26

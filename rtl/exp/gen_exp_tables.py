@@ -21,8 +21,10 @@ X_INT = 2
 X_FRAC = 24
 GAIN_FRAC = 21
 GAIN_W = 22
-Y_FRAC = 20
-Y_W = 22
+E_W = 24
+EG_W = 46
+P_FRAC = X_FRAC + GAIN_FRAC
+P_W = 71
 ATANH_W = 24
 THRESH_W = 17
 ZC_W = 26
@@ -113,12 +115,18 @@ def main():
         x_table.append(x)
         z_table.append(offset)
 
+    # Energy times gain and the product with x, both exact
+    e_max = 2**E_W - 1
+    assert e_max * gain < 2**EG_W
+
     # Exhaustive check of the formats
     print("gen_exp_tables: sweeping all 65536 inputs")
     worst = 0.0
     worst_z = 0
     above = 0
-    round_half = 1 << (X_FRAC + GAIN_FRAC - Y_FRAC - 1)
+    x_low = 2 ** (X_INT + X_FRAC)
+    x_high = 0
+    zeros_max = 0
     for z0 in range(-(2 ** (CORR_FRAC)), 2 ** (CORR_FRAC)):
         x, zs, xs = iterate(z0, atanh)
         for z in zs[MERGED - 1 : -1]:
@@ -135,10 +143,13 @@ def main():
         assert merged_z == zs[MERGED - 1], (z0, merged_z, zs[MERGED - 1])
         assert x_table[pattern] == xs[MERGED - 1], (z0, x_table[pattern])
 
-        y = (x * gain + round_half) >> (X_FRAC + GAIN_FRAC - Y_FRAC)
-        assert y < 2**Y_W
+        # Effective factor P / (E * 2^45), the same for every energy
+        assert x * e_max * gain < 2**P_W
+        x_low = min(x_low, x)
+        x_high = max(x_high, x)
+        zeros_max = max(zeros_max, (x & -x).bit_length() - 1)
         ref = math.exp(z0 / 2.0**CORR_FRAC)
-        error = abs(y / 2.0**Y_FRAC - ref) / ref
+        error = abs(x * gain / 2.0**P_FRAC - ref) / ref
         if error > 2.0**-14:
             above += 1
         if error > worst:
@@ -147,6 +158,15 @@ def main():
     print(
         f"gen_exp_tables: K = {gain_k:.12f}, gain = {gain}, "
         f"max relative error 2^{math.log2(worst):.2f} at z = {worst_z}, {above} above 2^-14"
+    )
+
+    # A tie at P_FRAC + k needs P_FRAC - 1 + k trailing zeros in x * E * G. The
+    # gain is odd and E has at most E_W - 1, so x must supply the rest.
+    assert gain % 2 == 1
+    assert zeros_max + E_W - 1 < P_FRAC - 1, zeros_max
+    print(
+        f"gen_exp_tables: x_19 from {x_low} to {x_high}, at most {zeros_max} trailing zeros, "
+        "so no energy gives a tie"
     )
 
     def flat(name, values, width, signed):
@@ -171,8 +191,8 @@ def main():
             ("AA_EXP_X_W", X_INT + X_FRAC),
             ("AA_EXP_GAIN_FRAC", GAIN_FRAC),
             ("AA_EXP_GAIN_W", GAIN_W),
-            ("AA_EXP_Y_FRAC", Y_FRAC),
-            ("AA_EXP_Y_W", Y_W),
+            ("AA_EXP_EG_W", EG_W),
+            ("AA_EXP_P_FRAC", P_FRAC),
             ("AA_EXP_ATANH_W", ATANH_W),
             ("AA_EXP_THRESH_W", THRESH_W),
             ("AA_EXP_ZC_W", ZC_W),

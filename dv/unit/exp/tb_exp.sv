@@ -7,12 +7,11 @@
 module tb_exp;
 
   import "DPI-C" function real exp_libm(input int z);
-  import "DPI-C" function int exp_ref_y(input int z);
+  import "DPI-C" function int exp_ref_x(input int z);
   import "DPI-C" function int exp_ref_linear_y(input int z);
-  import "DPI-C" function int exp_ref_y_frac(input int linear);
-  import "DPI-C" function int exp_ref_eout(input int energy, input int y, input int fy, input int k);
-  import "DPI-C" function int exp_ref_is_tie(input int energy, input int y, input int fy, input int k);
-  import "DPI-C" function int exp_ref_sticky_energy(input int y, input int fy, input int k);
+  import "DPI-C" function int exp_ref_eout(input int energy, input int factor, input int linear, input int k);
+  import "DPI-C" function int exp_ref_is_tie(input int energy, input int factor, input int linear, input int k);
+  import "DPI-C" function int exp_ref_sticky_energy(input int factor, input int linear, input int k);
 
 `ifdef AA_NO_EXP
   localparam bit LINEAR = 1'b1;
@@ -22,18 +21,21 @@ module tb_exp;
   localparam string NAME = "exp";
 `endif
 
-  // Stimulus size
+  // Stimulus size: the sweep runs every input once with E = 1, once with the
+  // largest energy and once with a mix of energies
   localparam int SWEEP = 1 << `AA_CORR_W;
+  localparam int PASSES = 3;
   localparam int DIRECTED_CROSSINGS = 8;
   localparam int DIRECTED = DIRECTED_CROSSINGS * `AA_NUM_CLUS;
-  localparam int CROSSINGS = (DIRECTED + SWEEP + `AA_NUM_CLUS - 1) / `AA_NUM_CLUS;
+  localparam int CROSSINGS = (DIRECTED + PASSES * SWEEP + `AA_NUM_CLUS - 1) / `AA_NUM_CLUS;
   localparam int ENTRIES = CROSSINGS * `AA_NUM_CLUS;
 
   // Schedule, cycles after cycle 0 of crossing 0
   localparam int L23_FIRST = `AA_T_L23 + 1;
   localparam int SB_FIRST = 91;
   localparam int K_FIRST = `AA_WIN_OUT_K;
-  localparam int Y_FIRST = 113;
+  localparam int FACTOR_FIRST = 111;
+  localparam int PRODUCT_FIRST = 114;
   localparam int OUT_FIRST = `AA_T_EXP + 1;
   localparam int STRIDE = `AA_CLUS_STRIDE;
   localparam int CYCLES = `AA_CYCLES;
@@ -43,6 +45,8 @@ module tb_exp;
   localparam int SB_W = `AA_NUM_CLUS * `AA_SUM_W;
   localparam int E_MAX = (1 << `AA_SUM_W) - 1;
   localparam real ERROR_LIMIT = 2.0 ** -14;
+  localparam int P_FRAC = `AA_EXP_P_FRAC;
+  localparam int P_W = `AA_EXP_X_W + `AA_EXP_EG_W;
 
   logic                                    clk;
   logic [                 `AA_PHASE_W-1:0] phase;
@@ -65,7 +69,7 @@ module tb_exp;
   int quality_in[ENTRIES];
   int flags_in[ENTRIES];
   int k_in[CROSSINGS];
-  int y_ref[ENTRIES];
+  int factor_ref[ENTRIES];
   int energy_ref[ENTRIES];
   int flags_ref[ENTRIES];
 
@@ -73,15 +77,20 @@ module tb_exp;
   int edges;
   int seed = 32'h1234_5678;
   int errors = 0;
-  int y_checks = 0;
+  int factor_checks = 0;
+  int product_checks = 0;
   int out_checks = 0;
   int ties = 0;
   int clips = 0;
   int sticky_cases = 0;
   int empties = 0;
   int above_limit = 0;
+  int swept = 0;
   int worst_z = 0;
+  int worst_energy = 0;
   real worst_error = 0.0;
+  real pass_worst[PASSES];
+  int pass_worst_z[PASSES];
 
   initial begin
     clk   = 1'b1;
@@ -159,47 +168,63 @@ module tb_exp;
     set_entry(23, -16384, 99999, 1, 0);
   endtask
 
-  // Sweep every input once, with a mix of energies
+  // Give the sweep pass of an entry, or -1 outside the sweep
+  function automatic int pass_of(int index);
+    if (index < DIRECTED || index >= DIRECTED + PASSES * SWEEP) return -1;
+    return (index - DIRECTED) / SWEEP;
+  endfunction
+
+  // Sweep every input in each pass
   task automatic build_sweep();
     for (int n = DIRECTED_CROSSINGS; n < CROSSINGS; n++) k_in[n] = random_below(16);
     for (int index = DIRECTED; index < ENTRIES; index++) begin
-      int z = index - DIRECTED < SWEEP ? index - DIRECTED - SWEEP / 2 : random_below(SWEEP) - SWEEP / 2;
+      int pass = pass_of(index);
+      int z = pass >= 0 ? (index - DIRECTED) % SWEEP - SWEEP / 2 : random_below(SWEEP) - SWEEP / 2;
       int k = k_in[index/`AA_NUM_CLUS];
       int energy;
       int bits;
-      case (index % 4)
-        0: begin
-          bits   = 1 + random_below(`AA_SUM_W);
-          energy = random_below(1 << bits);
+      case (pass)
+        0: energy = 1;
+        1: energy = E_MAX;
+        default: begin
+          case (index % 4)
+            0: begin
+              bits   = 1 + random_below(`AA_SUM_W);
+              energy = random_below(1 << bits);
+            end
+            1: energy = 1 << (14 + k > 23 ? 23 : 14 + k);
+            2: energy = random_below(E_MAX + 1);
+            default: energy = ((index / 4) % 2) != 0 ? E_MAX : 0;
+          endcase
         end
-        1: energy = 1 << (14 + k > 23 ? 23 : 14 + k);
-        2: energy = random_below(E_MAX + 1);
-        default: energy = ((index / 4) % 2) != 0 ? E_MAX : 0;
       endcase
       set_entry(index, z, energy, random_below(16) != 0, random_below(1 << `AA_FLAG_W));
     end
   endtask
 
-  // Expected results from the C reference. Every 128th entry gets an energy
-  // whose rounding depends on the bits shifted out by k.
+  // Expected results from the C reference. Every 128th entry of the mixed
+  // pass gets an energy that rounds up only through the bits below the fixed
+  // fraction point.
   task automatic build_expected();
-    int fy = exp_ref_y_frac(int'(LINEAR));
+    int linear = int'(LINEAR);
     for (int index = 0; index < ENTRIES; index++) begin
       int k = k_in[index/`AA_NUM_CLUS];
       int result;
-      y_ref[index] = LINEAR ? exp_ref_linear_y(z_in[index]) : exp_ref_y(z_in[index]);
-      if (index >= DIRECTED && index % 128 == 1 && valid_in[index]) begin
-        int energy = exp_ref_sticky_energy(y_ref[index], fy, k);
-        if (energy >= 0) begin
-          energy_in[index] = energy;
-          sticky_cases++;
+      factor_ref[index] = LINEAR ? exp_ref_linear_y(z_in[index]) : exp_ref_x(z_in[index]);
+      if (pass_of(index) < 0 || pass_of(index) == PASSES - 1) begin
+        if (index >= DIRECTED && index % 128 == 1 && valid_in[index]) begin
+          int energy = exp_ref_sticky_energy(factor_ref[index], linear, k);
+          if (energy >= 0) begin
+            energy_in[index] = energy;
+            sticky_cases++;
+          end
         end
       end
-      result = exp_ref_eout(energy_in[index], y_ref[index], fy, k);
+      result = exp_ref_eout(energy_in[index], factor_ref[index], linear, k);
       if (valid_in[index]) begin
         energy_ref[index] = result & 32'hFFFF;
         flags_ref[index]  = (flags_in[index] & ~(1 << `AA_FLAG_OUT_SAT)) | ((result >> 16) << `AA_FLAG_OUT_SAT);
-        ties += exp_ref_is_tie(energy_in[index], y_ref[index], fy, k);
+        ties += exp_ref_is_tie(energy_in[index], factor_ref[index], linear, k);
         clips += result >> 16;
       end else begin
         energy_ref[index] = 0;
@@ -240,27 +265,58 @@ module tb_exp;
     if (u >= 0 && u / CYCLES < CROSSINGS) out_eshift = `AA_ESHIFT_W'(k_in[u/CYCLES]);
   endtask
 
-  // Compare the factor and the outputs visible in this cycle
+  // Give the entry that a per-cluster step holds in cycle t, or -1
+  function automatic int entry_at(int t, int first);
+    int u = t - first;
+    if (u < 0 || u / CYCLES >= CROSSINGS || (u % CYCLES) % STRIDE != 0 || u % CYCLES >= `AA_NUM_CLUS * STRIDE) begin
+      return -1;
+    end
+    return (u / CYCLES) * `AA_NUM_CLUS + (u % CYCLES) / STRIDE;
+  endfunction
+
+  // Measure the relative error of P / (E 2^45) against exp
+  task automatic measure(int index, logic [P_W-1:0] product);
+    int pass = pass_of(index);
+    real exact = exp_libm(z_in[index]);
+    real value = (real'(longint'(product[P_W-1:36])) * 2.0 ** 36 + real'(longint'(product[35:0]))) /
+        (2.0 ** P_FRAC * real'(energy_in[index]));
+    real error = (value - exact) / exact;
+    if (error < 0.0) error = -error;
+    swept++;
+    if (error > ERROR_LIMIT) begin
+      above_limit++;
+      $display("MISS z %0d E %0d: relative error %e above 2^-14", z_in[index], energy_in[index], error);
+    end
+    if (error > pass_worst[pass]) begin
+      pass_worst[pass]   = error;
+      pass_worst_z[pass] = z_in[index];
+    end
+    if (error > worst_error) begin
+      worst_error  = error;
+      worst_z      = z_in[index];
+      worst_energy = energy_in[index];
+    end
+  endtask
+
+  // Compare the factor, the product and the outputs visible in this cycle
   task automatic check(int t);
-    int u = t - Y_FIRST;
-    if (u >= 0 && u / CYCLES < CROSSINGS && u % STRIDE == 0 && u % CYCLES < `AA_NUM_CLUS * STRIDE) begin
-      int index = (u / CYCLES) * `AA_NUM_CLUS + (u % CYCLES) / STRIDE;
-      int y_dut = int'(u_dut.y);
-      y_checks++;
-      if (y_dut != y_ref[index]) begin
+    int u;
+    int index = entry_at(t, FACTOR_FIRST);
+    if (index >= 0) begin
+      int factor_dut = int'(u_dut.factor);
+      factor_checks++;
+      if (factor_dut != factor_ref[index]) begin
         errors++;
-        if (errors <= 10) $display("ERROR entry %0d z %0d: Y %0d, expected %0d", index, z_in[index], y_dut, y_ref[index]);
-      end
-      if (!LINEAR && index >= DIRECTED && index < DIRECTED + SWEEP) begin
-        real exact = exp_libm(z_in[index]);
-        real error = (real'(y_dut) / 2.0 ** 20 - exact) / exact;
-        if (error < 0.0) error = -error;
-        if (error > ERROR_LIMIT) above_limit++;
-        if (error > worst_error) begin
-          worst_error = error;
-          worst_z     = z_in[index];
+        if (errors <= 10) begin
+          $display("ERROR entry %0d z %0d: factor %0d, expected %0d", index, z_in[index], factor_dut, factor_ref[index]);
         end
       end
+    end
+
+    index = entry_at(t, PRODUCT_FIRST);
+    if (index >= 0) begin
+      product_checks++;
+      if (!LINEAR && pass_of(index) >= 0 && energy_in[index] > 0) measure(index, u_dut.u_scale.product_reg);
     end
 
     for (int c = 0; c < `AA_NUM_CLUS; c++) begin
@@ -313,23 +369,33 @@ module tb_exp;
       if (t % (2048 * CYCLES) == 0) $display("%0s: cycle %0d, %0d errors", NAME, t, errors);
     end
 
-    $display("%0s: %0d factor checks, %0d output checks, %0d errors", NAME, y_checks, out_checks, errors);
+    $display("%0s: %0d factor checks, %0d output checks, %0d errors", NAME, factor_checks, out_checks, errors);
     if (!LINEAR) begin
-      $display("%0s: max relative error %e (2^%0.2f) at z = %0d, %0d inputs above 2^-14", NAME, worst_error,
-               $ln(worst_error) / $ln(2.0), worst_z, above_limit);
+      $display("%0s: max relative error of P / (E 2^45) %e (2^%0.2f) at z = %0d, E = %0d, %0d of %0d products above 2^-14",
+               NAME, worst_error, $ln(worst_error) / $ln(2.0), worst_z, worst_energy, above_limit, swept);
+      $display("%0s: E = 1 max %e at z = %0d, E = %0d max %e at z = %0d, mixed energies max %e at z = %0d", NAME,
+               pass_worst[0], pass_worst_z[0], E_MAX, pass_worst[1], pass_worst_z[1], pass_worst[2], pass_worst_z[2]);
     end else begin
       $display("%0s: the exp accuracy sweep does not apply to the linear factor of this build", NAME);
     end
 
-    if (y_checks != ENTRIES) begin
-      $fatal(1, "FAIL %0s: %0d factor checks, expected %0d", NAME, y_checks, ENTRIES);
+    if (factor_checks != ENTRIES || product_checks != ENTRIES) begin
+      $fatal(1, "FAIL %0s: %0d factor and %0d product checks, expected %0d", NAME, factor_checks, product_checks,
+             ENTRIES);
     end
     if (out_checks != ENTRIES * CYCLES) begin
       $fatal(1, "FAIL %0s: %0d output checks, expected %0d", NAME, out_checks, ENTRIES * CYCLES);
     end
-    if (ties == 0 || sticky_cases == 0 || clips == 0 || empties == 0) begin
-      $fatal(1, "FAIL %0s: stimulus missed ties, sticky roundings, clips or empty slots", NAME);
+    if (!LINEAR && swept < 2 * SWEEP) begin
+      $fatal(1, "FAIL %0s: %0d products measured, expected at least %0d", NAME, swept, 2 * SWEEP);
     end
+    if (sticky_cases == 0 || clips == 0 || empties == 0) begin
+      $fatal(1, "FAIL %0s: stimulus missed sticky roundings, clips or empty slots", NAME);
+    end
+
+    // A tie is impossible in the default build and must occur in AA_NO_EXP
+    if (LINEAR && ties == 0) $fatal(1, "FAIL %0s: stimulus missed ties", NAME);
+    if (!LINEAR && ties != 0) $fatal(1, "FAIL %0s: %0d ties, which the arithmetic rules out", NAME, ties);
     if (errors != 0) $fatal(1, "FAIL %0s: %0d mismatches", NAME, errors);
     if (!LINEAR && (above_limit != 0 || worst_error > ERROR_LIMIT)) begin
       $fatal(1, "FAIL %0s: relative error above 2^-14", NAME);
