@@ -189,7 +189,11 @@ passed its baseline. The lines of m07, m09, m11, m15 and m31 to m33 moved when
 aa_ctl, aa_ctl_phase, aa_ctl_regs and aa_out changed for the per-copy output
 valid decode, and every row of those files was run again on the changed files.
 The run reported m30 as a survivor under its earlier waiver, and the table
-gives the verdict recorded since its proof.
+gives the verdict recorded since its proof. The lines of m26 and m29 moved when
+the gain compensation of aa_exp moved into the energy multiply, and both rows
+were run again on the changed stage (``make mutants MUTANT_IDS="m26 m29"``).
+No row held a line of the gain multiply that this change removed, so no row
+left the table.
 
 Rows m03, m13 and m14 left the table because their lines in
 ``aa_ctl_phase.v`` are gone: the fast-command word is now decoded into a
@@ -229,10 +233,10 @@ m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed 
 m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        20s
 m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        53s
 m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        20s
-m26  data     aa_exp.v:113        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  12s
+m26  data     aa_exp.v:120        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  7s
 m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        16s
 m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     10s
-m29  data     aa_exp_scale.v:82   ``&`` to ``|``        exp, exp_no_exp  killed by exp         10s
+m29  data     aa_exp_scale.v:112  ``&`` to ``|``        exp, exp_no_exp  killed by exp         6s
 m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      36s
 m31  control  aa_out.v:138        ``&&`` to ``||``      ctl              killed by ctl         56s
 m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         41s
