@@ -2,18 +2,20 @@ Exponential stage
 =================
 
 The exponential stage (``aa_exp``) turns the log correction *z* of each cluster
-into a factor *Y*, an approximation of exp(*z*), and multiplies the raw cluster
-energy *E* by it. The factor comes from a hyperbolic CORDIC in rotation mode.
+into an approximation of exp(*z*) and multiplies the raw cluster energy *E* by
+it. The approximation comes from a hyperbolic CORDIC in rotation mode.
 Rotation starts from the integer vector x = y = 1, so x and y stay equal and a
 single datapath is enough: every iteration scales x by (1 + d·2^-s). The early
 iterations need only the fraction bits that their shifts have produced, which
-keeps the first stages narrow. The first five iterations are merged into one
-pipeline stage, and the CORDIC gain is removed by a constant multiply after the
-last iteration. This follows two ideas of the paper "Efficient Pipelined CORDIC
-Hardware Design Based on Stepwise Word-Length Increment Optimization" (section
-2.2, word-length increment model, and section 3.2, merging of low-width stages
-with retiming), with the word-length model worked out again for the hyperbolic
-shift sequence.
+keeps the first stages narrow, and the first five iterations are merged into
+one pipeline stage. The CORDIC gain is never removed from x. Its reciprocal is
+multiplied into the raw energy while the iterations run, and the CORDIC result
+goes straight into the energy multiply. This follows two ideas of the paper
+"Efficient Pipelined CORDIC Hardware Design Based on Stepwise Word-Length
+Increment Optimization" (section 2.1, integer initialization with the gain
+compensation merged into a later multiply, section 2.2, word-length increment
+model, and section 3.2, merging of low-width stages with retiming), with the
+word-length model worked out again for the hyperbolic shift sequence.
 
 Everything below is integer arithmetic. If your reference model follows it
 exactly, it is bit-exact with the RTL.
@@ -27,7 +29,8 @@ Value           Bits   Meaning
 *Z*             16     log correction from the head, signed Q15, -32768 to 32767
 *E*             24     raw cluster energy from the sideband, unsigned
 *k*             4      ``ESHIFT`` of the OUT section, 0 to 15
-*Y*             22     exp(*Z* / 2^15) with *FY* = 20 fraction bits, unsigned
+*X_19*          26     CORDIC result, K·exp(*Z* / 2^15) with 24 fraction bits, unsigned
+*P*             71     product of *E*, *X_19* and the gain constant, *FP* = 45 fraction bits
 *Eout*          16     corrected energy, unsigned
 ==============  =====  ==================================================================
 
@@ -81,8 +84,8 @@ rounded to nearest. None of the 17 values lies near a tie, so a double-precision
 evaluation gives the table above.
 
 ``K`` is the product of sqrt(1 - 2^(-2·s_i)) over all 19 iterations (0.8281594).
-The gain constant is ``G = floor(2^21 / K + 1/2) = 2532305`` (2^21 / K is 2532304.89),
-a 22-bit unsigned value with 21 fraction bits.
+The gain constant is ``G = floor(2^21 / K + 1/2) = 2532305`` (2^21 / K is
+2532304.89), a 22-bit unsigned value with 21 fraction bits. *G* is odd.
 
 Iteration
 ^^^^^^^^^
@@ -103,18 +106,26 @@ For *i* = 1 to 19:
 
 Up to iteration 6 the shifted term is exact, because *w_i* grows by the shift.
 From iteration 7 on x keeps 24 fraction bits and the shifted term is truncated
-toward zero (it is always positive). *X_19* has 24 fraction bits and is below
-2^26, and *z_19* is not used.
+toward zero (it is always positive). *X_19* has 24 fraction bits and lies
+between 5111423 and 37766970 over all inputs, and *z_19* is not used.
 
 Result
 ^^^^^^
 
-``Y = floor((X_19 · G + 2^24) / 2^25)``, that is *X_19* · *G* rounded half up
-to *FY* = 20 fraction bits. *Y* is below 2^22.
+The two products are exact:
 
-``Eout = sat(rhe(E · Y, 20 + k), 0, 65535)``, with ``rhe`` and ``sat`` as in the
-interface specification (section "Rounding and saturation"). *E* · *Y* is never
-negative, so only the upper clip can occur, and it sets ``AA_FLAG_OUT_SAT``.
+* ``EG = E · G``, below 2^46, with 21 fraction bits,
+* ``P = X_19 · EG``, below 2^71, with *FP* = 24 + 21 = 45 fraction bits.
+
+``Eout = sat(rhe(P, 45 + k), 0, 65535)``, with ``rhe`` and ``sat`` as in the
+interface specification (section "Rounding and saturation"). This is the only
+rounding between the CORDIC and the output. *P* is never negative, so only the
+upper clip can occur, and it sets ``AA_FLAG_OUT_SAT``.
+
+Note that no exact tie reaches the rounding in this build. *X_19* has at most
+18 trailing zero bits for any input, *G* is odd and *E* has at most 23, so *P*
+has at most 41 trailing zero bits, while a tie at 45 + *k* needs exactly 44 + *k*.
+The half-to-even rule therefore decides a result only in the AA_NO_EXP build.
 
 For an empty slot (valid bit clear) *Eout* is zero and all six flags are zero,
 whatever *Z* and *E* are.
@@ -146,17 +157,18 @@ and the stage produces *X_5* = ``XT[p]`` and *z_5* = *Z* · 2^9 - ``ZT[p]``.
 The thresholds and tables are generated by ``rtl/exp/gen_exp_tables.py`` into
 ``rtl/exp/aa_exp_tables.vh``. The script evaluates the formulas above and also
 runs all 65,536 inputs through the sequential iteration, checking that the
-merged stage matches it and that every value fits its register.
+merged stage matches it, that every value fits its register and that no
+*X_19* has more than 18 trailing zero bits.
 
 Word lengths
 ------------
 
 Rotation from x = 1 means that after iteration *i* the exact x has as many
 fraction bits as the shifts so far add up to. The stage keeps all of them until
-the sum reaches 24 and truncates from then on. x stays between about 0.28 and 2.39, so
-two integer bits suffice at every stage. z shrinks instead: after iteration 5
-it is below 2^-3 in magnitude, so the single-iteration stages carry it in 22 bits
-(sign, 21 bits down to 2^-24).
+the sum reaches 24 and truncates from then on. x stays between about 0.30 and
+2.25, so two integer bits suffice at every stage. z shrinks instead: after
+iteration 5 it is below 2^-3 in magnitude, so the single-iteration stages carry
+it in 22 bits (sign, 21 bits down to 2^-24).
 
 ======================  ==============  ================  ==================
 Register after          x fraction      x width           z width
@@ -171,11 +183,45 @@ The z register after iteration *i* never leaves the signed 22-bit range for
 any input, which the generator checks exhaustively, so the 26-bit merged-stage
 difference can be cut to 22 bits.
 
-The accuracy target of the stage is a relative error of *Y* / 2^20 against
-exp(*Z* / 2^15) of at most 2^-14 over all 65,536 inputs. The residual of the
-last iteration, up to about atanh(2^-17), dominates the error budget of about
-2^-17. ``make run-exp`` measures a largest relative error of 8.73e-6
-(2^-16.81) at *Z* = -27407, with no input above 2^-14.
+The widths of the energy multiply follow from where the gain is applied. The
+gain has to reach *P* with about 20 significant bits for every energy, so that
+its share of the error stays well below the CORDIC residual. At *E* = 1 the
+product *E* · *G* has only 22 significant bits, so a fixed rounding point in
+*EG* could drop at most two bits, and that would not remove one of its three
+16-bit slices. *EG* is therefore kept whole. *X_19* is kept whole for the same
+reason: its truncation error is already up to 13 · 2^-24, and at x = 0.30 a
+cut to 16 bits (14 fraction bits) alone would cost 2^-13 relative. The product
+*P* is exact and is rounded once, at the output.
+
+==============  =====  ========  ==========================================
+Value           Bits   Fraction  Split for the multiply
+==============  =====  ========  ==========================================
+*E*             24     0         16 + 8
+*G*             22     21        16 + 6, constant
+*EG*            46     21        16 + 16 + 14
+*X_19*          26     24        16 + 10
+*P*             71     45        summed from 6 partial products
+==============  =====  ========  ==========================================
+
+Error budget
+------------
+
+Because *EG* and *P* are exact, ``P / (E · 2^45)`` equals ``X_19 · G / 2^45``
+for every *E* from 1 to 2^24 - 1, and its relative error against
+exp(*Z* / 2^15) does not depend on the energy. Three terms make up that error:
+
+* the residual angle after iteration 19, at most about atanh(2^-17) = 2^-17,
+* the truncation of x in iterations 7 to 19, at most 13 · 2^-24 absolute or
+  about 2^-18.5 relative at the smallest x,
+* the rounding of *G*, at most 2^-22.3 relative.
+
+The sum stays below 2^-16, which leaves the 2^-14 accuracy limit of the stage
+a margin of four. At the largest unclipped output (65535) the relative error
+is below one output LSB, and the final rounding adds at most half an LSB.
+
+The accuracy target of the stage is a relative error of ``P / (E · 2^45)``
+against exp(*Z* / 2^15) of at most 2^-14 over all 65,536 inputs, for a set of
+raw energies that includes *E* = 1 and *E* = 2^24 - 1.
 
 Pipeline
 --------
@@ -190,17 +236,20 @@ Cycle    Step
 95       31 threshold compares and the direction tree, *Z*, *E*, flags
 96       merged-stage tables, *X_5* and *z_5*
 97-109   iterations 6 to 18, one per cycle
-110      iteration 19 (x only)
-111      four partial products of *X_19* · *G*
-112      sum and rounding, *Y*
-113      four partial products of *E* · *Y*, 12 by 11 bits each
-114      sum, the 46-bit product
-115      shift right by *k*, round bit and sticky bit
+108      four partial products of *E* · *G*
+109      sum of the two middle partial products
+110      iteration 19 (x only), *EG*
+111      six partial products of *X_19* · *EG*, none wider than 16 by 16
+112      two row sums
+113      *P*
+114      bits 70 to 44 of *P* and the OR of bits 43 to 0
+115      shift right by *k*, round decision, overflow
 116      rounding, saturation, the cluster's output registers
 =======  ==============================================================
 
 *Z*, the quality score, the valid bit and the flags of cluster *c* are sampled
-in cycle 95 + 4c, and *E* is taken from the sideband in the same cycle. *k* is
+in cycle 95 + 4c, and *E* is taken from the sideband in the same cycle. *E*
+waits in a delay line until cycle 108 + 4c, while the iterations run. *k* is
 read in cycle 115 + 4c, inside the OUT section window. The outputs of cluster
 *c* are held in their own registers from the end of cycle 116 + 4c until the
 end of cycle 130 + 4c, when the next crossing replaces them.
@@ -214,7 +263,9 @@ the stage's ``upset`` output is tied low.
 AA_NO_EXP build
 ---------------
 
-Without the CORDIC the factor is linear in *z*: ``Y = 32768 + Z`` with
-*FY* = 15, a 16-bit unsigned value. The energy multiply, rounding and
-saturation are the same, ``Eout = sat(rhe(E · Y, 15 + k), 0, 65535)``, and
-the outputs appear in the same cycles.
+Without the CORDIC the factor is linear in *z* and carries no gain:
+``Y = 32768 + Z`` with 15 fraction bits, a 16-bit unsigned value. The energy
+is not multiplied by *G*, so ``P = E · Y`` with *FP* = 15, and
+``Eout = sat(rhe(P, 15 + k), 0, 65535)``. *Y* and *E* wait in delay lines
+until cycle 111 + 4c and then take the same multiply, rounding and output
+cycles as the default build (111 to 116). Exact ties do occur in this build.

@@ -416,12 +416,12 @@ score. Flags of empty slots are never raised.
 Energy correction
 -----------------
 
-The corrected energy of a valid cluster is ``Eout = sat(rhe(E·Y, FY + k), 0,
-65535)``, where *Y* is the exponential stage's approximation of exp(z) with *FY*
-fraction bits, both defined in :doc:`exp`, and *k* is ``ESHIFT`` of the OUT
-section. A clip sets the cluster's OUT saturation flag. In the AA_NO_EXP build
-``Y = 32768 + z`` and ``FY = 15``, a linear correction factor 1 + z. Empty slots
-have Eout = 0.
+The corrected energy of a valid cluster is ``Eout = sat(rhe(P, FP + k), 0,
+65535)``, where *P* is the exponential stage's exact product of the raw energy
+*E* with its approximation of exp(z), with *FP* = 45 fraction bits, both
+defined in :doc:`exp`, and *k* is ``ESHIFT`` of the OUT section. A clip sets
+the cluster's OUT saturation flag. In the AA_NO_EXP build ``P = E·(32768 + z)``
+and ``FP = 15``, a linear correction factor 1 + z. Empty slots have Eout = 0.
 
 Output words
 ------------
