@@ -168,7 +168,7 @@ typedef struct {
   int64_t acc_peak; /* largest accumulator magnitude of any layer */
   int z;
   int q;
-  int64_t y;
+  int64_t factor; /* X_19, or Y of the AA_NO_EXP build */
   int eout;
   int flags;
   int kept;
@@ -284,11 +284,15 @@ void aa_features(const uint8_t *bank, const aa_crossing *x, aa_slot *s);
 void aa_network(const uint8_t *bank, aa_slot *s);
 void aa_pack(const uint8_t *bank, aa_crossing *x);
 
-/* Exponential stage: Y with aa_exp_fraction_bits() fraction bits */
+/* Exponential stage, P with aa_exp_fraction_bits() fraction bits */
+typedef unsigned __int128 aa_u128;
 int aa_exp_fraction_bits(void);
-int64_t aa_exp_y(int z);
+int64_t aa_exp_x(int z);
+int64_t aa_exp_factor(int z);
 int64_t aa_exp_angle(int shift);
 int64_t aa_exp_gain(void);
+aa_u128 aa_exp_product(int64_t energy, int z);
+int aa_exp_correct(int64_t energy, int z, int eshift, int *clipped);
 
 /* Transaction-level model */
 aa_ref *aa_ref_new(void);

@@ -92,7 +92,7 @@ void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_e
   *word_index = s->word_index;
 }
 
-long long aa_model_exp(int z) { return (long long)aa_exp_y(z); }
+long long aa_model_exp(int z) { return (long long)aa_exp_factor(z); }
 
 void aa_model_upset_event(void *model, int group) { aa_ref_upset_event((aa_ref *)model, group); }
 

@@ -59,7 +59,8 @@ import "DPI-C" function void aa_model_slot_info(
   output int word_index
 );
 
-// Exponential stage alone: Y for a log correction z, as defined in the
+// Exponential stage alone: the factor of a log correction z that multiplies
+// the raw energy (X_19, or Y of the AA_NO_EXP build), as defined in the
 // exponential stage document
 import "DPI-C" function longint aa_model_exp(input int z);
 

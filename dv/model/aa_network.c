@@ -133,22 +133,13 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
 /* Corrected energy */
 static void correct(const uint8_t *bank, aa_slot *s) {
   int eshift = (int)aa_bank_const(bank, AA_OFS_ESHIFT);
-  int fraction;
   int clipped = 0;
-  int64_t rounded;
 
   s->eout = 0;
-  s->y = 0;
+  s->factor = 0;
   if (!s->valid) return;
-#ifdef AA_NO_EXP
-  s->y = 32768 + s->z;
-  fraction = 15;
-#else
-  s->y = aa_exp_y(s->z);
-  fraction = aa_exp_fraction_bits();
-#endif
-  rounded = aa_rhe(s->energy * s->y, fraction + eshift);
-  s->eout = (int)aa_sat(rounded, 0, 65535, &clipped);
+  s->factor = aa_exp_factor(s->z);
+  s->eout = aa_exp_correct(s->energy, s->z, eshift, &clipped);
   if (clipped) s->flags |= AA_FLAG_OUT_SAT;
 }
 

@@ -1,5 +1,6 @@
 /* Reference model self-test */
 #include <math.h>
+#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -286,26 +287,147 @@ static void test_invariants(void) {
   }
 }
 
-static void test_exp(void) {
+/* Relative error of a value with the given fraction bits against exp(z / 2^15) */
+static double exp_error(long double value, int fraction, int z) {
+  long double exact = exp(ldexp((double)z, -15));
+  return (double)fabsl(ldexpl(value, -fraction) / exact - 1.0L);
+}
+
+static int trailing_zeros(int64_t value) {
+  int count = 0;
+  while (value && !(value & 1)) {
+    value >>= 1;
+    count++;
+  }
+  return count;
+}
+
+/* CORDIC constants and result, the same in every build */
+static void test_exp_cordic(void) {
+  static const int64_t angle[17] = {9215828, 4285116, 2108178, 1049945, 524459, 262165,
+                                    131075,  65536,   32768,   16384,   8192,   4096,
+                                    2048,    1024,    512,     256,     128};
+  int64_t gain = aa_exp_gain();
+  int64_t x_min = INT64_MAX, x_max = 0;
+  int zeros_max = 0, worst_z = 0, shift, z;
   double worst = 0.0;
-  int worst_z = 0, z;
-  printf("test: exp stage against C library exp over 65,536 inputs\n");
-  expect_eq("A(1)", aa_exp_angle(1), 9215828);
-  expect_eq("A(5)", aa_exp_angle(5), 524459);
-  expect_eq("A(17)", aa_exp_angle(17), 128);
-  expect_eq("G", aa_exp_gain(), 2532305);
+
+  printf("test: exp constants and CORDIC result over 65,536 inputs\n");
+  for (shift = 1; shift <= 17; shift++) expect_eq("A(s)", aa_exp_angle(shift), angle[shift - 1]);
+  expect_eq("G", gain, 2532305);
+  expect_eq("G odd", gain & 1, 1);
+
   for (z = -32768; z <= 32767; z++) {
-    double y = ldexp((double)aa_exp_y(z), -aa_exp_fraction_bits());
-    double error = fabs(y / exp(ldexp((double)z, -15)) - 1.0);
+    int64_t x = aa_exp_x(z);
+    double error = exp_error((long double)x * gain, 45, z);
+    if (x < x_min) x_min = x;
+    if (x > x_max) x_max = x;
+    if (trailing_zeros(x) > zeros_max) zeros_max = trailing_zeros(x);
     if (error > worst) {
       worst = error;
       worst_z = z;
     }
-    if (aa_exp_y(z) >= (1 << 22)) expect_eq("Y below 2^22", aa_exp_y(z), (1 << 22) - 1);
   }
-  printf("  worst relative error %.3g (2^%.2f) at z = %d\n", worst, log2(worst), worst_z);
-  expect(worst <= ldexp(1.0, -14), "exp relative error within 2^-14", (long long)(worst * 1e9),
-         (long long)(ldexp(1.0, -14) * 1e9));
+  printf("  X_19 from %lld to %lld, at most %d trailing zero bits\n", (long long)x_min, (long long)x_max,
+         zeros_max);
+  printf("  X_19 G / 2^45 worst relative error %.3g (2^%.2f) at z = %d\n", worst, log2(worst), worst_z);
+  expect_eq("X_19 smallest", x_min, 5111423);
+  expect_eq("X_19 largest", x_max, 37766970);
+  expect(zeros_max <= 18, "X_19 with at most 18 trailing zero bits", zeros_max, 18);
+  expect(worst < ldexp(1.0, -16), "X_19 G / 2^45 inside the 2^-16 error budget", (long long)(worst * 1e9),
+         (long long)(ldexp(1.0, -16) * 1e9));
+}
+
+#ifndef AA_NO_EXP
+/* Product and corrected energy for a set of raw energies, against C library exp */
+static void test_exp_product(void) {
+  static const int64_t energy[] = {1, 65535, 65536, 1 << 23, 11767389, (1 << 24) - 1};
+  static const int eshift[] = {0, 8, 15};
+  const int count = (int)(sizeof(energy) / sizeof(energy[0]));
+  int n, z, k;
+
+  printf("test: exp product P and Eout for %d raw energies over 65,536 inputs\n", count);
+  expect_eq("FP", aa_exp_fraction_bits(), 45);
+  expect_eq("factor is X_19", aa_exp_factor(-12345), aa_exp_x(-12345));
+
+  for (n = 0; n < count; n++) {
+    double worst = 0.0;
+    int worst_z = 0, misses = 0, ties = 0, bad_eout = 0, bad_flag = 0;
+    for (z = -32768; z <= 32767; z++) {
+      aa_u128 product = aa_exp_product(energy[n], z);
+      double error = exp_error((long double)product / (long double)energy[n], 45, z);
+      if (error > worst) {
+        worst = error;
+        worst_z = z;
+      }
+      if (error > ldexp(1.0, -14)) {
+        misses++;
+        printf("  MISS E %lld z %d: relative error %.3g\n", (long long)energy[n], z, error);
+      }
+      expect(product >> 71 == 0, "P below 2^71", (long long)(product >> 64), 0);
+
+      /* No remainder is exactly half at any k */
+      for (k = 0; k < 16; k++) {
+        aa_u128 mask = ((aa_u128)1 << (45 + k)) - 1;
+        ties += (product & mask) == (aa_u128)1 << (44 + k);
+      }
+
+      /* Eout within half an LSB and the budget of the exact value */
+      for (k = 0; k < 3; k++) {
+        int clipped = 0;
+        int eout = aa_exp_correct(energy[n], z, eshift[k], &clipped);
+        double exact = ldexp((double)energy[n] * exp(ldexp((double)z, -15)), -eshift[k]);
+        double slack = 0.5 + exact * ldexp(1.0, -16);
+        if (exact + slack < 65535.5 && (clipped || fabs(eout - exact) > slack)) bad_eout++;
+        if (exact - slack > 65535.5 && (!clipped || eout != 65535)) bad_flag++;
+        if (clipped && eout != 65535) bad_flag++;
+      }
+    }
+    printf("  E %lld: worst relative error %.3g (2^%.2f) at z = %d, %d inputs above 2^-14\n",
+           (long long)energy[n], worst, log2(worst), worst_z, misses);
+    expect_eq("inputs above 2^-14", misses, 0);
+    expect(worst < ldexp(1.0, -16), "P / (E 2^45) inside the 2^-16 error budget", (long long)(worst * 1e9),
+           (long long)(ldexp(1.0, -16) * 1e9));
+    expect_eq("exact ties", ties, 0);
+    expect_eq("Eout against C library exp", bad_eout, 0);
+    expect_eq("Eout clip and OUT saturation", bad_flag, 0);
+  }
+
+  /* Fixed values */
+  {
+    int clipped = 0;
+    expect_eq("Eout E 416 z 0", aa_exp_correct(416, 0, 0, &clipped), 416);
+    expect_eq("Eout E 65535 z 0", aa_exp_correct(65535, 0, 0, &clipped), 65535);
+    expect_eq("no clip at E 65535 z 0", clipped, 0);
+    expect_eq("Eout E 0 z 32767", aa_exp_correct(0, 32767, 0, &clipped), 0);
+    expect_eq("Eout E max z 32767 k 15", aa_exp_correct((1 << 24) - 1, 32767, 15, &clipped), 1392);
+    expect_eq("no clip at E max z 32767 k 15", clipped, 0);
+    expect_eq("Eout E max z 32767 k 0", aa_exp_correct((1 << 24) - 1, 32767, 0, &clipped), 65535);
+    expect_eq("clip at E max z 32767 k 0", clipped, 1);
+  }
+}
+#else
+/* Linear factor, against hand-worked values */
+static void test_exp_product(void) {
+  int clipped = 0;
+  printf("test: linear factor of the AA_NO_EXP build\n");
+  expect_eq("FP", aa_exp_fraction_bits(), 15);
+  expect_eq("Y at z = -32768", aa_exp_factor(-32768), 0);
+  expect_eq("Y at z = 32767", aa_exp_factor(32767), 65535);
+  expect_eq("P = E Y", (long long)aa_exp_product(1000, 16384), 49152000);
+  expect_eq("E 1000 z 0.5", aa_exp_correct(1000, 16384, 0, &clipped), 1500);
+  expect_eq("tie 1.5 rounds to 2", aa_exp_correct(1, 16384, 0, &clipped), 2);
+  expect_eq("tie 2.5 rounds to 2", aa_exp_correct(5, -16384, 0, &clipped), 2);
+  expect_eq("tie 1.5 after k = 2", aa_exp_correct(6, 0, 2, &clipped), 2);
+  expect_eq("no clip so far", clipped, 0);
+  expect_eq("E 65535 z 0.5 clips", aa_exp_correct(65535, 16384, 0, &clipped), 65535);
+  expect_eq("clip flag", clipped, 1);
+}
+#endif
+
+static void test_exp(void) {
+  test_exp_cordic();
+  test_exp_product();
 }
 
 /* Lock the model and run a number of empty crossings */
