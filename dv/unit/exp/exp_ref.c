@@ -7,88 +7,105 @@
 extern "C" {
 #endif
 
+typedef unsigned __int128 wide;
+
 #define ITERS 19
-#define Z_SCALE 9
 #define X_FRAC 24
-#define GAIN_FRAC 21
-#define Y_FRAC 20
-#define LINEAR_FRAC 15
+#define FP_CORDIC 45
+#define FP_LINEAR 15
 #define EOUT_MAX 65535
 
+/* Shifts and z constants of the iteration table, gain constant */
 static const int shifts[ITERS] = {1, 2, 3, 4, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15, 16, 17};
-
-/* Round half up, as the constants are defined */
-static int64_t round_half_up(double value) { return (int64_t)floor(value + 0.5); }
+static const int64_t angles[ITERS] = {9215828, 4285116, 2108178, 1049945, 1049945, 524459, 262165,
+                                      131075,  65536,   32768,   16384,   8192,    4096,    2048,
+                                      2048,    1024,    512,     256,     128};
+static const int64_t gain = 2532305;
 
 double exp_libm(int z) { return exp((double)z / 32768.0); }
 
-/* Factor of the default build, iterating one step at a time */
-int exp_ref_y(int z) {
-  double gain_k = 1.0;
-  int64_t gain;
+/* X_19 of the default build, one iteration at a time */
+int exp_ref_x(int z) {
   int64_t x = 1;
-  int64_t zi = (int64_t)z * (1 << Z_SCALE);
-  int width = 0;
-
-  for (int i = 0; i < ITERS; i++) gain_k *= sqrt(1.0 - ldexp(1.0, -2 * shifts[i]));
-  gain = round_half_up(ldexp(1.0, GAIN_FRAC) / gain_k);
+  int64_t residual = (int64_t)z * 512;
+  int fraction = 0;
 
   for (int i = 0; i < ITERS; i++) {
-    int d = zi >= 0 ? 1 : -1;
-    int new_width = width + shifts[i] < X_FRAC ? width + shifts[i] : X_FRAC;
-    int64_t aligned = x << (new_width - width);
-    int64_t atanh_const = round_half_up(ldexp(atanh(ldexp(1.0, -shifts[i])), 24));
-    x = aligned + d * (aligned >> shifts[i]);
-    width = new_width;
-    zi -= d * atanh_const;
+    int grow = fraction + shifts[i] > X_FRAC ? X_FRAC - fraction : shifts[i];
+    int64_t aligned = x * ((int64_t)1 << grow);
+    if (residual >= 0) {
+      x = aligned + (aligned >> shifts[i]);
+      residual -= angles[i];
+    } else {
+      x = aligned - (aligned >> shifts[i]);
+      residual += angles[i];
+    }
+    fraction += grow;
   }
-
-  int drop = X_FRAC + GAIN_FRAC - Y_FRAC;
-  return (int)((x * gain + ((int64_t)1 << (drop - 1))) >> drop);
+  return (int)x;
 }
 
 /* Factor of the AA_NO_EXP build */
 int exp_ref_linear_y(int z) { return 32768 + z; }
 
-int exp_ref_y_frac(int linear) { return linear ? LINEAR_FRAC : Y_FRAC; }
+static int fraction_point(int linear) { return linear ? FP_LINEAR : FP_CORDIC; }
 
-/* sat(rhe(E * Y, fy + k), 0, 65535), the clip flag in bit 16 */
-int exp_ref_eout(int energy, int y, int fy, int k) {
-  uint64_t product = (uint64_t)(uint32_t)energy * (uint64_t)(uint32_t)y;
-  int shift = fy + k;
-  uint64_t quotient = product >> shift;
-  uint64_t remainder = product - (quotient << shift);
-  uint64_t half = (uint64_t)1 << (shift - 1);
+/* P = factor * E * G, or factor * E in the linear build */
+static wide product_of(int energy, int factor, int linear) {
+  wide p = (wide)(uint32_t)energy * (wide)(uint32_t)factor;
+  return linear ? p : p * (wide)gain;
+}
+
+/* 32-bit word 0, 1 or 2 of P */
+int exp_ref_product_word(int energy, int factor, int linear, int word) {
+  return (int)(uint32_t)(product_of(energy, factor, linear) >> (32 * word));
+}
+
+/* sat(rhe(P, FP + k), 0, 65535), the clip flag in bit 16 */
+int exp_ref_eout(int energy, int factor, int linear, int k) {
+  wide p = product_of(energy, factor, linear);
+  int shift = fraction_point(linear) + k;
+  wide quotient = p >> shift;
+  wide remainder = p & (((wide)1 << shift) - 1);
+  wide half = (wide)1 << (shift - 1);
   if (remainder > half || (remainder == half && (quotient & 1))) quotient++;
   if (quotient > EOUT_MAX) return EOUT_MAX | (1 << 16);
   return (int)quotient;
 }
 
-/* 1 when E * Y lies exactly half way between two outputs */
-int exp_ref_is_tie(int energy, int y, int fy, int k) {
-  uint64_t product = (uint64_t)(uint32_t)energy * (uint64_t)(uint32_t)y;
-  int shift = fy + k;
-  uint64_t mask = ((uint64_t)1 << shift) - 1;
-  return (product & mask) == ((uint64_t)1 << (shift - 1));
+/* 1 when P lies exactly half way between two outputs */
+int exp_ref_is_tie(int energy, int factor, int linear, int k) {
+  wide p = product_of(energy, factor, linear);
+  int shift = fraction_point(linear) + k;
+  return (p & (((wide)1 << shift) - 1)) == (wide)1 << (shift - 1);
 }
 
-/* Smallest energy whose product rounds up only through the bits that k shifts
-   out: half bit set, nothing below it except those bits, even quotient and no
-   clip. Returns -1 when no energy below 2^24 qualifies. */
-int exp_ref_sticky_energy(int y, int fy, int k) {
-  int shift = fy + k;
-  uint64_t mask = ((uint64_t)1 << shift) - 1;
-  uint64_t half = (uint64_t)1 << (shift - 1);
-  uint64_t below = ((uint64_t)1 << k) - 1;
-  if (k == 0 || y == 0) return -1;
-  for (uint64_t energy = 1; energy < ((uint64_t)1 << 24); energy++) {
-    uint64_t product = energy * (uint64_t)(uint32_t)y;
-    uint64_t low = product & mask;
-    uint64_t quotient = product >> shift;
+/* Smallest energy whose output rounds up only through the bits below bit
+   FP - 1: the half bit set, the k bits between it and bit FP - 1 clear,
+   bits FP - 2 to 0 not all clear, an even quotient and no clip. Returns -1
+   when no energy below 2^24 qualifies. */
+int exp_ref_sticky_energy(int factor, int linear, int k) {
+  int fp = fraction_point(linear);
+  int shift = fp + k;
+  wide half = (wide)1 << (shift - 1);
+  wide low_limit = half + ((wide)1 << (fp - 1));
+  if (factor == 0) return -1;
+  for (int energy = 1; energy < (1 << 24); energy++) {
+    wide p = product_of(energy, factor, linear);
+    wide low = p & (((wide)1 << shift) - 1);
+    wide quotient = p >> shift;
     if (quotient >= EOUT_MAX) break;
-    if (low > half && low - half <= below && (quotient & 1) == 0) return (int)energy;
+    if (low > half && low < low_limit && (quotient & 1) == 0) return energy;
   }
   return -1;
+}
+
+/* |P / (E 2^45) / exp(z / 2^15) - 1| for a P given as three words */
+double exp_ref_relative_error(int word2, int word1, int word0, int energy, int z) {
+  wide p = ((wide)(uint32_t)word2 << 64) | ((wide)(uint32_t)word1 << 32) | (wide)(uint32_t)word0;
+  long double value = ldexpl((long double)p, -FP_CORDIC) / (long double)energy;
+  long double error = value / (long double)exp_libm(z) - 1.0L;
+  return (double)(error < 0 ? -error : error);
 }
 
 #ifdef __cplusplus

@@ -1,18 +1,21 @@
 // Exponential stage unit bench
 `include "aa_defines.vh"
 
-// Entry indices are int but never reach bit 17
+// Entry indices are int, and their upper bits are never used
 /* verilator lint_off UNUSEDSIGNAL */
 
 module tb_exp;
 
   import "DPI-C" function real exp_libm(input int z);
-  import "DPI-C" function int exp_ref_y(input int z);
+  import "DPI-C" function int exp_ref_x(input int z);
   import "DPI-C" function int exp_ref_linear_y(input int z);
-  import "DPI-C" function int exp_ref_y_frac(input int linear);
-  import "DPI-C" function int exp_ref_eout(input int energy, input int y, input int fy, input int k);
-  import "DPI-C" function int exp_ref_is_tie(input int energy, input int y, input int fy, input int k);
-  import "DPI-C" function int exp_ref_sticky_energy(input int y, input int fy, input int k);
+  import "DPI-C" function int exp_ref_product_word(input int energy, input int factor, input int linear,
+                                                   input int word);
+  import "DPI-C" function int exp_ref_eout(input int energy, input int factor, input int linear, input int k);
+  import "DPI-C" function int exp_ref_is_tie(input int energy, input int factor, input int linear, input int k);
+  import "DPI-C" function int exp_ref_sticky_energy(input int factor, input int linear, input int k);
+  import "DPI-C" function real exp_ref_relative_error(input int word2, input int word1, input int word0,
+                                                      input int energy, input int z);
 
 `ifdef AA_NO_EXP
   localparam bit LINEAR = 1'b1;
@@ -22,18 +25,27 @@ module tb_exp;
   localparam string NAME = "exp";
 `endif
 
-  // Stimulus size
+  localparam int SUM_MAX = (1 << `AA_SUM_W) - 1;
+
+  // Raw energies of the accuracy sweep, smallest and largest included
+  localparam int ENERGIES = 6;
+  localparam int SWEEP_ENERGY[ENERGIES] = '{1, 65535, 65536, 1 << 23, 11767389, SUM_MAX};
+
+  // Stimulus size: directed entries, one sweep per energy, random entries
   localparam int SWEEP = 1 << `AA_CORR_W;
   localparam int DIRECTED_CROSSINGS = 8;
   localparam int DIRECTED = DIRECTED_CROSSINGS * `AA_NUM_CLUS;
-  localparam int CROSSINGS = (DIRECTED + SWEEP + `AA_NUM_CLUS - 1) / `AA_NUM_CLUS;
+  localparam int SWEEP_FIRST = DIRECTED;
+  localparam int RANDOM_FIRST = SWEEP_FIRST + ENERGIES * SWEEP;
+  localparam int RANDOM = SWEEP;
+  localparam int CROSSINGS = (RANDOM_FIRST + RANDOM + `AA_NUM_CLUS - 1) / `AA_NUM_CLUS;
   localparam int ENTRIES = CROSSINGS * `AA_NUM_CLUS;
 
   // Schedule, cycles after cycle 0 of crossing 0
   localparam int L23_FIRST = `AA_T_L23 + 1;
   localparam int SB_FIRST = 91;
   localparam int K_FIRST = `AA_WIN_OUT_K;
-  localparam int Y_FIRST = 113;
+  localparam int P_FIRST = 114;
   localparam int OUT_FIRST = `AA_T_EXP + 1;
   localparam int STRIDE = `AA_CLUS_STRIDE;
   localparam int CYCLES = `AA_CYCLES;
@@ -41,7 +53,8 @@ module tb_exp;
   localparam int WATCHDOG = LAST_CYCLE + 1000;
 
   localparam int SB_W = `AA_NUM_CLUS * `AA_SUM_W;
-  localparam int E_MAX = (1 << `AA_SUM_W) - 1;
+  localparam int E_MAX = SUM_MAX;
+  localparam int P_W = 71;
   localparam real ERROR_LIMIT = 2.0 ** -14;
 
   logic                                    clk;
@@ -65,7 +78,7 @@ module tb_exp;
   int quality_in[ENTRIES];
   int flags_in[ENTRIES];
   int k_in[CROSSINGS];
-  int y_ref[ENTRIES];
+  int factor_ref[ENTRIES];
   int energy_ref[ENTRIES];
   int flags_ref[ENTRIES];
 
@@ -73,15 +86,17 @@ module tb_exp;
   int edges;
   int seed = 32'h1234_5678;
   int errors = 0;
-  int y_checks = 0;
+  int product_checks = 0;
+  int product_expected = 0;
   int out_checks = 0;
   int ties = 0;
   int clips = 0;
   int sticky_cases = 0;
   int empties = 0;
-  int above_limit = 0;
-  int worst_z = 0;
-  real worst_error = 0.0;
+  int sweep_checks[ENERGIES];
+  int above_limit[ENERGIES];
+  int worst_z[ENERGIES];
+  real worst_error[ENERGIES];
 
   initial begin
     clk   = 1'b1;
@@ -159,11 +174,19 @@ module tb_exp;
     set_entry(23, -16384, 99999, 1, 0);
   endtask
 
-  // Sweep every input once, with a mix of energies
+  // Sweep every input once for each energy of the set, all slots valid
   task automatic build_sweep();
     for (int n = DIRECTED_CROSSINGS; n < CROSSINGS; n++) k_in[n] = random_below(16);
-    for (int index = DIRECTED; index < ENTRIES; index++) begin
-      int z = index - DIRECTED < SWEEP ? index - DIRECTED - SWEEP / 2 : random_below(SWEEP) - SWEEP / 2;
+    for (int index = SWEEP_FIRST; index < RANDOM_FIRST; index++) begin
+      int offset = index - SWEEP_FIRST;
+      set_entry(index, offset % SWEEP - SWEEP / 2, SWEEP_ENERGY[offset/SWEEP], 1, random_below(1 << `AA_FLAG_W));
+    end
+  endtask
+
+  // Random inputs with a mix of energies and empty slots
+  task automatic build_random();
+    for (int index = RANDOM_FIRST; index < ENTRIES; index++) begin
+      int z = random_below(SWEEP) - SWEEP / 2;
       int k = k_in[index/`AA_NUM_CLUS];
       int energy;
       int bits;
@@ -180,27 +203,27 @@ module tb_exp;
     end
   endtask
 
-  // Expected results from the C reference. Every 128th entry gets an energy
-  // whose rounding depends on the bits shifted out by k.
+  // Expected results from the C reference. Every 128th random entry gets an
+  // energy whose rounding up comes only from the lowest product bits.
   task automatic build_expected();
-    int fy = exp_ref_y_frac(int'(LINEAR));
     for (int index = 0; index < ENTRIES; index++) begin
       int k = k_in[index/`AA_NUM_CLUS];
       int result;
-      y_ref[index] = LINEAR ? exp_ref_linear_y(z_in[index]) : exp_ref_y(z_in[index]);
-      if (index >= DIRECTED && index % 128 == 1 && valid_in[index]) begin
-        int energy = exp_ref_sticky_energy(y_ref[index], fy, k);
+      factor_ref[index] = LINEAR ? exp_ref_linear_y(z_in[index]) : exp_ref_x(z_in[index]);
+      if (index >= RANDOM_FIRST && index % 128 == 1 && valid_in[index]) begin
+        int energy = exp_ref_sticky_energy(factor_ref[index], int'(LINEAR), k);
         if (energy >= 0) begin
           energy_in[index] = energy;
           sticky_cases++;
         end
       end
-      result = exp_ref_eout(energy_in[index], y_ref[index], fy, k);
+      result = exp_ref_eout(energy_in[index], factor_ref[index], int'(LINEAR), k);
       if (valid_in[index]) begin
         energy_ref[index] = result & 32'hFFFF;
         flags_ref[index]  = (flags_in[index] & ~(1 << `AA_FLAG_OUT_SAT)) | ((result >> 16) << `AA_FLAG_OUT_SAT);
-        ties += exp_ref_is_tie(energy_in[index], y_ref[index], fy, k);
+        ties += exp_ref_is_tie(energy_in[index], factor_ref[index], int'(LINEAR), k);
         clips += result >> 16;
+        product_expected++;
       end else begin
         energy_ref[index] = 0;
         flags_ref[index]  = 0;
@@ -240,27 +263,51 @@ module tb_exp;
     if (u >= 0 && u / CYCLES < CROSSINGS) out_eshift = `AA_ESHIFT_W'(k_in[u/CYCLES]);
   endtask
 
-  // Compare the factor and the outputs visible in this cycle
+  // Compare the product P of valid entries, which the stage holds in its
+  // multiply register, and measure its relative error on the energy sweep
+  task automatic check_product(int index);
+    logic [P_W:0] p_register = u_dut.u_scale.product_reg;
+    logic [P_W-1:0] p_dut = p_register[P_W-1:0];
+    int word[3];
+    int mismatch = int'(p_register[P_W]);
+    if (!valid_in[index]) return;
+    product_checks++;
+    word[0] = int'(p_dut[31:0]);
+    word[1] = int'(p_dut[63:32]);
+    word[2] = int'(p_dut[P_W-1:64]);
+    for (int w = 0; w < 3; w++) begin
+      if (word[w] != exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), w)) mismatch = 1;
+    end
+    if (mismatch) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("ERROR entry %0d z %0d E %0d: P %h, expected %h_%h_%h", index, z_in[index], energy_in[index], p_register,
+                 exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), 2),
+                 exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), 1),
+                 exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), 0));
+      end
+    end
+    if (!LINEAR && index >= SWEEP_FIRST && index < RANDOM_FIRST) begin
+      int set = (index - SWEEP_FIRST) / SWEEP;
+      real error = exp_ref_relative_error(word[2], word[1], word[0], energy_in[index], z_in[index]);
+      sweep_checks[set]++;
+      if (error > ERROR_LIMIT) begin
+        above_limit[set]++;
+        $display("MISS E %0d z %0d: P %h, relative error %e against exp(z / 2^15) = %.9f", energy_in[index],
+                 z_in[index], p_dut, error, exp_libm(z_in[index]));
+      end
+      if (error > worst_error[set]) begin
+        worst_error[set] = error;
+        worst_z[set]     = z_in[index];
+      end
+    end
+  endtask
+
+  // Compare the product and the outputs visible in this cycle
   task automatic check(int t);
-    int u = t - Y_FIRST;
-    if (u >= 0 && u / CYCLES < CROSSINGS && u % STRIDE == 0 && u % CYCLES < `AA_NUM_CLUS * STRIDE) begin
-      int index = (u / CYCLES) * `AA_NUM_CLUS + (u % CYCLES) / STRIDE;
-      int y_dut = int'(u_dut.y);
-      y_checks++;
-      if (y_dut != y_ref[index]) begin
-        errors++;
-        if (errors <= 10) $display("ERROR entry %0d z %0d: Y %0d, expected %0d", index, z_in[index], y_dut, y_ref[index]);
-      end
-      if (!LINEAR && index >= DIRECTED && index < DIRECTED + SWEEP) begin
-        real exact = exp_libm(z_in[index]);
-        real error = (real'(y_dut) / 2.0 ** 20 - exact) / exact;
-        if (error < 0.0) error = -error;
-        if (error > ERROR_LIMIT) above_limit++;
-        if (error > worst_error) begin
-          worst_error = error;
-          worst_z     = z_in[index];
-        end
-      end
+    int u = t - P_FIRST;
+    if (u >= 0 && u / CYCLES < CROSSINGS && (u % CYCLES) % STRIDE == 0 && u % CYCLES < `AA_NUM_CLUS * STRIDE) begin
+      check_product((u / CYCLES) * `AA_NUM_CLUS + (u % CYCLES) / STRIDE);
     end
 
     for (int c = 0; c < `AA_NUM_CLUS; c++) begin
@@ -300,8 +347,15 @@ module tb_exp;
 
   initial begin
     $display("%0s: %0s build, %0d crossings, %0d cluster entries", NAME, LINEAR ? "AA_NO_EXP" : "default", CROSSINGS, ENTRIES);
+    for (int set = 0; set < ENERGIES; set++) begin
+      sweep_checks[set] = 0;
+      above_limit[set]  = 0;
+      worst_z[set]      = 0;
+      worst_error[set]  = 0.0;
+    end
     build_directed();
     build_sweep();
+    build_random();
     build_expected();
     $display("%0s: expected values ready, %0d ties, %0d sticky roundings, %0d clips, %0d empty slots", NAME, ties,
              sticky_cases, clips, empties);
@@ -313,26 +367,39 @@ module tb_exp;
       if (t % (2048 * CYCLES) == 0) $display("%0s: cycle %0d, %0d errors", NAME, t, errors);
     end
 
-    $display("%0s: %0d factor checks, %0d output checks, %0d errors", NAME, y_checks, out_checks, errors);
+    $display("%0s: %0d product checks, %0d output checks, %0d errors", NAME, product_checks, out_checks, errors);
     if (!LINEAR) begin
-      $display("%0s: max relative error %e (2^%0.2f) at z = %0d, %0d inputs above 2^-14", NAME, worst_error,
-               $ln(worst_error) / $ln(2.0), worst_z, above_limit);
+      for (int set = 0; set < ENERGIES; set++) begin
+        $display("%0s: E %0d: max relative error %e (2^%0.2f) at z = %0d over %0d inputs, %0d above 2^-14", NAME,
+                 SWEEP_ENERGY[set], worst_error[set], $ln(worst_error[set]) / $ln(2.0), worst_z[set],
+                 sweep_checks[set], above_limit[set]);
+      end
     end else begin
       $display("%0s: the exp accuracy sweep does not apply to the linear factor of this build", NAME);
     end
 
-    if (y_checks != ENTRIES) begin
-      $fatal(1, "FAIL %0s: %0d factor checks, expected %0d", NAME, y_checks, ENTRIES);
+    if (product_checks != product_expected) begin
+      $fatal(1, "FAIL %0s: %0d product checks, expected %0d", NAME, product_checks, product_expected);
     end
     if (out_checks != ENTRIES * CYCLES) begin
       $fatal(1, "FAIL %0s: %0d output checks, expected %0d", NAME, out_checks, ENTRIES * CYCLES);
     end
-    if (ties == 0 || sticky_cases == 0 || clips == 0 || empties == 0) begin
-      $fatal(1, "FAIL %0s: stimulus missed ties, sticky roundings, clips or empty slots", NAME);
+    if (sticky_cases == 0 || clips == 0 || empties == 0) begin
+      $fatal(1, "FAIL %0s: stimulus missed sticky roundings, clips or empty slots", NAME);
     end
+
+    // The default build can never see an exact tie, the linear build must
+    if (!LINEAR && ties != 0) $fatal(1, "FAIL %0s: %0d exact ties in the default build", NAME, ties);
+    if (LINEAR && ties == 0) $fatal(1, "FAIL %0s: stimulus missed ties", NAME);
+
     if (errors != 0) $fatal(1, "FAIL %0s: %0d mismatches", NAME, errors);
-    if (!LINEAR && (above_limit != 0 || worst_error > ERROR_LIMIT)) begin
-      $fatal(1, "FAIL %0s: relative error above 2^-14", NAME);
+    if (!LINEAR) begin
+      for (int set = 0; set < ENERGIES; set++) begin
+        if (sweep_checks[set] != SWEEP || above_limit[set] != 0 || worst_error[set] > ERROR_LIMIT) begin
+          $fatal(1, "FAIL %0s: E %0d has %0d of %0d inputs checked, %0d above 2^-14", NAME, SWEEP_ENERGY[set],
+                 sweep_checks[set], SWEEP, above_limit[set]);
+        end
+      end
     end
     $display("PASS %0s", NAME);
     $finish;
