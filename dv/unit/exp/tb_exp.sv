@@ -269,14 +269,14 @@ module tb_exp;
     logic [P_W:0] p_register = u_dut.u_scale.product_reg;
     logic [P_W-1:0] p_dut = p_register[P_W-1:0];
     int word[3];
-    int mismatch = int'(p_register[P_W]);
+    bit mismatch = p_register[P_W];
     if (!valid_in[index]) return;
     product_checks++;
     word[0] = int'(p_dut[31:0]);
     word[1] = int'(p_dut[63:32]);
     word[2] = int'(p_dut[P_W-1:64]);
     for (int w = 0; w < 3; w++) begin
-      if (word[w] != exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), w)) mismatch = 1;
+      if (word[w] != exp_ref_product_word(energy_in[index], factor_ref[index], int'(LINEAR), w)) mismatch = 1'b1;
     end
     if (mismatch) begin
       errors++;
