@@ -322,10 +322,12 @@ aa_feat   feat,          single cells, power-of-two sums, the whole grid    the 
                          31, garbage in empty slots
 aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
 aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
-aa_exp    exp,           exhaustive sweep of the 16-bit input, rounding     its own C reference and C library
-          exp_no_exp     ties, clips and empty slots, with the 2^-14 bound  exp, ``dv/unit/exp/exp_ref.c``
-                         checked in the default build only, and the
-                         linear factor in the ``AA_NO_EXP`` build
+aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its own C reference and C library
+          exp_no_exp     energies from 1 to 2^24 - 1, the exact product,    exp, ``dv/unit/exp/exp_ref.c``
+                         sticky roundings, clips and empty slots, the
+                         2^-14 bound in the default build only, rounding
+                         ties in the ``AA_NO_EXP`` build and none in the
+                         default build, whose arithmetic rules them out
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
@@ -333,6 +335,22 @@ aa_ctl,   ctl            I2C, fast commands, counters, glitches, resets,    a re
 aa_out                   phase copy upsets in consecutive cycles across a   specification,
                          crossing boundary                                  ``dv/unit/ctl/aa_ctl_ref.sv``
 ========  =============  =================================================  ===================================
+
+The aa_exp bench measures the accuracy target on the product *P* / (*E*·2^45),
+as the exponential stage specification defines it, because for a small raw
+energy the corrected energy alone cannot show a relative error of 2^-14. It
+reads *P* from the stage's multiply register (``u_scale.product_reg``) through
+hierarchical access and compares it bit for bit with its reference for every
+valid entry. *P* of an empty slot is not checked, because the specification
+does not define it. The bench first sweeps all 65,536 corrections for each of
+the raw energies 1, 65535, 65536, 2^23, 11767389 and 2^24 - 1, with every slot
+valid and *k* drawn per crossing. It then runs 65,536 random entries with mixed
+energies and empty slots, and every 128th of them gets the smallest energy
+whose result rounds up only through the product bits below bit 44 (bit 14 in
+the ``AA_NO_EXP`` build). It prints the largest relative error for each energy
+and every input above 2^-14. ``make run-exp`` measures a largest relative
+error of 7.88e-6 (2^-16.95) at *Z* = -27373 for each of the six energies, with
+no input above 2^-14.
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
 aa_wts and aa_ctl references were written from the specification and the port
@@ -356,9 +374,18 @@ property checker. ``model`` is the self-test of the C reference model. It
 builds the model once for each build (default, ``AA_NO_EXP`` and
 ``AA_NO_SHAPE``) and checks the cell decode, rounding and saturation, the grid,
 the features of two-cell clusters, equal seeds, the clustering invariants on
-generated showers, the exponential stage against C library exp over all 65,536
-inputs, the register, counter and link rules, the DPI packing and the four
-weight sets of ``dv/tests/cases``, against hand-worked values and fixed bounds.
+generated showers, the exponential stage, the register, counter and link
+rules, the DPI packing and the four weight sets of ``dv/tests/cases``, against
+hand-worked values and fixed bounds. For the exponential stage it checks the
+z constants, the gain constant and its odd value, and the smallest and largest
+*X_19* and its trailing zero bits over all 65,536 inputs, as the specification
+gives them. In the default build it then checks, for the six raw energies of
+the aa_exp bench, that *P* / (*E*·2^45) stays inside the 2^-16 error budget and
+the 2^-14 target against C library exp, that no product is an exact tie at any
+*k*, and that the corrected energy lies within half an LSB plus the budget of
+the exact value, with the OUT saturation flag on every clip. In the
+``AA_NO_EXP`` build it checks the linear factor against hand-worked values and
+ties.
 For each build it then writes 10,000 clusters of the ``random_s1`` and
 ``random_s2`` sets and compares them with the float64 reference of
 ``dv/scripts/accuracy.py``, whose own self-test runs last.
