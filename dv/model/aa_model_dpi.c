@@ -103,7 +103,7 @@ void *aa_model_clone(void *model) {
   return copy;
 }
 
-long long aa_model_exp(int z) { return (long long)aa_exp_y(z); }
+long long aa_model_exp(int z) { return (long long)aa_exp_factor(z); }
 
 void aa_model_upset_event(void *model, int group) { aa_ref_upset_event((aa_ref *)model, group); }
 

@@ -65,7 +65,8 @@ import "DPI-C" function int aa_model_slot_flags(input chandle model, input int s
 // A second instance with the whole state of this one, banks and crossings in flight included
 import "DPI-C" function chandle aa_model_clone(input chandle model);
 
-// Exponential stage alone: Y for a log correction z, as defined in the
+// Exponential stage alone: the factor of a log correction z that multiplies
+// the raw energy (X_19, or Y of the AA_NO_EXP build), as defined in the
 // exponential stage document
 import "DPI-C" function longint aa_model_exp(input int z);
 
