@@ -221,7 +221,10 @@ is below one output LSB, and the final rounding adds at most half an LSB.
 
 The accuracy target of the stage is a relative error of ``P / (E · 2^45)``
 against exp(*Z* / 2^15) of at most 2^-14 over all 65,536 inputs, for a set of
-raw energies that includes *E* = 1 and *E* = 2^24 - 1.
+raw energies that includes *E* = 1 and *E* = 2^24 - 1. ``make run-exp``
+sweeps every input for six raw energies from 1 to 2^24 - 1 and measures a
+largest relative error of 7.88e-6 (2^-16.95) at *Z* = -27373 for each of them,
+with no input above 2^-14.
 
 Pipeline
 --------
