@@ -14,6 +14,7 @@ module aa_mac_array #(
     parameter integer RELU = 1
 ) (
     input  wire                                clk,
+    input  wire [                         2:0] rst_tree,
     input  wire [             `AA_PHASE_W-1:0] phase,
     input  wire [SOURCES*INPUTS*`AA_ACT_W-1:0] inputs,
     input  wire [NEURONS*INPUTS*`AA_WGT_W-1:0] weight,
@@ -21,7 +22,8 @@ module aa_mac_array #(
     input  wire [      NEURONS*`AA_MULT_W-1:0] mult,
     input  wire [     NEURONS*`AA_SHIFT_W-1:0] shift,
     output wire [        NEURONS*RESULT_W-1:0] result,
-    output wire [                 NEURONS-1:0] clipped
+    output wire [                 NEURONS-1:0] clipped,
+    output wire                                upset
 );
 
   localparam integer ACT_W = `AA_ACT_W;
@@ -57,6 +59,17 @@ module aa_mac_array #(
   localparam integer GROUP_SHIFT_W = RQ_LANES * SHIFT_W;
   localparam integer GROUP_RESULT_W = RQ_LANES * RESULT_W;
 
+  // Registered selects, decoded one cycle ahead (FIRST + CYCLES - 1 is FIRST - 1 modulo a crossing)
+  localparam integer AHEAD = `AA_CYCLES - 1;
+  localparam integer SOURCE_SELECTS = (SOURCES > 1) ? SOURCES : 0;
+  localparam integer GROUP_SELECTS = (GROUPS > 1) ? 1 : 0;
+  localparam integer SEL_BEAT = 0;
+  localparam integer SEL_SOURCE = BEATS;
+  localparam integer SEL_GROUP = BEATS + SOURCE_SELECTS;
+  localparam integer SELECT_W = BEATS + SOURCE_SELECTS + GROUP_SELECTS;
+
+  wire    [        SELECT_W-1:0] select_next;
+  wire    [        SELECT_W-1:0] select_reg;
   wire    [           BEATS-1:0] beat_hit;
   wire    [         SOURCES-1:0] source_hit;
   reg     [        SOURCE_W-1:0] source_inputs;
@@ -73,10 +86,12 @@ module aa_mac_array #(
   wire    [   NEURONS*ACC_W-1:0] acc_next;
   reg     [   NEURONS*ACC_W-1:0] acc_reg;
 
-  wire    [          GROUPS-1:0] group_hit;
+  wire    [          GROUPS-1:0] group_next;
   wire    [     GROUP_ACC_W-1:0] lane_acc;
-  reg     [    GROUP_MULT_W-1:0] lane_mult;
-  reg     [   GROUP_SHIFT_W-1:0] lane_shift;
+  reg     [    GROUP_MULT_W-1:0] stage_mult_next;
+  reg     [   GROUP_SHIFT_W-1:0] stage_shift_next;
+  reg     [    GROUP_MULT_W-1:0] stage_mult_reg;
+  reg     [   GROUP_SHIFT_W-1:0] stage_shift_reg;
   wire    [  GROUP_RESULT_W-1:0] lane_result;
   wire    [        RQ_LANES-1:0] lane_clipped;
   wire                           result_load;
@@ -95,14 +110,14 @@ module aa_mac_array #(
   genvar part;
   genvar group;
 
-  // Decode the beat and the source read in this cycle
+  // Decode the beat and the source of the next cycle
   generate
     for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_beat_hit
       aa_mac_phase #(
-          .FIRST(FIRST_CYCLE + beat)
+          .FIRST(FIRST_CYCLE + beat + AHEAD)
       ) u_beat (
           .phase(phase),
-          .hit  (beat_hit[beat])
+          .hit  (select_next[SEL_BEAT+beat])
       );
     end
 
@@ -111,16 +126,47 @@ module aa_mac_array #(
     end else begin : g_sources
       for (source = 0; source < SOURCES; source = source + 1) begin : g_source_hit
         aa_mac_phase #(
-            .FIRST(FIRST_CYCLE + STRIDE * source),
+            .FIRST(FIRST_CYCLE + STRIDE * source + AHEAD),
             .RUN  (BEATS),
             .COUNT(1)
         ) u_source (
             .phase(phase),
-            .hit  (source_hit[source])
+            .hit  (select_next[SEL_SOURCE+source])
         );
       end
+
+      assign source_hit = select_reg[SEL_SOURCE+:SOURCES];
+    end
+
+    // Decode the requantization group of the next cycle
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group_next
+      aa_mac_phase #(
+          .FIRST(FIRST_CYCLE + RQ_OFFSET + group + AHEAD)
+      ) u_group (
+          .phase(phase),
+          .hit  (group_next[group])
+      );
+    end
+
+    if (GROUPS > 1) begin : g_group_select
+      assign select_next[SEL_GROUP] = group_next[0];
     end
   endgenerate
+
+  // Hold the selects in three copies, because they are control state. Registering them keeps the
+  // phase decode out of the operand muxes ahead of the multipliers.
+  aa_tmr_reg #(
+      .WIDTH(SELECT_W)
+  ) u_select_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (1'b1),
+      .d       (select_next),
+      .q       (select_reg),
+      .mismatch(upset)
+  );
+
+  assign beat_hit = select_reg[SEL_BEAT+:BEATS];
 
   // Select the beat's inputs and weight rows
   always @(*) begin
@@ -143,7 +189,7 @@ module aa_mac_array #(
   end
 
   // Register the operands so that the selects stay out of the multiply stage. The
-  // pipeline holds data only and has no reset, because every select is a phase decode.
+  // pipeline holds data only and has no reset, because every crossing reloads it.
   always @(posedge clk) begin
     input_reg  <= input_next;
     weight_reg <= weight_next;
@@ -247,26 +293,20 @@ module aa_mac_array #(
 
   // Feed one group of accumulators per cycle to the requantization lanes
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group_hit
-      aa_mac_phase #(
-          .FIRST(FIRST_CYCLE + RQ_OFFSET + group)
-      ) u_group (
-          .phase(phase),
-          .hit  (group_hit[group])
-      );
-    end
-
     if (GROUPS == 1) begin : g_one_group
       assign lane_acc = acc_reg;
     end else begin : g_groups
       localparam integer PARKED_W = (GROUPS - 1) * GROUP_ACC_W;
 
+      wire                   first_group;
       reg     [PARKED_W-1:0] parked_reg;
       integer                park_index;
 
+      assign first_group = select_reg[SEL_GROUP];
+
       // Park the later groups while group 0 enters the lanes
       always @(posedge clk) begin
-        if (group_hit[0]) begin
+        if (first_group) begin
           parked_reg <= acc_reg[GROUP_ACC_W+:PARKED_W];
         end else begin
           for (park_index = 0; park_index < GROUPS - 2; park_index = park_index + 1) begin
@@ -276,20 +316,26 @@ module aa_mac_array #(
         end
       end
 
-      assign lane_acc = group_hit[0] ? acc_reg[0+:GROUP_ACC_W] : parked_reg[0+:GROUP_ACC_W];
+      assign lane_acc = first_group ? acc_reg[0+:GROUP_ACC_W] : parked_reg[0+:GROUP_ACC_W];
     end
   endgenerate
 
-  // Pick the group's multipliers and shifts
+  // Stage the next group's multipliers and shifts, so that the section bus and its select
+  // reach only a register in the cycle before the multiply
   always @(*) begin
-    lane_mult  = {GROUP_MULT_W{1'b0}};
-    lane_shift = {GROUP_SHIFT_W{1'b0}};
+    stage_mult_next  = {GROUP_MULT_W{1'b0}};
+    stage_shift_next = {GROUP_SHIFT_W{1'b0}};
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      lane_mult  = lane_mult | ({GROUP_MULT_W{group_hit[group_index]}} &
-                                mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
-      lane_shift = lane_shift | ({GROUP_SHIFT_W{group_hit[group_index]}} &
-                                 shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
+      stage_mult_next  = stage_mult_next | ({GROUP_MULT_W{group_next[group_index]}} &
+                                            mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
+      stage_shift_next = stage_shift_next | ({GROUP_SHIFT_W{group_next[group_index]}} &
+                                             shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
     end
+  end
+
+  always @(posedge clk) begin
+    stage_mult_reg  <= stage_mult_next;
+    stage_shift_reg <= stage_shift_next;
   end
 
   // Requantize, saturate and apply ReLU
@@ -305,8 +351,8 @@ module aa_mac_array #(
       ) u_requant (
           .clk    (clk),
           .acc    (lane_acc[lane*ACC_W+:ACC_W]),
-          .mult   (lane_mult[lane*MULT_W+:MULT_W]),
-          .shift  (lane_shift[lane*SHIFT_W+:SHIFT_W]),
+          .mult   (stage_mult_reg[lane*MULT_W+:MULT_W]),
+          .shift  (stage_shift_reg[lane*SHIFT_W+:SHIFT_W]),
           .y      (lane_y),
           .clipped(lane_clipped[lane])
       );

@@ -43,15 +43,17 @@ module aa_l1 (
       .RESULT_W    (`AA_ACT_W),
       .RELU        (1)
   ) u_array (
-      .clk    (clk),
-      .phase  (phase),
-      .inputs (feat_x),
-      .weight (l1_weight),
-      .bias   (l1_bias),
-      .mult   (l1_mult),
-      .shift  (l1_shift),
-      .result (l1_act),
-      .clipped(clipped)
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .phase   (phase),
+      .inputs  (feat_x),
+      .weight  (l1_weight),
+      .bias    (l1_bias),
+      .mult    (l1_mult),
+      .shift   (l1_shift),
+      .result  (l1_act),
+      .clipped (clipped),
+      .upset   (upset)
   );
 
   // Decode the first read and the result load of each cluster
@@ -99,10 +101,5 @@ module aa_l1 (
 
   assign l1_valid = l1_valid_reg;
   assign l1_flags = flags;
-
-  // Every enable is a decode of the voted phase, so the unit holds no control state
-  assign upset = 1'b0;
-  wire unused_rst_tree;
-  assign unused_rst_tree = &{1'b0, rst_tree};
 
 endmodule

@@ -40,6 +40,8 @@ module aa_l23 (
   wire [                `AA_L2_N-1:0] l2_clipped;
   wire [`AA_HEAD_N*HEAD_RESULT_W-1:0] head_result;
   wire [              `AA_HEAD_N-1:0] head_clipped;
+  wire                                layer2_upset;
+  wire                                head_upset;
 
   wire [             SIDE_STAGES-1:0] side_load;
   wire                                out_load;
@@ -58,15 +60,17 @@ module aa_l23 (
       .RESULT_W    (`AA_ACT_W),
       .RELU        (1)
   ) u_layer2 (
-      .clk    (clk),
-      .phase  (phase),
-      .inputs (l1_act),
-      .weight (l2_weight),
-      .bias   (l2_bias),
-      .mult   (l2_mult),
-      .shift  (l2_shift),
-      .result (a2),
-      .clipped(l2_clipped)
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .phase   (phase),
+      .inputs  (l1_act),
+      .weight  (l2_weight),
+      .bias    (l2_bias),
+      .mult    (l2_mult),
+      .shift   (l2_shift),
+      .result  (a2),
+      .clipped (l2_clipped),
+      .upset   (layer2_upset)
   );
 
   // Multiply 16 activations by 2 outputs in one beat
@@ -82,15 +86,17 @@ module aa_l23 (
       .NARROW_LANES(2'b10),
       .RELU        (0)
   ) u_head (
-      .clk    (clk),
-      .phase  (phase),
-      .inputs (a2),
-      .weight (head_weight),
-      .bias   (head_bias),
-      .mult   (head_mult),
-      .shift  (head_shift),
-      .result (head_result),
-      .clipped(head_clipped)
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .phase   (phase),
+      .inputs  (a2),
+      .weight  (head_weight),
+      .bias    (head_bias),
+      .mult    (head_mult),
+      .shift   (head_shift),
+      .result  (head_result),
+      .clipped (head_clipped),
+      .upset   (head_upset)
   );
 
   // Decode the side stage loads
@@ -152,9 +158,7 @@ module aa_l23 (
     1'b0, head_result[QUAL_OUTPUT*HEAD_RESULT_W+`AA_QUAL_W+:HEAD_RESULT_W-`AA_QUAL_W]
   };
 
-  // Every enable is a decode of the voted phase, so the unit holds no control state
-  assign upset = 1'b0;
-  wire unused_rst_tree;
-  assign unused_rst_tree = &{1'b0, rst_tree};
+  // Merge the copy disagreements of both select registers
+  assign upset = layer2_upset | head_upset;
 
 endmodule

@@ -643,13 +643,40 @@ module tb_mac;
     end
   endtask
 
-  // Pulse the reset trees, which the data path must ignore
+  // Reset all trees at power-up, then pulse them in mid-traffic. One tree alone resets one copy
+  // of each select register, which the other two outvote, so the data path must ignore it and
+  // only the upset outputs may rise. Tree 0 also resets the copy comparisons, so only the pulses
+  // of trees 1 and 2 must raise an upset. All three trees clear the selects, so the crossings in
+  // flight are dropped as at a phase jump.
   int reset_pulses = 0;
+  int reset_dropped = 0;
+  int upset_window = 0;
+  int l1_upset_cycles = 0;
+  int l23_upset_cycles = 0;
+  int single_pulses_l1_seen = 0;
+  int single_pulses_l23_seen = 0;
+  bit pulse_l1_seen;
+  bit pulse_l23_seen;
+  bit pulse_compared;
+
+  task automatic drop_in_flight(input string reason);
+    int dropped;
+    dropped = 0;
+    for (int slot = 0; slot < RING; slot++) begin
+      if (checked_mem[slot] && number_mem[slot] * CYCLES + L23_OUT_FIRST + 3 * STRIDE > cycle) begin
+        checked_mem[slot] = 1'b0;
+        dropped++;
+      end
+    end
+    reset_dropped += dropped;
+    $display("mac: %s after cycle %0d, %0d crossings in flight not compared", reason, cycle,
+             dropped);
+  endtask
 
   task automatic drive_reset(input int next_cycle);
     int pulse;
     logic [2:0] trees;
-    trees = 3'b000;
+    trees = (next_cycle < RESET_CYCLES) ? 3'b111 : 3'b000;
     if (next_cycle >= RESET_FIRST) begin
       pulse = (next_cycle - RESET_FIRST) / RESET_SPACING;
       if (pulse < RESET_PULSES && (next_cycle - RESET_FIRST) % RESET_SPACING < RESET_CYCLES) begin
@@ -658,10 +685,47 @@ module tb_mac;
           reset_pulses++;
           $display("mac: reset trees %b asserted for %0d cycles from cycle %0d", trees,
                    RESET_CYCLES, next_cycle);
+          if (trees == 3'b111) begin
+            drop_in_flight("all reset trees asserted");
+          end else begin
+            // Allow the disagreement through the two comparison levels after the pulse
+            upset_window   = RESET_CYCLES + 4;
+            pulse_l1_seen  = 1'b0;
+            pulse_l23_seen = 1'b0;
+            pulse_compared = !trees[0];
+          end
         end
       end
     end
     rst_tree <= trees;
+  endtask
+
+  // Check that the upset outputs rise only while one copy is held in reset, and at least once
+  // for each pulse of tree 1 or 2, which shows that the select copies are compared
+  task automatic check_upsets();
+    // Skip the cycles of the power-up reset, before whose first edge the comparisons hold
+    // their power-up values
+    if (cycle < RESET_CYCLES) return;
+    if (l1_upset) l1_upset_cycles++;
+    if (l23_upset) l23_upset_cycles++;
+    if (upset_window > 0) begin
+      if (l1_upset) pulse_l1_seen = 1'b1;
+      if (l23_upset) pulse_l23_seen = 1'b1;
+      upset_window--;
+      if (upset_window == 0) begin
+        if (pulse_l1_seen) single_pulses_l1_seen++;
+        if (pulse_l23_seen) single_pulses_l23_seen++;
+        if (pulse_compared && (!pulse_l1_seen || !pulse_l23_seen)) begin
+          report_error($sformatf(
+                       "one reset tree raised no upset, l1 %b l23 %b", pulse_l1_seen, pulse_l23_seen
+                       ));
+        end
+      end
+    end else if (l1_upset || l23_upset) begin
+      report_error($sformatf(
+                   "upset raised with the select copies in step, l1 %b l23 %b", l1_upset, l23_upset
+                   ));
+    end
   endtask
 
   // Require every directed case to have been reached
@@ -681,18 +745,14 @@ module tb_mac;
     end
     for (int k = 0; k < KINDS; k++) kind_count[k] = 0;
     cycle = 0;
-    rst_tree = 3'b000;
+    rst_tree = 3'b111;
     $display("mac: %0d crossings, reference network over DPI", CROSSINGS);
   end
 
   always @(posedge clk) begin
     int next_cycle;
     check_outputs();
-    if (l1_upset || l23_upset) begin
-      report_error($sformatf(
-                   "upset raised by a unit without control state, l1 %b l23 %b", l1_upset, l23_upset
-                   ));
-    end
+    check_upsets();
     drive_reset(cycle + 1);
     if (cycle % CYCLES == 0 && cycle / CYCLES < CROSSINGS) begin
       make_crossing(cycle / CYCLES);
@@ -738,6 +798,10 @@ module tb_mac;
       require("q clipped to -512", cover_qual_low);
       require("rounding ties", cover_tie);
       require("reset tree pulses in mid-traffic", reset_pulses);
+      require("single-tree pulses with a layer one upset", single_pulses_l1_seen);
+      require("single-tree pulses with a layer two upset", single_pulses_l23_seen);
+      require("crossings dropped at the full reset", reset_dropped);
+      $display("mac: upset cycles l1 %0d, l23 %0d", l1_upset_cycles, l23_upset_cycles);
       require("layer two activations inside range", cover_active);
       if (errors != 0) $fatal(1, "FAIL mac: %0d errors", errors);
       $display("PASS mac: %0d crossings, %0d cluster results compared", CROSSINGS,
