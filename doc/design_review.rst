@@ -201,8 +201,11 @@ their make target.
        accumulate, requantization and token flops of both network units were
        single. Failed on the RTL before the fix in top_upset_flops.
      - serious
-     - Both network units share one MAC-array module whose enables and
-       selects are decodes of the voted phase, so they hold no control flop.
+     - Both network units share one MAC-array module whose load enables are
+       decodes of the voted phase. Its operand selects (the beat, the
+       layer-one cluster and the first requantization group) are decoded one
+       cycle ahead into one triplicated register, which keeps the phase decode
+       out of the multiply stage, so a flip of one copy is outvoted.
      - mac, top_upset_flops, top_random
    * - 24
      - An upset in the single strobe flop while the command pins held a valid

@@ -791,7 +791,8 @@ slot valid bits, packed and staged output words, and the crossing record (BC
 and status) and sideband carried with them. A copy of a constant, of the
 crossing's bank or of the test pattern that is taken for one crossing, or for
 one beat of it, and reloaded for the next is data as well: the staged weight
-rows of the MAC arrays, the requantization shifts staged in each lane, the bank
+rows of the MAC arrays, the requantization multipliers and shifts staged for
+each group of lanes, the bank
 bit of the header and a link word replaced by the test pattern. An upset in
 data can corrupt only the crossing that holds it, so data is held once.
 Control is every other flop: configuration, counters, FSMs, lock and fill
@@ -806,6 +807,11 @@ logic driven by the voted value, so a single upset is outvoted at once
 and repaired at the next edge. The copies agree again within one cycle. A write
 replaces all three copies. Where a control signal can be decoded from the voted
 phase (the load enables of the pipeline stages), it is decoded and not stored.
+The operand selects of the MAC arrays in aa_l1 and aa_l23 (the beat, the
+cluster of layer one and the first requantization group) are the exception.
+They are decoded one cycle ahead and registered, so that no phase decode lies
+in front of a multiplier, and are therefore held in three copies like any
+other control state.
 A flop of data that steers control state is held as control. In aa_rx the BC,
 commands and link mask taken with a crossing, and the per-link error flags, are
 triplicated because they update the misalignment state and the link counters
@@ -933,7 +939,10 @@ output regs    139                  153             voted to the port
 Layer one reads the operands of beat *b* of cluster *c* in cycle 63 + 4c + b
 and multiplies them in the next cycle. Layer two reads its operands in cycle
 75 + 4c + b and the head in cycle 87 + 4c, each one cycle ahead of its
-multiply. The per-cluster sideband
+multiply. The requantization multipliers and shifts of a group of lanes are
+read one cycle ahead of the group's multiply as well, in cycles 69 + 4c and
+70 + 4c for layer one, 81 + 4c and 82 + 4c for layer two, and 90 + 4c for the
+head. The per-cluster sideband
 (raw energy, centroid, link-error flag, slot valid, overflow, BC and status)
 leaves aa_feat with the features and reaches aa_exp (valid cycles 91 to 104) and
 aa_out (valid cycles 119 to 132) through a delay line in aa_top that shifts at
@@ -943,8 +952,11 @@ Each bank section is read by one unit inside one window of at most fourteen
 cycles. During the window the section bus carries the bank of the crossing
 that the window serves. This holds for every crossing started at or after the
 last lock or relock. In the relock cycle and the cycle after it the section
-buses may still follow the old phase, which affects only crossings started
-before the relock, whose outputs are flushed.
+buses may still follow the old phase, and in the cycle after a relock the
+registered operand selects of the MAC arrays do as well. This affects only
+crossings started before the relock, whose outputs are flushed. A reset clears
+those selects, which affects only crossings whose outputs the fill counter
+holds back.
 
 ==============================  ==========
 Section bus                     Window
