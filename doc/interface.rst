@@ -792,9 +792,9 @@ and status) and sideband carried with them. A copy of a constant, of the
 crossing's bank or of the test pattern that is taken for one crossing, or for
 one beat of it, and reloaded for the next is data as well: the staged weight
 rows of the MAC arrays, the requantization multipliers and shifts staged for
-each group of lanes, the bank
-bit of the header and a link word replaced by the test pattern. An upset in
-data can corrupt only the crossing that holds it, so data is held once.
+each group of lanes, the bank bit of the header and a link word replaced by
+the test pattern. An upset in data can corrupt only the crossing that holds
+it, so data is held once.
 Control is every other flop: configuration, counters, FSMs, lock and fill
 state, the phase, the command and strobe decisions, holding registers and
 pointers, and event flops that feed counters. Counters 16 to 24 take their events from the result registers of the

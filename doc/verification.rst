@@ -343,15 +343,15 @@ after the locking strobe, a bank upset event reaching ``CNT_UPSET_WTS`` up to
 five cycles late). The aa_wts bench does not check the section buses for
 crossings started before the last relock, because their outputs are flushed.
 The mac bench drives every section bus with random values outside its window,
-so a constant read outside the window fails. It holds the three reset trees
-for the first three cycles, then pulses each tree alone and all three together
-in mid-traffic, and jumps the phase once. It fails when an ``upset`` output
-rises outside a single-tree pulse and the four cycles after it, and when a
-pulse of tree 1 or tree 2 leaves the ``upset`` output of aa_l1 or of aa_l23
-low throughout. A pulse of tree
-0 need not raise one, because tree 0 also resets the copy comparisons. The
-crossings in flight at the phase jump and at the reset of all three trees are
-not compared, because the reset clears the registered operand selects.
+so a constant read outside its window gives a wrong result. It holds the three
+reset trees for the first three cycles, then pulses each tree alone and all
+three together in mid-traffic, and jumps the phase once. It fails when an
+``upset`` output rises outside a single-tree pulse and the four cycles after
+it, and when a pulse of tree 1 or tree 2 leaves the ``upset`` output of aa_l1
+or of aa_l23 low throughout. A pulse of tree 0 need not raise one, because
+tree 0 also resets the copy comparisons. The crossings in flight at the phase
+jump and at the reset of all three trees are not compared, because the reset
+clears the registered operand selects.
 In the aa_ctl bench the bank store is a stand-in that returns the address
 XOR 0x5A and refuses on command. The bench drives the three reset trees from
 ``rst`` directly, so every cycle with ``rst`` high is a cycle of reset, and it
