@@ -101,6 +101,10 @@ def judge(work, unit):
                 any(os.path.getmtime(os.path.join(logs, name)) > started for name in os.listdir(logs)):
             raise UnitError(f"the last run, started from {commit}, stopped before writing its result")
         violations = route_violations(route_log)
+
+        # A layout of a tree with local changes has no commit to stand for it
+        if commit.endswith("-modified"):
+            raise UnitError(f"the layout was started from {commit}, a tree with local changes in rtl or syn")
     except (UnitError, OSError) as error:
         return row, [str(error)]
 
