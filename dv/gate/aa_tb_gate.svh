@@ -1,11 +1,20 @@
 // Gate-level test
 
-// Random, shower and full traffic with the reset banks, because a netlist has
-// no bank backdoor and a whole bank over I2C takes millions of cycles
+// Random, shower and full traffic, with the weight set of +weights loaded into
+// both banks through the backdoor of the RTL store, or with the reset banks.
+// A netlist of aa_wts has no backdoor, and a whole bank over I2C takes millions
+// of cycles.
 task automatic test_gate_random();
   int crossings;
+  string weights;
   bit [7:0] data[$];
   if (!$value$plusargs("crossings=%d", crossings)) crossings = 300;
+  if ($value$plusargs("weights=%s", weights)) begin
+    $display("[%0d] weight set %s in both banks", cyc, weights);
+    preload_weights(weights);
+  end else begin
+    $display("[%0d] reset banks", cyc);
+  end
   bc0_every = 97;
   link_error_percent = 1;
   wait_locked();

@@ -86,20 +86,77 @@ def wrapper(name, unit, module):
     return text
 
 
+def renamed(name, unit):
+    """Module name of a unit netlist's submodule, apart from every RTL module."""
+    return f"{name}$gate_{unit} " if name.startswith("\\") else f"\\{name}$gate_{unit} "
+
+
+def splice(args, top_text):
+    """Write unit netlists of their own syntheses for the RTL of those units."""
+    with open(args.out, "w") as out:
+        out.write("// Unit netlists for the RTL of their units, by gate_units.py\n")
+        for item in args.unit_netlist:
+            unit, _, path = item.partition("=")
+            if not unit.startswith("aa_") or not path:
+                sys.exit(f"gate units: give a unit netlist as aa_UNIT=PATH, not {item}")
+            print(f"gate units: reading {path}", flush=True)
+            modules, order = read_modules(path)
+            if unit not in modules:
+                sys.exit(f"gate units: {path} has no module {unit}")
+            if re.search(rf"^\s*{unit}\s*#\(", top_text, re.MULTILINE):
+                sys.exit(f"gate units: the RTL top level sets parameters of {unit}, so its netlist cannot stand in")
+            needed = reachable(unit, modules)
+            names = {name: renamed(name, unit) for name in needed if name != unit}
+            print(f"gate units: {unit} from {path}, {cells(needed, modules)} cells in {len(needed)} modules",
+                  flush=True)
+
+            # Copy the modules reached from the unit, renaming its submodules at their headers and
+            # instances so that none meets an RTL module of the same name
+            out.write(f"// {path}\n")
+            copying = False
+            with open(path) as netlist:
+                for line in netlist:
+                    match = HEADER.match(line)
+                    if match:
+                        copying = match.group(1) in needed
+                        if match.group(1) in names:
+                            line = line[:match.start(1)] + names[match.group(1)] + line[match.end(1):].lstrip()
+                    elif copying:
+                        match = INSTANCE.match(line)
+                        if match and match.group(1) in names:
+                            line = line[:match.start(1)] + names[match.group(1)] + line[match.end(1):].lstrip()
+                    if copying:
+                        out.write(line)
+                        if line.startswith("endmodule"):
+                            copying = False
+    print(f"gate units: wrote {args.out}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--netlist", help="netlist of the whole design")
+    parser.add_argument("--unit-netlist", action="append", default=[], metavar="aa_UNIT=PATH",
+                        help="netlist of one unit's own synthesis, to splice into the RTL top level")
     parser.add_argument("--out", required=True)
     parser.add_argument("--top-rtl", required=True, help="RTL top level, to refuse units it parameterizes")
-    parser.add_argument("units", nargs="+", help="units to run as RTL, such as l1 for aa_l1")
+    parser.add_argument("units", nargs="*", help="units of --netlist to run as RTL, such as l1 for aa_l1")
     args = parser.parse_args()
+    with open(args.top_rtl) as rtl:
+        top_text = rtl.read()
+
+    # Unit netlists go into the RTL top level, and the whole netlist takes RTL units
+    if args.unit_netlist:
+        if args.netlist or args.units:
+            sys.exit("gate units: give either unit netlists or a whole netlist with units to run as RTL")
+        splice(args, top_text)
+        return
+    if not args.netlist or not args.units:
+        sys.exit("gate units: give a whole netlist and the units to run as RTL, or unit netlists")
 
     print(f"gate units: reading {args.netlist}", flush=True)
     modules, order = read_modules(args.netlist)
     if "aa_top" not in modules:
         sys.exit("gate units: the netlist has no module aa_top")
-    with open(args.top_rtl) as rtl:
-        top_text = rtl.read()
 
     # Find the units kept as modules of their own below aa_top
     kept = {}

@@ -1,5 +1,10 @@
 // Weight sets and bank loading
 
+// Find the RTL store. A gate build names it when aa_wts runs as RTL.
+`ifndef AA_TB_GATE
+`define AA_TB_WTS dut.u_wts
+`endif
+
 bit [7:0] bank_image[int];
 longint bank_constants[int];
 int bank_eshift;
@@ -88,12 +93,12 @@ endtask
 task automatic load_bank_backdoor(bit bank);
   int offset;
   int base = bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE;
-`ifdef AA_TB_GATE
-  tb_error("a netlist has no bank backdoor");
+`ifndef AA_TB_WTS
+  tb_error("aa_wts runs as gates, so it has no bank backdoor");
 `else
   if (bank_constants.first(offset)) begin
     do begin
-      dut.u_wts.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
+      `AA_TB_WTS.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
       for (int k = 0; k < constant_bytes(offset); k++) begin
         aa_model_backdoor_write(model, base + offset + k, int'(bank_image[offset+k]));
       end
