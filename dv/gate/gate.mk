@@ -4,8 +4,15 @@
 GATE_RESULTS   ?= $(SYN_RESULTS)
 GATE_NETLIST    = $(GATE_RESULTS)/1_2_yosys.v
 GATE_CELLS     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_MODELS     = $(addprefix $(GATE_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
-                  OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+GATE_COMB       = $(addprefix $(GATE_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+                  OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATE_MODELS     = $(GATE_COMB) $(GATE_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+
+# The Verilator build takes its flops from dv/gate/aa_gate_flops.v, because the
+# flow's flop models race there (see that file). A netlist with any other
+# sequential cell stops that build with an unknown module.
+GATE_VL_MODELS  = $(GATE_COMB) dv/gate/aa_gate_flops.v
+
 GATE_JOBS      ?= 2
 GATE_CROSSINGS ?= 300
 GATE_COUNTERS  ?= 30
@@ -101,15 +108,17 @@ gate-top:
 	$(MAKE) --no-print-directory gate-top-build
 	$(MAKE) --no-print-directory gate-top-run
 
+# The generated code is split as for the RTL top level, because one compile job of
+# the whole root file of a netlist takes over 2 GB
 gate-top-build: gate-inputs-top
 	@test -z "$(GATE_WEIGHTS)" -o -n "$(GATE_WTS_RTL)" || { echo "gate: GATE_WEIGHTS needs aa_wts as RTL"; exit 1; }
 	@echo "gate: building the top-level testbench, bank backdoor $(if $(GATE_WTS_RTL),at $(GATE_WTS_RTL),none)"
 	$(GATE_TIME) $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --x-assign unique --x-initial unique -j $(GATE_JOBS) --build-jobs $(GATE_JOBS) -CFLAGS "-O1" \
+	  --x-assign unique --x-initial unique -j $(GATE_JOBS) --build-jobs $(GATE_JOBS) -CFLAGS "-O1" $(TOP_SPLIT) \
 	  +define+AA_TB_GATE $(if $(GATE_WTS_RTL),+define+AA_TB_WTS=$(GATE_WTS_RTL)) \
 	  $(addprefix -I,$(GATE_INCDIRS)) -Idv/top -Idv/model -Idv/gate \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
-	  $(GATE_MODELS) $(call GATE_DESIGN,top) $(if $(GATE_WTS_RTL),dv/bind/aa_wts_backdoor.sv) \
+	  $(GATE_VL_MODELS) $(call GATE_DESIGN,top) $(if $(GATE_WTS_RTL),dv/bind/aa_wts_backdoor.sv) \
 	  dv/top/aa_tb_inject_pkg.sv dv/top/aa_tb.sv $(TOP_C) $(TOP_CPP) \
 	  --top-module aa_tb -Mdir $(GATE_DIR)/top -o $(GATE_DIR)/Vaa_tb > $(GATE_DIR)/top_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/top_build.log; exit 1; }
