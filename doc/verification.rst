@@ -440,6 +440,136 @@ reached, and no point in aa_clus or aa_feat. All
 three units stayed at 100 percent of lines and branches in that run. The
 coverage results below come from an earlier CI run without these targets.
 
+Gate level
+----------
+
+The gate-level checks run a synthesized netlist with the ASAP7 cell models of
+the flow, outside CI. ``make gate-top`` builds the top-level testbench on it in
+Verilator and runs ``gate_random`` against the C model, and ``make gate-reset``
+starts it from X in Icarus through the shortest reset and checks the control
+outputs and registers. Neither simulator here can hold the whole design as
+gates, so the variables below choose the units that run as gates, and every
+other unit runs as RTL.
+
+======================  ==============================================================
+Variable                Effect
+======================  ==============================================================
+``GATE_FROM``           ``synth`` (default) takes the netlist of ``make synth``,
+                        ``unit`` takes each unit of ``GATE_UNIT`` from its own
+                        synthesis and splices it into the RTL top level
+``GATE_UNIT``           units to run as gates, such as ``exp``, with every other
+                        unit as RTL
+``GATE_TOP_RTL``,       units of the ``make synth`` netlist that run as RTL when
+``GATE_RESET_RTL``      ``GATE_UNIT`` is empty. By default aa_ctl, aa_out, the reset
+                        synchronizers and the top-level logic run as gates, and
+                        ``make gate-reset`` also runs aa_rx as gates.
+``GATE_WEIGHTS``        weight sets of ``dv/tests/cases`` for ``gate_random``, one
+                        run each, loaded into both banks. Empty runs once with the
+                        reset banks.
+``GATE_CROSSINGS``      crossings of traffic in each run, 300 by default
+======================  ==============================================================
+
+``make gate-syn GATE_UNIT=exp`` runs the flow's synthesis step on aa_exp
+alone, with the layout config but at full size (``VERILOG_DEFINES`` empty),
+into ``build/gate_syn``. Each choice of units gets its own build folder, for
+example ``build/gate_unit_exp``. ``make gate-top`` is ``make gate-top-build``
+followed by ``make gate-top-run``, so you can rerun a build with other weight
+sets. Every build and run appends its peak memory and wall time to
+``memory.txt`` in the build folder.
+
+A weight set needs aa_wts as RTL, because the testbench loads it through the
+backdoor bound into the RTL store and tells the model of every byte. The
+store is ``dut.u_wts`` in the RTL top level and ``dut.u_wts.u_rtl`` inside
+the wrapper that replaces it in the ``make synth`` netlist. The build stops
+when ``GATE_WEIGHTS`` is set and aa_wts runs as gates.
+
+``gate_random`` loads the weight set before the first lock, then sends 300
+crossings in three blocks of random, shower and full-occupancy payloads, with
+1 percent link errors, BC0 every 97 crossings and a resync between blocks,
+and reads ``STATUS`` and all 30 counters over I2C while empty crossings go
+on. The model checks every output slot and every byte read.
+
+To run each data-path unit as gates in turn, with both weight sets::
+
+   for unit in exp rx cal clus seed; do
+     make gate-syn gate-top GATE_FROM=unit GATE_UNIT=$unit GATE_WEIGHTS="random_s1 pm127" || break
+   done
+
+The sequential UDP of the flow's flop models runs as blocking logic in
+Verilator, so a flop can take the new value of the flop ahead of it at the
+same edge. The Verilator build therefore takes its flops from
+``dv/gate/aa_gate_flops.v``, which load with a nonblocking assignment, and a
+netlist with any other sequential cell stops that build. Icarus keeps the
+flow's models. The race was found on aa_exp. With the flow's models its
+netlist differed from its RTL in every compared cycle in Verilator, under
+random inputs at the unit's ports, and ``gate_random`` failed with 250
+mismatched slots (``random_s1``) and 247 (``pm127``). The same comparison in
+Icarus, and in Verilator with the own flop models, found no difference. The
+earlier Verilator runs of aa_ctl and aa_out as gates used the flow's models.
+
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+The runs below used netlists of the flow's synthesis step of each unit alone
+(``make gate-syn``), not the netlist of ``make synth``, which could not be run
+again on this machine. The runs of the ``make synth`` netlist with a data-path
+unit as gates, with weight sets, and with aa_rx as gates in ``make
+gate-reset`` are still to be done, so the ``dut.u_wts.u_rtl`` path and the
+new defaults of ``GATE_RESET_RTL`` have not been run.
+
+========  ======  ============  ==========  =================================  ================  ==============  ======
+Unit      Cells   Check         Weights     Checked                            Peak memory       Wall time       Result
+                                                                               (build, run)      (build, run)
+========  ======  ============  ==========  =================================  ================  ==============  ======
+aa_exp    14,770  gate_random   random_s1   8,929 slots, 480 clusters, 61      1.86 GB, 11 MB    213 s, 26 s     pass
+                                            bytes read, 0 mismatches
+aa_exp    14,770  gate_random   pm127       8,929 slots, 839 clusters, 61      (same build),     20 s            pass
+                                            bytes read, 0 mismatches           12 MB
+aa_rx     25,319  gate_random   random_s1   8,929 slots, 480 clusters, 61      1.86 GB, 11 MB    205 s, 24 s     pass
+                                            bytes read, 0 mismatches
+aa_rx     25,319  gate_random   pm127       8,929 slots, 839 clusters, 61      (same build),     26 s            pass
+                                            bytes read, 0 mismatches           12 MB
+aa_cal    61,604  gate_random   random_s1   8,929 slots, 480 clusters, 61      1.87 GB, 14 MB    315 s, 32 s     pass
+                                            bytes read, 0 mismatches
+aa_cal    61,604  gate_random   pm127       8,929 slots, 839 clusters, 61      (same build),     29 s            pass
+                                            bytes read, 0 mismatches           14 MB
+aa_rx     25,319  gate-reset    reset       137,114 cycles from X, 9,629       0.45 GB, 0.20 GB  7 s, 672 s      pass
+                                            ``m_valid`` pulses, ID, REVISION,
+                                            CTRL, ``STATUS`` and 30 counters
+========  ======  ============  ==========  =================================  ================  ==============  ======
+
+The cell counts are those of the synthesis step (``synth_stat.txt``, whole
+hierarchy). The build peak is that of the largest process of the build, and
+with the generated code split it is set by the RTL part of the design, not by
+the netlist. Each build ran with ``JOBS=2`` on a loaded machine, and each
+run is one process. The Icarus run with every unit as RTL took 0.11 GB and its
+compile 0.17 GB, so aa_rx added about 3.7 kB per cell to the run and 10.9 kB
+per cell to the compile.
+
+The same netlists with the flow's flop models in Verilator gave: aa_exp
+failed both runs (250 and 247 mismatched slots, 2.2 GB build without the
+split), and aa_rx passed both (2.3 GB build without the split).
+
+The flow's synthesis step of each unit, run by ``make gate-syn`` or the same
+flow command, took the following peak memory: aa_exp 0.33 GB (25 s), aa_rx
+0.37 GB (24 s), aa_cal 0.75 GB (36 s), aa_clus 0.82 GB (57 s), aa_seed
+0.86 GB (88 s) and aa_l23 2.28 GB (118 s).
+
+Units not run as gates:
+
+* aa_l1 has no netlist. The flow's synthesis step of the whole unit passed
+  2 GB (3.5 GB in ABC) and was stopped, because every process here must stay
+  below 2 GB while the layouts run.
+* aa_l23 was synthesized (145,543 cells), but its synthesis took 2.28 GB, so
+  its gate build was not started.
+* aa_feat was not synthesized at full size. The flow gives about 155,000
+  cells for it, more than aa_l23.
+* aa_wts cannot run as gates in either simulator here. From the Icarus
+  figures above (10.9 kB per cell to compile, 3.7 kB per cell to run), its
+  1.4 million cells in ``make synth`` would need about 15 GB to compile and
+  5 GB to run. This is an estimate, not a measurement. The weight sets need
+  it as RTL anyway.
+
 Coverage
 --------
 
