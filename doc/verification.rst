@@ -500,12 +500,14 @@ Verilator, so a flop can take the new value of the flop ahead of it at the
 same edge. The Verilator build therefore takes its flops from
 ``dv/gate/aa_gate_flops.v``, which load with a nonblocking assignment, and a
 netlist with any other sequential cell stops that build. Icarus keeps the
-flow's models. The race was found on aa_exp. With the flow's models its
-netlist differed from its RTL in every compared cycle in Verilator, under
-random inputs at the unit's ports, and ``gate_random`` failed with 250
-mismatched slots (``random_s1``) and 247 (``pm127``). The same comparison in
-Icarus, and in Verilator with the own flop models, found no difference. The
-earlier Verilator runs of aa_ctl and aa_out as gates used the flow's models.
+flow's models. The race was found on aa_exp, whose side delay line lost two
+stages to it, so ``gate_random`` failed with 250 mismatched slots
+(``random_s1``) and 247 (``pm127``). A bench outside the repository that
+drives the aa_exp netlist and its RTL with the same random inputs found them
+different in all 2,799 compared cycles in Verilator with the flow's models,
+in none of them with the own models, and in none of 19,799 cycles in Icarus
+with the flow's models. The earlier Verilator runs of aa_ctl and aa_out as
+gates used the flow's models.
 
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
@@ -541,10 +543,10 @@ aa_rx     25,319  gate-reset    reset       137,114 cycles from X, 9,629       0
 The cell counts are those of the synthesis step (``synth_stat.txt``, whole
 hierarchy). The build peak is that of the largest process of the build, and
 with the generated code split it is set by the RTL part of the design, not by
-the netlist. Each build ran with ``JOBS=2`` on a loaded machine, and each
-run is one process. The Icarus run with every unit as RTL took 0.11 GB and its
-compile 0.17 GB, so aa_rx added about 3.7 kB per cell to the run and 10.9 kB
-per cell to the compile.
+the netlist. Each build ran two compile jobs (``GATE_JOBS=2``) on a loaded
+machine, and each run is one process. The Icarus reset bench with every unit
+as RTL took 0.17 GB to compile and 0.11 GB in its first 60 s of run, so aa_rx
+added about 10.9 kB per cell to the compile and 3.7 kB per cell to the run.
 
 The same netlists with the flow's flop models in Verilator gave: aa_exp
 failed both runs (250 and 247 mismatched slots, 2.2 GB build without the
@@ -558,10 +560,10 @@ flow command, took the following peak memory: aa_exp 0.33 GB (25 s), aa_rx
 Units not run as gates:
 
 * aa_l1 has no netlist. The flow's synthesis step of the whole unit passed
-  2 GB (3.5 GB in ABC) and was stopped, because every process here must stay
-  below 2 GB while the layouts run.
-* aa_l23 was synthesized (145,543 cells), but its synthesis took 2.28 GB, so
-  its gate build was not started.
+  2 GB (3.5 GB in ABC) and was stopped, because the machine had no more
+  memory to spare beside the layout runs.
+* aa_l23 was synthesized (145,543 cells), but its synthesis already took
+  2.28 GB, so its gate build was not started.
 * aa_feat was not synthesized at full size. The flow gives about 155,000
   cells for it, more than aa_l23.
 * aa_wts cannot run as gates in either simulator here. From the Icarus
