@@ -539,6 +539,10 @@ aa_clus   63,888  gate_random   random_s1   8,929 slots, 480 clusters, 61      1
                                             bytes read, 0 mismatches
 aa_clus   63,888  gate_random   pm127       8,929 slots, 839 clusters, 61      (same build),     35 s            pass
                                             bytes read, 0 mismatches           14 MB
+aa_seed   63,933  gate_random   random_s1   8,929 slots, 480 clusters, 61      1.86 GB, 13 MB    261 s, 23 s     pass
+                                            bytes read, 0 mismatches
+aa_seed   63,933  gate_random   pm127       8,929 slots, 839 clusters, 61      (same build),     22 s            pass
+                                            bytes read, 0 mismatches           13 MB
 aa_rx     25,319  gate-reset    reset       137,114 cycles from X, 9,629       0.45 GB, 0.20 GB  7 s, 672 s      pass
                                             ``m_valid`` pulses, ID, REVISION,
                                             CTRL, ``STATUS`` and 30 counters
