@@ -47,7 +47,7 @@ their make target.
      - serious
      - The log correction is signed Q15 (-1 to 1), wholly inside convergence.
        The head's saturation is the exp clamp.
-     - exp, top_exp_clamp, top_random
+     - exp, top_exp_clamp, top_exp_clamp_round, top_random
    * - 4
      - A 2^-14 exponential error moves a corrected energy of 48,000 by 3.8 LSB,
        and merging four full-width iterations needs about 3.8 ns.

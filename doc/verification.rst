@@ -245,6 +245,13 @@ top_exp_clamp       the ``exp_edges`` set, whose log correction follows the     
                     templates of three seeds in three consecutive crossings     each, in shared and consecutive
                     each and 150 random crossings, then ``CNT_EXP_CLAMP`` read  crossings, clamp flags on the port
                                                                                 and the counter equal to the model
+top_exp_clamp\_     the ``exp_round`` set, whose head shift of 1 puts every      exact ties -32769.5, -32768.5,
+round               seed with an even *u* on a rounding tie next to a clamp     -32767.5, -32766.5, 32765.5,
+                    edge, eight templates of three seeds in three               32766.5, 32767.5 and 32768.5, each
+                    consecutive crossings each and 200 random crossings of      reached at least ten times and
+                    tie seeds, then ``CNT_EXP_CLAMP`` read                      rounded half to even before the
+                                                                                clamp, clamp flags on the port and
+                                                                                the counter equal to the model
 top_quality\_       the ``quality_alternate`` set and 200 crossings of three    quality and flags that stay with
 alternate           seeds, in which every slot flips between kept and cut and   their crossing, quality at
                     between saturated and clean from one crossing to the        ``QTHR`` and one below, every kind
@@ -312,12 +319,15 @@ pairs               one cycle later, for every ordered pair of copies, first    
 Corner tests of the data path and the bank map
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``top_exp_clamp`` and ``top_quality_alternate`` take their log correction,
-quality and saturation from the seed position alone, through the weight sets
-``exp_edges`` and ``quality_alternate`` of ``dv/scripts/gen_weights.py``, so
-that placing the seeds chooses the head output of every slot. Each test reads
-the model's log correction, quality and flags of every slot and fails when a
-case it needs was not reached. ``top_bank_map_i2c`` runs one copy of the model
+``top_exp_clamp``, ``top_exp_clamp_round`` and ``top_quality_alternate`` take
+their log correction, quality and saturation from the seed position alone,
+through the weight sets ``exp_edges``, ``exp_round`` and ``quality_alternate``
+of ``dv/scripts/gen_weights.py``, so that placing the seeds chooses the head
+output of every slot. Each test reads the model's log correction, quality and
+flags of every slot and fails when a case it needs was not reached.
+``top_exp_clamp_round`` also reads the model's head product before rounding,
+finds the ties in it, and holds the model's log correction and clamp flag of
+each tie to the rounding rule of the specification. ``top_bank_map_i2c`` runs one copy of the model
 per written constant, taken after the arm write, with that constant set back
 to its old value. A write whose copy sends the same words as the model in
 every crossing after the swap fails the test, because the output could then
@@ -346,9 +356,10 @@ Target                                Run    Result
 ``top_bank_map_i2c`` runs well over a minute because its 13 writes and 13
 reads at drawn bus timing (28 data bytes each way) take about 355,000
 cycles. In ``top_exp_clamp`` the head requantization
-has a shift of 0, so no rounding tie lands on a clamp edge (an accumulator
-of 65,535 at a shift of 1 must round to 32,768 and then clip). That case is not
-covered by a top-level test.
+has a shift of 0, so no rounding tie lands on a clamp edge. ``top_exp_clamp_round``
+covers those ties with a shift of 1 (an accumulator of 65,535 must round to
+32,768 and then clip, and one of -65,537 must round to -32,768 without the
+clamp).
 
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^

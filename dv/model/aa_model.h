@@ -167,6 +167,8 @@ typedef struct {
   int act2[AA_L2_N];
   int64_t acc_peak; /* largest accumulator magnitude of any layer */
   int z;
+  int64_t z_product; /* head accumulator times M before rounding */
+  int z_shift;       /* head shift S of the log correction */
   int q;
   int64_t factor; /* X_19, or Y of the AA_NO_EXP build */
   int eout;

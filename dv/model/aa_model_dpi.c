@@ -92,6 +92,16 @@ void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_e
   *word_index = s->word_index;
 }
 
+void aa_model_slot_head(void *model, int slot, long long *product, int *shift) {
+  const aa_slot *s;
+  *product = 0;
+  *shift = 0;
+  if (slot < 0 || slot >= AA_NUM_CLUS) return;
+  s = &((aa_ref *)model)->last.slot[slot];
+  *product = (long long)s->z_product;
+  *shift = s->z_shift;
+}
+
 int aa_model_slot_flags(void *model, int slot) {
   if (slot < 0 || slot >= AA_NUM_CLUS) return 0;
   return ((aa_ref *)model)->last.slot[slot].flags;

@@ -59,6 +59,15 @@ import "DPI-C" function void aa_model_slot_info(
   output int word_index
 );
 
+// Log correction of one slot of the crossing passed last before rounding: the
+// head accumulator times its multiplier, and the head shift
+import "DPI-C" function void aa_model_slot_head(
+  input chandle model,
+  input int slot,
+  output longint product,
+  output int shift
+);
+
 // Flags of one slot of the crossing passed last, bit k for AA_FLAG_* bit k
 import "DPI-C" function int aa_model_slot_flags(input chandle model, input int slot);
 

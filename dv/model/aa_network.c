@@ -86,6 +86,8 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
   memset(s->act1, 0, sizeof(s->act1));
   memset(s->act2, 0, sizeof(s->act2));
   s->z = 0;
+  s->z_product = 0;
+  s->z_shift = 0;
   s->q = 0;
   s->acc_peak = 0;
   if (!s->valid) return;
@@ -121,6 +123,8 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
     for (i = 0; i < AA_HEAD_IN; i++) acc += aa_bank_const(bank, AA_OFS_HW + 16 * j + i) * s->act2[i];
     clipped = 0;
     if (j == 0) {
+      s->z_product = acc * aa_bank_const(bank, group + 2);
+      s->z_shift = (int)aa_bank_const(bank, group + 4);
       s->z = (int)requantize(bank, s, group, acc, -32768, 32767, &clipped);
       if (clipped) s->flags |= AA_FLAG_EXP_CLAMP;
     } else {

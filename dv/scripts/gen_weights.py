@@ -301,6 +301,37 @@ def exp_edges_set():
     return bank
 
 
+def exp_round_set():
+    bank = Bank()
+
+    # The head works in half LSB (shift 1), so z = rhe(-65539 + u + 131070 s, 1)
+    # with s = 1 for v >= 4 and 0 below. Rows 0 to 3 give -32769.5 to -32766.5 and
+    # rows 4 to 7 give 32765.5 to 32769 in steps of one half, so every even u is
+    # an exact tie. The step s is a difference of two ReLU neurons, which keeps
+    # every layer inside its range.
+    pass_feature(bank, 15, 1)
+    pass_feature(bank, 16, 1)
+    bank.w1[0, 15] = 1
+    bank.w1[1, 16] = 1
+    bank.w1[2, 16] = 1
+    bank.r1 = unit_requant(L1_N)
+    bank.r1[1, 0] = -3
+    bank.r1[2, 0] = -4
+    bank.w2[0, 0] = 1
+    bank.r2 = unit_requant(L2_N)
+    bank.r2[1, 0] = 511
+    for neuron in (2, 3, 4):
+        bank.w2[neuron, 1] = 1
+        bank.w2[neuron, 2] = -1
+        bank.r2[neuron, 1] = 510
+    bank.wh[0, 0:5] = (1, -127, 127, 127, 3)
+    bank.rh = unit_requant(HEAD_N)
+    bank.rh[0] = (-642, 1, 1)
+    bank.qthr = 0
+    bank.eshift = 3
+    return bank
+
+
 def quality_alternate_set():
     bank = Bank()
 
@@ -340,6 +371,7 @@ def main():
         ("random_s1", random_set(SEED_RANDOM_S1, 2, 16), f"seed SEED_RANDOM_S1 = {SEED_RANDOM_S1}"),
         ("random_s2", random_set(SEED_RANDOM_S2, 3, 40), f"seed SEED_RANDOM_S2 = {SEED_RANDOM_S2}"),
         ("exp_edges", exp_edges_set(), "log correction at and beyond both clamp edges"),
+        ("exp_round", exp_round_set(), "log correction rounding half to even onto both clamp edges"),
         ("quality_alternate", quality_alternate_set(), "quality cut and saturation from the seed position"),
     ]
     for name, bank, note in sets:

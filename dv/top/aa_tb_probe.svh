@@ -5,6 +5,8 @@ typedef struct {
   longint index;
   int slot;
   int z;
+  longint product;
+  int shift;
   int quality;
   int flags;
   int valid;
@@ -29,6 +31,7 @@ function automatic void probe_crossing(bit offphase, int phase, bit has_strobe, 
       int raw;
       aa_model_slot_info(model, slot, features, raw, entry.z, entry.quality, entry.valid, entry.word);
       entry.flags = aa_model_slot_flags(model, slot);
+      aa_model_slot_head(model, slot, entry.product, entry.shift);
       entry.index = crossing_index;
       entry.slot = slot;
       slot_log.push_back(entry);

@@ -192,6 +192,143 @@ task automatic test_exp_clamp();
   if (counter != model_clamps) tb_error($sformatf("CNT_EXP_CLAMP %0d, expected %0d", counter, model_clamps));
 endtask
 
+// Rounding ties onto and past both clamp edges
+
+localparam int ROUND_TIES = 8;
+localparam int ROUND_TIE_MIN = 10;
+localparam int ROUND_RANDOM = 200;
+
+// With the exp_round set the head shift is 1 and the log correction is
+// rhe(-65539 + u, 1) for seeds in rows 0 to 3 and rhe(65531 + u, 1) in rows
+// 4 to 7, so a seed with an even u lands on an exact tie. Each tie is given
+// as twice the unrounded value, with the result that rounding half to even
+// and then saturating must give.
+int round_tie_twice[ROUND_TIES] = '{-65539, -65537, -65535, -65533, 65531, 65533, 65535, 65537};
+int round_tie_z[ROUND_TIES] = '{-32768, -32768, -32768, -32766, 32766, 32766, 32767, 32767};
+bit round_tie_clamp[ROUND_TIES] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+
+// Seed cells of each tie, and templates of three seeds that mix the ties
+int round_tie_cells[$] = '{0, 4, 9, 15, 2, 6, 11, 17, 8, 13, 19, 21, 22, 24, 31, 37, 26, 33, 39, 44, 28, 35, 41, 46};
+int round_templates[8][3] = '{
+    '{21, 22, 2}, '{26, 8, 37}, '{17, 33, 0}, '{24, 19, 41},
+    '{22, 21, 44}, '{28, 6, 31}, '{39, 13, 15}, '{11, 26, 35}
+};
+
+function automatic string tie_text(int twice);
+  return (twice < 0) ? $sformatf("-%0d.5", -twice / 2) : $sformatf("%0d.5", twice / 2);
+endfunction
+
+// Index of the tie that a head product lands on, or -1 when it does not round a tie
+function automatic int round_tie_index(longint product, int shift);
+  longint twice;
+  if (shift < 1) return -1;
+  if ((product & ((longint'(1) << shift) - 1)) != (longint'(1) << (shift - 1))) return -1;
+  twice = product >>> (shift - 1);
+  for (int k = 0; k < ROUND_TIES; k++) if (twice == round_tie_twice[k]) return k;
+  return -1;
+endfunction
+
+task automatic test_exp_clamp_round();
+  int tie_count[ROUND_TIES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  int tie_sent_clamps[ROUND_TIES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  int other_ties = 0;
+  int no_tie = 0;
+  int model_wrong = 0;
+  int model_clamps = 0;
+  int model_sent_clamps = 0;
+  int counter;
+  int model_counter;
+
+  payload_mode = PAY_EMPTY;
+  slot_log_on = 1'b1;
+  preload_weights("exp_round");
+  wait_locked();
+  fork
+    count_port_flags(EXP_WORD_CLAMP);
+  join_none
+
+  // Send each template in three consecutive crossings
+  $display("[%0d] tie templates, three consecutive crossings each", cyc);
+  for (int template_index = 0; template_index < 8; template_index++) begin
+    int seeds[$];
+    int exponents[$] = '{12, 10, 8};
+    for (int k = 0; k < 3; k++) seeds.push_back(round_templates[template_index][k]);
+    repeat (3) queue_crossing(1, seed_codes(seeds, exponents, 1'b0), 8'h80, '0);
+  end
+  drain_directed();
+
+  // Draw random seeds from the tie cells, single or with a ring around them
+  $display("[%0d] %0d crossings of random tie seeds", cyc, ROUND_RANDOM);
+  for (int k = 0; k < ROUND_RANDOM; k++) begin
+    int seeds[$];
+    int exponents[$];
+    bit with_rings = (k % 3 == 2);
+    int count = 1 + $urandom_range(2);
+    for (int slot = 0; slot < count; slot++) begin
+      int cell_number = draw_cell(round_tie_cells, seeds, with_rings ? 3 : 2);
+      if (cell_number < 0) break;
+      seeds.push_back(cell_number);
+      exponents.push_back(13 - 2 * slot - $urandom_range(1));
+    end
+    queue_crossing(1, seed_codes(seeds, exponents, with_rings), 8'h80, '0);
+  end
+  drain_directed();
+  wait_crossings(11);
+
+  // Tally the ties from the model's head product, and hold its result to the rounding rule
+  foreach (slot_log[k]) begin
+    slot_entry_t entry = slot_log[k];
+    bit clamp = entry.flags[`AA_FLAG_EXP_CLAMP];
+    int tie;
+    if (entry.valid == 0) continue;
+    if (clamp) begin
+      model_clamps++;
+      if (entry.word > 0) model_sent_clamps++;
+    end
+    tie = round_tie_index(entry.product, entry.shift);
+    if (tie < 0) begin
+      if (entry.shift > 0 && (entry.product & ((longint'(1) << entry.shift) - 1)) == (longint'(1) << (entry.shift - 1)))
+        other_ties++;
+      else no_tie++;
+      continue;
+    end
+    tie_count[tie]++;
+    if (clamp && entry.word > 0) tie_sent_clamps[tie]++;
+    if (entry.z != round_tie_z[tie] || clamp != round_tie_clamp[tie]) begin
+      model_wrong++;
+      if (model_wrong <= 5) begin
+        tb_error($sformatf("model rounds %s to %0d with clamp %0b, expected %0d with clamp %0b",
+                           tie_text(round_tie_twice[tie]), entry.z, clamp, round_tie_z[tie], round_tie_clamp[tie]));
+      end
+    end
+  end
+  for (int k = 0; k < ROUND_TIES; k++) begin
+    $display("[%0d] tie %s: reached %0d times, rounds to %0d, clamp %0b, sent with the clamp %0d", cyc,
+             tie_text(round_tie_twice[k]), tie_count[k], round_tie_z[k], round_tie_clamp[k], tie_sent_clamps[k]);
+    if (tie_count[k] < ROUND_TIE_MIN) begin
+      tb_error($sformatf("tie %s reached %0d times, fewer than %0d", tie_text(round_tie_twice[k]), tie_count[k],
+                         ROUND_TIE_MIN));
+    end
+  end
+  $display("[%0d] other ties %0d, clusters without a tie %0d", cyc, other_ties, no_tie);
+  if (model_wrong > 0) tb_error($sformatf("model disagrees with the rounding rule on %0d ties", model_wrong));
+
+  // Compare the clamp flags on the port and CNT_EXP_CLAMP with the model
+  $display("[%0d] exp clamp: %0d clusters in the model, %0d of them sent, %0d flagged words of %0d on the port",
+           cyc, model_clamps, model_sent_clamps, port_flagged[EXP_WORD_CLAMP], port_clusters);
+  if (port_flagged[EXP_WORD_CLAMP] != model_sent_clamps) tb_error("exp clamp flags on the port differ from the model");
+  read_counter(`AA_CNT_EXP_CLAMP, counter);
+  model_counter = aa_model_i2c_read(model, `AA_ADDR_COUNTERS + 2 * `AA_CNT_EXP_CLAMP) |
+                  (aa_model_i2c_read(model, `AA_ADDR_COUNTERS + 2 * `AA_CNT_EXP_CLAMP + 1) << 8);
+  $display("[%0d] CNT_EXP_CLAMP %0d, model counter %0d, model clusters with the clamp %0d", cyc, counter,
+           model_counter, model_clamps);
+  if (counter != model_counter || counter != model_clamps) begin
+    tb_error($sformatf("CNT_EXP_CLAMP %0d, model counter %0d, model clusters %0d", counter, model_counter,
+                       model_clamps));
+  end
+  $display("[%0d] scoreboard: %0d slots checked, %0d mismatches", cyc, checked, mismatches);
+endtask
+
 // Quality cut and saturation flipping every crossing
 
 localparam int ALTERNATE_SLOTS = 200;
@@ -495,12 +632,13 @@ task automatic test_bank_map_i2c();
 endtask
 
 `AA_TB_TEST(exp_clamp, 2000000)
+`AA_TB_TEST(exp_clamp_round, 2000000)
 `AA_TB_TEST(quality_alternate, 2000000)
 `AA_TB_TEST(bank_map_i2c, 3000000)
 
 function automatic bit known_corner_test(string name);
   case (name)
-    "exp_clamp", "quality_alternate", "bank_map_i2c": return 1'b1;
+    "exp_clamp", "exp_clamp_round", "quality_alternate", "bank_map_i2c": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
