@@ -343,6 +343,10 @@ Target                                Run    Result
                                              times and clipped 139 times, 102 crossings with two or
                                              more edge clusters, 174 clamped clusters and
                                              ``CNT_EXP_CLAMP`` 174
+``make run-top_exp_clamp_round``      6 s    pass, ties -32769.5, -32768.5, -32767.5 and -32766.5
+                                             reached 81, 68, 64 and 14 times, 32765.5, 32766.5,
+                                             32767.5 and 32768.5 reached 24, 62, 79 and 72 times,
+                                             232 clamped clusters and ``CNT_EXP_CLAMP`` 232
 ``make run-top_quality_alternate``    15 s   pass, plans 0 to 3 in 100, 100, 50 and 50 crossings, 298
                                              crossings with every slot flipped from the one before,
                                              ``CNT_L1_SAT``, ``CNT_EXP_CLAMP`` and ``CNT_QCUT`` 450
