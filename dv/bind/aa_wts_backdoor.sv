@@ -92,6 +92,24 @@ module aa_wts_backdoor (
     return value;
   endfunction
 
+  // Track the rising edges, so the forces below go on and off in the middle of a
+  // cycle. The testbench clock falls just after it rises, so its falling edge
+  // cannot mark the middle.
+  time rise_last;
+  time rise_period;
+
+  always @(posedge clk) begin
+    rise_period <= $time - rise_last;
+    rise_last <= $time;
+  end
+
+  // Wait for the next middle of a cycle
+  task automatic wait_mid_cycle();
+    time middle = rise_last + rise_period / 2;
+    if ($time >= middle) middle += rise_period;
+    #(middle - $time);
+  endtask
+
   // Commit a whole constant through the write strobes of the store
   // Call it only while the access port is idle, because it drives the commit nets of the port for one
   // cycle. It ignores the bank rules and writes all three copies.
@@ -107,14 +125,14 @@ module aa_wts_backdoor (
     end
     bytes = (LAYOUT[array].width + 7) / 8;
     last = LAYOUT[array].base + LAYOUT[array].stride * index + bytes - 1;
-    @(negedge clk);
+    wait_mid_cycle();
     force aa_wts.write_offset = `AA_BANK_OFFSET_W'(last);
     force aa_wts.write_data = value[8*(bytes-1)+:8];
     force aa_wts.hold_value = value[39:0];
     force aa_wts.hold_we = '0;
     force aa_wts.write_a = !bank;
     force aa_wts.write_b = bank;
-    @(negedge clk);
+    wait_mid_cycle();
     release aa_wts.write_offset;
     release aa_wts.write_data;
     release aa_wts.hold_value;

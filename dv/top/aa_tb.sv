@@ -54,9 +54,21 @@ module aa_tb;
   // Clock and cycle count
   longint cyc;
 
+  // The clock falls 1 ps after it rises, at the time point where the stimulus is
+  // driven, because the design uses rising edges only and a falling edge of its own
+  // would make Verilator evaluate the design once more in every cycle. The netlist
+  // bench keeps an even duty cycle.
   initial begin
     clk = 1'b0;
+`ifdef AA_TB_GATE
     forever #HALF_PERIOD clk = ~clk;
+`else
+    forever begin
+      #HALF_PERIOD clk = 1'b1;
+      #1 clk = 1'b0;
+      #(HALF_PERIOD - 1);
+    end
+`endif
   end
 
   initial cyc = 0;

@@ -208,10 +208,5 @@ endfunction
 `ifndef AA_TB_GATE
 initial begin
   if ($test$plusargs("reader_check")) reader_check = 1;
-  forever begin
-    @(posedge clk);
-    #3;
-    if (reader_check && !rst && tb_locked) reader_cycle(dut.u_wts.u_swap.reader_bank);
-  end
 end
 `endif

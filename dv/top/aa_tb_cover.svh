@@ -30,7 +30,7 @@ task automatic find_weight_copies();
 endtask
 
 // Wait until the written byte is queued and return its model commit cycle,
-// looking at the queue with the falling clock edge
+// looking at the queue in the middle of each cycle
 task automatic wait_queued(int addr, output longint commit);
   commit = -1;
   while (commit < 0) begin

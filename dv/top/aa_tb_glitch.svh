@@ -12,7 +12,7 @@ function automatic bit known_glitch_test(string name);
 endfunction
 
 // Wait for the middle of the next cycle of crossing n with the given number,
-// looking at the phase with the falling clock edge
+// looking at the phase in the middle of each cycle
 task automatic wait_crossing_cycle(int cycle);
   do begin
     @(posedge clk);

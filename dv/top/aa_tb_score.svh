@@ -238,17 +238,23 @@ function automatic void score_summary();
   if (edge_check) $display("[%0d] port sampled at %0d edges, %0d wrong", cyc, edge_samples, edge_errors);
 endfunction
 
-// Check the swap events ahead of the slot, which the monitor retires
+// Check the swap events ahead of the slot, which the monitor retires, and the
+// bank readers. The stimulus process calls this right after it drives the cycle.
+`ifndef AA_TB_GATE
+task automatic check_cycle();
+  swap_check_cycle();
+  monitor_cycle();
+  if (reader_check && !rst && tb_locked) reader_cycle(dut.u_wts.u_swap.reader_bank);
+endtask
+`else
 initial begin
   forever begin
     @(posedge clk);
     #3;
-`ifndef AA_TB_GATE
-    swap_check_cycle();
-`endif
     monitor_cycle();
   end
 end
+`endif
 
 // Sample the port 2 ps before the next edge
 initial begin

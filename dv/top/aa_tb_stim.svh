@@ -425,7 +425,8 @@ task automatic hw_reset(int cycles);
   #4;
 endtask
 
-// Drive the stimulus every cycle
+// Drive the stimulus every cycle, then check the cycle in the same time point.
+// The checks read only registered state, so the new inputs cannot reach them.
 initial begin
   rst = 1'b1;
   reset_rise = 0;
@@ -437,5 +438,8 @@ initial begin
     @(posedge clk);
     #1;
     drive_cycle();
+`ifndef AA_TB_GATE
+    check_cycle();
+`endif
   end
 end

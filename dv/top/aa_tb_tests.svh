@@ -480,7 +480,7 @@ task automatic preload_banks(string bank_a, string bank_b);
 endtask
 
 // Step to a given phase of the crossing grid, 900 ps into the cycle. The phase
-// is looked at with the falling clock edge, a time point the clock makes anyway.
+// is looked at in the middle of each cycle.
 task automatic step_to_phase(int phase);
   do begin
     @(posedge clk);
@@ -638,10 +638,10 @@ task automatic test_campaign();
     int upset_cycle = fixed_upset_draw($urandom_range(XC - 1));
     int glitch_cycle = fixed_glitch_draw(glitch_draw());
     for (int step = 0; step < XC; step++) begin
-      // Wake at 900 ps only to inject, and otherwise with the falling clock edge
+      // Wake at 900 ps only to inject, and otherwise with the port watches at 3 ps
       @(posedge clk);
       if (step == upset_cycle || step == glitch_cycle) #900;
-      else #(HALF_PERIOD);
+      else #3;
       if (int'((cyc - grid_origin) % XC) != step) begin
         tb_error($sformatf("campaign left the crossing grid at phase %0d", (cyc - grid_origin) % XC));
       end
