@@ -26,6 +26,7 @@ bit edge_check;
 bit port_known;
 bit port_expect_valid;
 bit [127:0] port_expect_data;
+longint port_slot_cycle = -1;
 longint edge_samples;
 longint edge_errors;
 
@@ -181,6 +182,7 @@ task automatic monitor_cycle();
     outputs_started = 1;
     if (expected_words.exists(cyc)) begin
       port_expect_data = expected_words[cyc];
+      port_slot_cycle = cyc;
       check_words(expected_crossing[cyc], expected_words[cyc]);
       write_slots(cyc);
       expected_words.delete(cyc);

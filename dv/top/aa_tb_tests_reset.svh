@@ -256,7 +256,9 @@ function automatic void watch_cycle();
     stage = (now == watch_rise) ? "before A0" : "after A0";
     expect_valid = (now - watch_grid) % XC == 0;
     if (expect_valid) begin
+      // The scoreboard retires a slot that it checked before the test raised rst
       if (expected_words.exists(now)) watch_held = expected_words[now];
+      else if (port_slot_cycle == now) watch_held = port_expect_data;
       else tb_error($sformatf("reset case %0d: no model words for the slot at cycle %0d", watch_case, now));
     end
     expect_data = watch_held;
