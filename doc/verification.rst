@@ -75,29 +75,37 @@ Time points in a cycle
 
 Every time at which a testbench process wakes makes Verilator evaluate the
 whole design again, so the testbench acts at a few fixed times in each
-1,786 ps cycle. The times below are counted from the rising edge.
+1,786 ps cycle. The times below are counted from the rising edge. The clock
+falls 1 ps after it rises, so its falling edge shares the time point of the
+stimulus, and a plain test costs two evaluations per cycle. The design uses
+rising edges only, so the duty cycle does not change what it does.
 
 ==========  =====================================================================
 Time        Action
 ==========  =====================================================================
-1 ps        inputs driven, register copies taken by the register checker,
-            output-path glitches applied
+1 ps        falling clock edge, inputs driven, then swap check, scoreboard and
+            bank reader check in that order, register copies taken by the
+            register checker, output-path glitches applied
 2 ps        I2C controller steps, in the cycles in which the bus changes
-3 ps        swap check, then scoreboard; bank reader check; campaign port and
-            ``m_valid`` watches take the port after the edge
+3 ps        campaign port and ``m_valid`` watches take the port after the edge,
+            and the campaign loop checks its phase
 4 ps        test sequences resume after whole crossings
 5 ps        port watch of the reset tests, while a reset case runs
-893 ps      falling clock edge; loops that wait for a phase look at it here
+893 ps      middle of the cycle; loops that wait for a phase look at it here,
+            and the bank backdoor applies and releases its forces
 900 ps      upsets and flips, in the cycles that have one
 1,784 ps    port compared before the edge (``+edge_check``, campaign watches)
 ==========  =====================================================================
 
-A loop that is switched off waits on its enable rather than on the clock, so
-its time point costs nothing while it is off. A loop that waits for a given
-phase looks at the phase with the falling edge and goes on to 900 ps only in
-the cycle it acts in. Note that the swap check must run before the scoreboard
-in the same cycle, because the scoreboard retires the model's words of the
-slot, so the scoreboard calls it.
+The stimulus process runs the checks itself, right after it drives the
+cycle, because they read only registered state, which the new inputs cannot
+reach before the next edge. The swap check must run before the scoreboard,
+because the scoreboard retires the model's words of the slot. A loop that is
+switched off waits on its enable rather than on the clock, so its time point
+costs nothing while it is off. A loop that waits for a given phase looks at
+the phase in the middle of the cycle and goes on to 900 ps only in the cycle
+it acts in. The netlist bench (``AA_TB_GATE``) keeps an even duty cycle and
+runs the scoreboard at 3 ps.
 
 Running the tests
 -----------------
@@ -695,9 +703,10 @@ later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
 
-The top-level bench keeps ``-O2`` for its simulation code, while the unit
-benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``), because their time goes into
-the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
+The top-level bench keeps ``-O2`` for the design, the checkers and the
+stimulus and scoreboard processes, and compiles its test processes at ``-O1``
+(see CI time), while the unit benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``),
+because their time goes into the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
 time at ``-O1`` against 85 s at ``-O2``, and a whole instrumented top-level
 build at ``-O1`` (``make top-build COVERAGE=1 JOBS=2``, scan reused) took
 1,290 s of CPU time and 22 minutes at a load average of 15 to 20. The aa_exp
@@ -776,6 +785,71 @@ top-level build took 2,914 s and the ten unit benches 1,176 s together.
 ``top_accuracy`` took 596 s when run alone. Inside ``make ci``, which builds
 with ``JOBS=4`` on an otherwise idle machine, the instrumented top-level build
 took 706 s.
+
+CI time
+^^^^^^^
+
+The budget of ``make ci`` is 30 minutes on 8 cores and 150 core-minutes of
+CPU time (user plus system of every process). The instrumented top-level
+build and the top-level tests take most of it. Three choices keep
+them small, and none of them leaves a test, a cover point or a target
+measurement out of CI:
+
+* Each test runs as a process of its own that waits for ``test_ready``, with
+  all its tasks inlined, so the test processes hold 63 MB of the 110 MB of
+  generated simulation code, and at ``-O2`` they took 875 s of the 1,283 s
+  of compiling. ``dv/top/objects.mak`` compiles them at ``-O1``. The design,
+  the checkers and the stimulus and scoreboard processes keep ``-O2``. A run
+  spent under 0.2 % of its samples in the test processes (``perf`` of
+  ``top_showers`` and ``top_phase_copy_boundary``). Note that ``-O0`` is not
+  used, although it compiled these files in 87 s, because the linker then
+  took unoptimized copies of runtime templates for the whole program. The
+  force bookkeeping of Verilator alone grew from 8 % to 24 % of the samples of
+  ``top_showers``, and the run was no faster than before the changes.
+* The clock falls 1 ps after it rises, and the stimulus process runs the
+  swap check, the scoreboard and the bank reader check itself (see Time
+  points in a cycle), so most tests have two time points per cycle instead
+  of four.
+* The campaign loop looks at its phase with the port watches at 3 ps, which
+  leaves it one time point fewer per cycle.
+
+No test is shortened for CI, and ``top_accuracy`` keeps its 100,000
+clusters. The table gives the CPU time of each step alone, measured one step
+at a time on a shared machine with ``JOBS=2``, before and after these
+changes. The build figures come from a private compiler wrapper without
+ccache, so that no object came from another build.
+
+=========================================  ========  ========  ==========================================
+Step (CPU time, user plus system)          Before    After     Make target
+=========================================  ========  ========  ==========================================
+upset scan                                 27 s      27 s      ``make upset-scan``
+top-level build, scan excluded             1,330 s   704 s     ``make top-build COVERAGE=1 JOBS=2``
+``top_phase_copy_pairs``                   284 s     160 s     ``make run-top_phase_copy_pairs COVERAGE=1``
+``top_reset_ports``                        95.4 s    51.9 s    ``make run-top_reset_ports COVERAGE=1``
+``top_showers``                            2.07 s    1.62 s    ``make run-top_showers COVERAGE=1``
+``top_accuracy``                           317 s     184 s     ``make run-top_accuracy COVERAGE=1``
+``top_reset_counters``                     190 s     141 s     ``make run-top_reset_counters COVERAGE=1``
+``top_bank_i2c``                           168 s     134 s     ``make run-top_bank_i2c COVERAGE=1``
+``top_random``                             73.2 s    45.2 s    ``make run-top_random COVERAGE=1``
+``top_campaign``                           37.7 s    27.3 s    ``make run-top_campaign COVERAGE=1``
+=========================================  ========  ========  ==========================================
+
+The eight tests in the table took 1,167 s before and 745 s after. The 42
+top-level tests took 2,356 s together before the changes. After them, 41
+passed with the ``-O0`` build of the test processes, which ran no faster,
+and ``top_reset_ports`` passed with the fix of its port watch. The other 34
+tests were not run again on the final build. Their logs equal those of the
+run before, except the name of the accuracy table, one more slot or bank reader cycle checked in
+``top_reset_counters``, ``top_reset_ports`` and ``top_relock_bank``, where a
+test raises ``rst`` itself, and ``top_swap_check_faults``, which reports two
+of its planted faults one cycle later. Every test that passed reached the
+same set of coverage points as before, compared data file by data file.
+``make coverage`` itself was not run. The whole ``.ci/run`` was not measured
+after the changes. Scaled from the last run on an idle machine
+(57 core-minutes for the build and about 94 for the top-level tests), the
+changes predict about 31 core-minutes for the build and 60 for the
+top-level tests, or about 150 core-minutes for the whole run, at the budget
+and without the margin that it should have.
 
 Design review cases
 -------------------
