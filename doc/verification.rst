@@ -822,7 +822,7 @@ ccache, so that no object came from another build.
 =========================================  ========  ========  ==========================================
 Step (CPU time, user plus system)          Before    After     Make target
 =========================================  ========  ========  ==========================================
-upset scan                                 27 s      27 s      ``make upset-scan``
+upset scan                                 27 s      27 s      first step of ``make top-build``
 top-level build, scan excluded             1,330 s   704 s     ``make top-build COVERAGE=1 JOBS=2``
 ``top_phase_copy_pairs``                   284 s     160 s     ``make run-top_phase_copy_pairs COVERAGE=1``
 ``top_reset_ports``                        95.4 s    51.9 s    ``make run-top_reset_ports COVERAGE=1``
