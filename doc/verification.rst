@@ -834,22 +834,21 @@ top-level build, scan excluded             1,330 s   704 s     ``make top-build 
 ``top_campaign``                           37.7 s    27.3 s    ``make run-top_campaign COVERAGE=1``
 =========================================  ========  ========  ==========================================
 
-The eight tests in the table took 1,167 s before and 745 s after. The 42
-top-level tests took 2,356 s together before the changes. After them, 41
-passed with the ``-O0`` build of the test processes, which ran no faster,
-and ``top_reset_ports`` passed with the fix of its port watch. The other 34
-tests were not run again on the final build. Their logs equal those of the
-run before, except the name of the accuracy table, one more slot or bank reader cycle checked in
-``top_reset_counters``, ``top_reset_ports`` and ``top_relock_bank``, where a
-test raises ``rst`` itself, and ``top_swap_check_faults``, which reports two
-of its planted faults one cycle later. Every test that passed reached the
-same set of coverage points as before, compared data file by data file.
-``make coverage`` itself was not run. The whole ``.ci/run`` was not measured
-after the changes. Scaled from the last run on an idle machine
-(57 core-minutes for the build and about 94 for the top-level tests), the
-changes predict about 31 core-minutes for the build and 60 for the
-top-level tests, or about 150 core-minutes for the whole run, at the budget
-and without the margin that it should have.
+The eight tests in the table took 1,167 s before and 745 s after, and all
+42 top-level tests took 2,356 s before and 1,458 s after, each run alone
+with ``JOBS=2``. All 42 passed on the final build. Their logs equal those of
+the run before, except the name of the accuracy table, one more slot or bank
+reader cycle checked in ``top_reset_counters``, ``top_reset_ports`` and
+``top_relock_bank``, where a test raises ``rst`` itself, and
+``top_swap_check_faults``, which reports two of its planted faults one cycle
+later. On an earlier build with the test processes at ``-O0`` every test
+that passed reached the same set of coverage points as before, compared data
+file by data file. ``make coverage`` itself was not run, and neither was the
+whole ``.ci/run``. Scaled from the last run on an idle machine (57
+core-minutes for the build and about 94 for the top-level tests), the changes
+predict about 31 core-minutes for the build and 58 for the top-level tests,
+or about 149 core-minutes for the whole run, within the budget but without
+the margin that it should have.
 
 Design review cases
 -------------------
