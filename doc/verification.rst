@@ -841,9 +841,10 @@ the run before, except the name of the accuracy table, one more slot or bank
 reader cycle checked in ``top_reset_counters``, ``top_reset_ports`` and
 ``top_relock_bank``, where a test raises ``rst`` itself, and
 ``top_swap_check_faults``, which reports two of its planted faults one cycle
-later. On an earlier build with the test processes at ``-O0`` every test
-that passed reached the same set of coverage points as before, compared data
-file by data file. ``make coverage`` itself was not run, and neither was the
+later. Each of the 41 tests run through its make target's options reached
+the same set of coverage points as before, compared data file by data file
+(``top_showers`` was timed by hand without that comparison). ``make
+coverage`` itself was not run, and neither was the
 whole ``.ci/run``. Scaled from the last run on an idle machine (57
 core-minutes for the build and about 94 for the top-level tests), the changes
 predict about 31 core-minutes for the build and 58 for the top-level tests,
