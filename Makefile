@@ -34,7 +34,9 @@ pnr_size    = $(shell awk -v name=PNR_SIZE_$(1) '$$1 == name && $$2 == "=" { \
 UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(sort $(wildcard dv/unit/*/bench.mk))
--include $(sort $(wildcard dv/top/*.mk))
+# The top-level build fragment first, because the others name its binary as a prerequisite
+-include dv/top/top.mk
+-include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))
 -include $(sort $(wildcard syn/*.mk dv/formal/*.mk dv/coverage/*.mk dv/gate/*.mk))
 
 # Unit benches spend their time in the C++ build rather than in the run, so they compile
