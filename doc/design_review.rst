@@ -4,17 +4,18 @@ Design review
 Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
 failed on the architecture as first written. Cases 19 to 49 were found later,
-in the RTL, its checkers and tests, and the upset campaign. A case that failed
-on the RTL names the module, register or signal that it failed on. Cases 37,
-38 and 41 were faults of the campaign and of two checkers, and they name the
-test or checker instead. Case 43 is a behaviour of the reset synchronizers that
-the specification states and the RTL keeps, and cases 45 and 49 were gaps in
-the specification that needed no RTL change. Cases 15 and 16 also give the reason
-why the output path samples the packing logic three times instead of holding
-it, and case 17 the reason why every strobe is examined. The table gives the
-fix that is now in the specification and the test or run that covers it. A
-test name is run by the make target ``run-<name>``, and other runs are named by
-their make target.
+in the RTL, its checkers and tests, and the upset campaign, and case 50 in a
+review of the change that folded the CORDIC gain into the energy multiply. A
+case that failed on the RTL names the module, register or signal that it failed
+on. Cases 37, 38 and 41 were faults of the campaign and of two checkers, and
+they name the test or checker instead. Case 43 is a behaviour of the reset
+synchronizers that the specification states and the RTL keeps, and cases 45 and
+49 were gaps in the specification that needed no RTL change. Cases 15 and 16
+also give the reason why the output path samples the packing logic three times
+instead of holding it, and case 17 the reason why every strobe is examined. The
+table gives the fix that is now in the specification and the test or run that
+covers it. A test name is run by the make target ``run-<name>``, and other runs
+are named by their make target.
 
 .. list-table::
    :header-rows: 1
@@ -454,3 +455,19 @@ their make target.
      - The I2C target section gives a bus-free time of 33 cycles and the
        outcome of a START that comes sooner. The RTL is unchanged.
      - ctl, top_bank_i2c, top_counters, top_relock_bank
+   * - 50
+     - The results of the exponential stage were taken before its gain
+       moved into the energy multiply. The README gives a largest error of
+       8.73e-6 at z = -27407, but the new arithmetic gives 7.88e-6 at
+       z = -27373. The layout pass at +138.3 ps, the 13,972 cells of ``make
+       synth`` and the gate-level runs of 14,770 cells were made with the
+       old four-term multiply of about 12 by 11 bits. The new
+       ``aa_exp_scale`` adds rows of 46 and 40 bits in cycle 112 and the
+       56-bit ``product_reg`` sum in cycle 113, wider than the 32-bit add of
+       the cycle budget, and no run has timed them.
+     - minor
+     - None in the RTL. The README takes the error that ``make run-exp``
+       gives on the changed stage, and the synthesis, layout and gate-level
+       figures of aa_exp must be taken again.
+     - exp (error figure); no test yet for the timing (``make synth``,
+       ``make pnr`` and the gate-level runs of aa_exp on this RTL)
