@@ -1630,71 +1630,45 @@ multicycle exception is used.
 ``make pnr-report`` prints one table from the flow's reports and fails a unit
 on a missing report or corner, a stale or unnumbered result, an unparsed line,
 an unrouted net, a router DRC violation, or a negative setup or hold slack at
-either corner. Note that it passes a unit laid out from a tree with local
-changes (a commit ending in ``-modified``).
+either corner. It also fails a unit laid out from a tree with local changes
+(a commit ending in ``-modified``), because such a pass would not show that a
+committed tree was laid out.
 
-The layouts of the release tree were started four and more at a time by hand,
-past the two that ``make pnr`` sizes for this machine, beside the synthesis
-and a CI run. The kernel stopped the detailed routing of aa_rx, aa_wts and
-aa_feat for lack of memory, and aa_l1, aa_l23 and aa_clus were stopped by hand
-at global routing to free the machine. The units that did not finish stopped
-at the points below. The WC setup slacks after clock tree synthesis and global
-routing come from the flow's reports of those steps.
+The layouts of the final RTL ran through ``make pnr``, two at a time with
+three cores each, beside one CI run and the unit synthesis of the gate-level
+checks, one of which reached 3.5 GB.
+aa_feat, aa_wts, aa_seed, aa_rx, aa_cal and aa_clus started from commit
+bf309da, and aa_l23, aa_exp, aa_l1, aa_ctl and aa_out from commit acd8d5d,
+after the changes of aa_exp and of the MAC arrays. The two commits hold the
+same RTL, config and SDC for the first six units (the one file of
+``rtl/common`` that differs, ``aa_mac_array.v``, is not used by them). Every
+unit passes. The times run from the start of synthesis to the final report.
 
-=======  ==========  ================================  ===================================  ===================================
-Unit     Full cells  Size used (flow synthesis cells)  Furthest step                        Best figures
-=======  ==========  ================================  ===================================  ===================================
-aa_rx    25,418      whole (21,590)                    detailed routing, stopped twice by   after clock tree synthesis no setup
-                                                       the kernel for lack of memory, in    violation and 230 hold buffers;
-                                                       its first pass at 60% with 1,721     after global routing WC setup
-                                                       violations                           +260.8 ps, TNS 0
-aa_seed  63,785      24 cells, 2 per broadcast beat    detailed routing, third pass, still  508 violations at 50% of the third
-                     (25,588)                          running when the session ended       pass; WC setup +163.0 ps after
-                                                                                            clock tree synthesis and +120.2 ps
-                                                                                            after global routing, TNS 0
-aa_feat  133,380     24 cells, 1 cluster slot,         detailed routing, stopped once by    612 violations at 30% of the first
-                     features 0 and 6 (35,086)         the kernel for lack of memory and    pass; WC setup +90.7 ps after clock
-                                                       started again, first pass still      tree synthesis and +66.5 ps after
-                                                       running when the session ended       global routing, TNS 0
-aa_wts   1,393,534   one word per section, two         detailed routing, stopped by the     3,938 violations after the first
-                     layer-one weights, one neighbor   kernel for lack of memory after its  pass; WC setup +27.0 ps after clock
-                     row of 48 bits (34,157)           first pass                           tree synthesis and +15.9 ps after
-                                                                                            global routing, TNS 0
-aa_clus  69,447      8 cells, 2 links (17,066)         global routing, stopped by hand      WC setup +307.5 ps after clock tree
-                                                                                            synthesis, no hold violation
-aa_l1    182,952     4 neurons (24,461)                global routing, stopped by hand      WC setup +0.07 ps after clock tree
-                                                                                            synthesis, TNS 0, no hold violation
-aa_l23   136,205     2 layer-two neurons, head of 2    global routing, stopped by hand      WC setup -2.1 ps after clock tree
-                     inputs (23,935)                                                        synthesis, TNS -3.9 ps, no hold
-                                                                                            violation
-aa_cal   61,599      16 cells, 4 links (21,950)        not run on the release tree          passed in an earlier run on the
-                                                                                            same RTL with the SDC before the
-                                                                                            earliest-arrival change: WC setup
-                                                                                            +132.0 ps, BC setup +282.8 ps, BC
-                                                                                            hold +23.1 ps, WC hold +36.2 ps, no
-                                                                                            unrouted net, no DRC
-aa_exp   13,972      whole (15,590)                    not run on the release tree          passed in the same earlier run: WC
-                                                                                            setup +138.3 ps, BC setup
-                                                                                            +295.7 ps, BC hold +26.3 ps, WC
-                                                                                            hold +46.8 ps, no unrouted net, no
-                                                                                            DRC
-=======  ==========  ================================  ===================================  ===================================
+=======  ==========  ========================================  ========  ==================
+Unit     Full cells  Size used (cells in the flow's report)    Minutes   Routing peak (GB)
+=======  ==========  ========================================  ========  ==================
+aa_rx    25,418      whole (22,734)                            48        8.1
+aa_cal   61,599      16 cells, 4 links (21,110)                27        5.9
+aa_seed  63,785      24 cells, 2 per broadcast beat (26,217)   45        8.1
+aa_clus  69,447      8 cells, 2 links (17,672)                 30        5.5
+aa_feat  133,380     24 cells, 1 cluster slot, features 0      36        9.4
+                     and 6 (34,772)
+aa_l1    182,952     4 neurons (27,885)                        30        7.5
+aa_l23   136,205     2 layer-two neurons, head of 2 inputs     24        7.6
+                     (27,258)
+aa_exp   13,972      whole (20,232)                            17        6.0
+aa_wts   1,393,534   one word per section, two layer-one       34        8.0
+                     weights, one neighbor row (33,753)
+aa_out   6,129       whole (5,675)                             6         2.6
+aa_ctl   33,364      whole (32,185)                            34        7.8
+=======  ==========  ========================================  ========  ==================
 
-The full cell counts come from ``make synth``, and the counts in parentheses
-from the flow's synthesis step at the reduced size. The aa_l23 miss at WC is
-on the input from aa_l1 into the layer-two input register and on the phase
-input into the head requantization. Neither aa_l1 nor aa_l23 was routed, so
-whether the later repair steps close these paths is not known. The reports of
-the earlier run of aa_cal and aa_exp were not kept.
-
-aa_ctl and aa_seed started from a commit whose SDC gave ``wts_blocked`` the
-650 ps budget of the other bank status outputs. aa_rx and aa_feat took their
-steps up to global routing from that run and were started again at detailed
-routing, with the time of the SDC set back so that the flow kept those steps.
-The later input delay only lowers the slack of the paths from that one input
-of aa_ctl, by 150 ps, and the worst setup slack of the whole aa_ctl layout is
-above that at both corners, so the aa_ctl layout meets the release SDC.
-aa_seed, aa_rx and aa_feat have no such port.
+The full cell counts come from ``make synth`` on the RTL before the changes of
+aa_exp and of the MAC arrays, so those of aa_exp, aa_l1 and aa_l23 are older
+than their layouts. Before the MAC-array selects were registered, aa_l23
+missed WC setup by 2.1 ps after clock tree synthesis on the input from aa_l1
+and on the phase into the head requantization, and aa_l1 met it by 0.07 ps.
+Both now pass with more than 200 ps.
 
 The reduced-size defines of aa_feat were checked against its default build.
 At their defaults they give the same cell statistics after

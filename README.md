@@ -32,14 +32,20 @@ exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
 ## Release status
 
 Release 1.0 is not declared. Every feature of the requirements is built, every
-test of `make ci` passes, and no known issue below is a data corruption or a
-hang. Two missed targets stand between the block and the release:
+test of `make ci` passes, every unit passes `make pnr`, and no known issue below
+is a data corruption or a hang. These runs stand between the block and the
+release:
 
-- Layout. Only aa_ctl and aa_out have a routed, DRC-clean layout with positive slacks at both corners from `make pnr` on the release tree, because the other runs ran out of memory, were stopped by hand or were not made.
-- CI time. The last `.ci/run` took 84 minutes and 224 core-minutes on a machine shared with the layouts, against 30 minutes on 8 cores and 150 core-minutes, and no run on an idle machine was made.
-
-The 200,000-crossing campaign, the sweep of every bank bit and the timing step
-of `make synth` were not rerun on the release RTL.
+- Synthesis and gate level. `make synth` was not rerun after the changes of
+  aa_exp and of the MAC arrays, because its 85-minute, 5.3 GB run could not sit
+  beside the layouts, so the clock and size figures and the gate-level runs of
+  its netlist predate them. aa_l1, aa_l23, aa_feat and aa_wts have not run as
+  gates.
+- Campaign. `make campaign` and `make upset-sweep` were not rerun on the final
+  RTL.
+- CI time. The last `.ci/run` took 18 minutes and 86 core-minutes beside two
+  layouts, within the budget of 30 minutes and 150 core-minutes, but no run on
+  an otherwise idle machine was made.
 
 ## Features
 
@@ -52,7 +58,7 @@ of `make synth` were not rerun on the release RTL.
 | 24 features per cluster through one pipelined reciprocal, standardization | aa_feat |
 | Layer one on 192 multipliers, requantization with round half to even and ReLU | aa_l1 |
 | Layer two on 128 and the head on 32 multipliers, log correction and quality | aa_l23 |
-| Hyperbolic CORDIC exponential with merged early iterations, energy multiply | aa_exp |
+| Hyperbolic CORDIC exponential with merged early iterations, CORDIC gain folded into the raw energy, one energy multiply | aa_exp |
 | Ordering, quality cut, header, temporal triple sampling of the output | aa_out |
 | Two triplicated banks of every constant, swap arming, ten-entry bank history | aa_wts |
 | I2C target, register file, 30 counters, fast commands, phase lock and relock | aa_ctl |
@@ -89,57 +95,58 @@ and calls it (Aachen-MLP verification, Continuous integration).
 
 ## Measured results
 
-The simulation figures come from one `.ci/run` of the release tree before its
-last changes, which added the three layout-size unit benches and changed
-documents and layout scripts only. The sign-off runs and their figures per unit
-are described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
+The simulation figures come from one `.ci/run` of a clean clone of commit
+0a1844d, the final RTL. The sign-off runs and their figures per unit are
+described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
-| Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 8.73e-6 (2^-16.81) at z = -27407, none above 2^-14 | `make run-exp` |
-| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,972 of the random run | `make run-top_accuracy`, `make run-top_random` |
+| Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 7.88e-6 (2^-16.95) at z = -27373 for each of six raw energies from 1 to 2^24 - 1, none above 2^-14 | `make run-exp` |
+| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,971 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings of full-occupancy showers carried three clusters, none dropped | `make run-top_full_occupancy` |
 | No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the RTL before the reset changes and not rerun: 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, each of the 645 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset taken in each of 8 full rounds, 0 corrupted words, 0 `m_valid` faults, 0 failed assertions | `make run-top_campaign_valid` |
-| Every control flop flipped once | no corrupted word | 5,107 flips (8 bits of each bank register), 0 corrupted words, exact upset counts per group; every bank bit: 104,971 flips over 136,375 crossings with 0 corrupted words, before the reset changes and not rerun | `make run-top_upset_flops`, `make upset-sweep` |
+| Every control flop flipped once | no corrupted word | 5,158 flips (8 bits of each bank register) over 13,640 crossings, 0 corrupted words, exact upset counts per group; every bank bit: 104,971 flips over 136,375 crossings with 0 corrupted words, before the reset changes and not rerun | `make run-top_upset_flops`, `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement, on the RTL before the last change of aa_out: setup +287.2 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset paths +720.1 ps setup and +227.7 ps hold with the reset trees buffered, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits in 103,665 flops; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | missed: 2 of 11 units pass on the release tree (aa_ctl and aa_out, whole), aa_cal and aa_exp passed in an earlier run on the same RTL, seven did not finish | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | passed on the release netlist with aa_ctl, aa_out and the reset synchronizers as gates, the other units as RTL | `make gate-top` |
-| Reset from X | control outputs and state known after reset | passed on the release netlist with aa_ctl, aa_out and the reset synchronizers as gates, the other units as RTL | `make gate-reset` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met: all 11 units routed with no DRC violation, worst WC setup +32.1 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
+| Gate-level test | the netlist passes one top-level test | aa_rx, aa_cal, aa_seed, aa_clus and aa_exp each as gates from the layout flow's synthesis of that unit, every other unit as RTL with the random and the all plus-or-minus-127 weights, 300 crossings and 8,929 slots each, 0 mismatches (aa_exp on the RTL before the gain change, see known issues); the `make synth` netlist was not rebuilt | `make gate-top GATE_FROM=unit GATE_UNIT=<unit> GATE_WEIGHTS="random_s1 pm127"` |
+| Reset from X | control outputs and state known after reset | passed with aa_rx as gates from its own synthesis (137,114 cycles), and on the earlier `make synth` netlist with aa_ctl, aa_out and the reset synchronizers as gates | `make gate-reset GATE_FROM=unit GATE_UNIT=rx`, `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 812 of 812 lines and 314 of 314 branches (100%), every cover point hit at least ten times (thinnest `cov_tb_upset_on_write`, 10), over 58 tests, the 43 top-level tests of the CI run and all 15 unit benches of the release tree with the three layout-size benches (811 of 811 lines in the CI run itself) | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 827 of 827 lines and 314 of 314 branches (100%), every cover point hit, the thinnest `cov_tb_upset_on_write` (10), over the 59 data files of the CI run | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: 84 min 1 s and 224 core-minutes (lint, elab and formal 616 s and 19 core-minutes, tests 5,027 s and 178 with a top-level build of 2,578 s and 67, mutants 3,194 s and 27), sharing the 8 cores with five unit layouts and the full synthesis at a load average of about 20 | `.ci/run` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | 17 min 55 s wall and 86 core-minutes (checks 393 s, tests 4,050 s with a top-level build of 1,055 s, mutants 774 s of CPU), measured while two unit layouts held 6 of the 8 cores; no run on an otherwise idle machine was made | `.ci/run` |
 
 ### Layout
 
-The table is the output of `make pnr-report` after the `make pnr` runs of the
-release tree (RTL column: the commit each run started from).
+The table is the output of `make pnr-report` over the `make pnr` runs of the
+final RTL, run two at a time. The RTL column gives the commit each run started
+from. Commits bf309da and acd8d5d hold the same RTL, config and SDC for the six
+units laid out from bf309da, and acd8d5d is the RTL of this release for every
+unit.
 
-| Unit    | Size used | Cells  | Area (um2) | Util. | WC setup (ps) | WC TNS (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | Unrouted | DRC | RTL     | Result |
-| ------- | --------- | ------ | ---------- | ----- | ------------- | ----------- | ------------- | ------------ | ------------ | -------- | --- | ------- | ------ |
-| aa_rx   | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_cal  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | -       | FAIL   |
-| aa_seed | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | 1c8bd10 | FAIL   |
-| aa_clus | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_feat | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_l1   | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_l23  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_exp  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | -       | FAIL   |
-| aa_wts  | -         | -      | -          | -     | -             | -           | -             | -            | -            | -        | -   | b6b88fe | FAIL   |
-| aa_out  | whole     | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | b6b88fe | pass   |
-| aa_ctl  | whole     | 32,185 | 3,376      | 40%   | +216.0        | 0.0         | +372.6        | +23.6        | +38.3        | 0        | 0   | 1c8bd10 | pass   |
+| Unit    | Size used                                                                                                                                       | Cells  | Area (um2) | Util. | WC setup (ps) | WC TNS (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | Unrouted | DRC | RTL     | Result |
+| ------- | ----------------------------------------------------------------------------------------------------------------------------------------------- | ------ | ---------- | ----- | ------------- | ----------- | ------------- | ------------ | ------------ | -------- | --- | ------- | ------ |
+| aa_rx   | whole                                                                                                                                           | 22,734 | 3,428      | 39%   | +302.5        | 0.0         | +377.1        | +8.9         | +3.1         | 0        | 0   | bf309da | pass   |
+| aa_cal  | AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288                                                                                       | 21,110 | 2,424      | 42%   | +216.4        | 0.0         | +374.5        | +36.0        | +56.0        | 0        | 0   | bf309da | pass   |
+| aa_seed | AA_NUM_CELLS=24 AA_NUM_LINKS=6 AA_ES_W=432 AA_NBR_W=576 AA_SEED_BCAST=2                                                                         | 26,217 | 3,199      | 42%   | +148.3        | 0.0         | +377.4        | +21.4        | +31.6        | 0        | 0   | bf309da | pass   |
+| aa_clus | AA_NUM_CELLS=8 AA_NUM_LINKS=2 AA_ES_W=144 AA_NBR_W=64 AA_RINGS_W=16                                                                             | 17,672 | 2,115      | 42%   | +310.4        | 0.0         | +385.5        | +30.1        | +47.3        | 0        | 0   | bf309da | pass   |
+| aa_feat | AA_NUM_CELLS=24 AA_ES_W=432 AA_RINGS_W=48 AA_FEAT_CLUSTERS=1 AA_FEAT_KEPT=65                                                                    | 34,772 | 4,358      | 41%   | +108.7        | 0.0         | +388.3        | +21.5        | +27.2        | 0        | 0   | bf309da | pass   |
+| aa_l1   | AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40                                                                                                          | 27,885 | 3,282      | 42%   | +206.3        | 0.0         | +384.0        | +27.8        | +39.8        | 0        | 0   | acd8d5d | pass   |
+| aa_l23  | AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=32                                                                                  | 27,258 | 3,261      | 41%   | +226.2        | 0.0         | +334.4        | +21.6        | +31.0        | 0        | 0   | acd8d5d | pass   |
+| aa_exp  | whole                                                                                                                                           | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
+| aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_IN=1 | 33,753 | 3,499      | 40%   | +32.1         | 0.0         | +149.5        | +28.4        | +65.2        | 0        | 0   | bf309da | pass   |
+| aa_out  | whole                                                                                                                                           | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | acd8d5d | pass   |
+| aa_ctl  | whole                                                                                                                                           | 32,185 | 3,376      | 40%   | +216.0        | 0.0         | +372.6        | +23.6        | +38.3        | 0        | 0   | acd8d5d | pass   |
 
 Each unit is laid out on its own from one config and one SDC, whole or, past
 40,000 cells, at the reduced size of the specification (Aachen-MLP interface
 specification, Layout sizes). A unit passes when every net is routed with no
 router DRC violation and no negative setup or hold slack at the slow (WC) and
-fast (BC) corners. Only aa_out and aa_ctl pass. aa_ctl started from an SDC
-whose `wts_blocked` arrival was 150 ps earlier, and its slack covers the
-difference. The other units did not finish, and the verification plan gives
-the step each one reached with its best figures.
+fast (BC) corners. All eleven pass. Each run took 6 to 48 minutes with three
+cores, and its detailed routing peaked at 2.6 to 9.4 GB (Aachen-MLP
+verification, Layout).
 
 ## Known issues
 
@@ -148,8 +155,6 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Synthesis, layout and gate level
 
-- Only aa_ctl and aa_out pass layout on the release tree, because the kernel stopped three routes for lack of memory when more layouts ran than `make pnr` sizes for this machine, three more were stopped by hand, and aa_cal and aa_exp were not run again (their earlier passes on the same RTL with the older SDC have no kept reports).
-- aa_l23 misses WC setup by 2.1 ps (TNS -3.9 ps) after clock tree synthesis and aa_l1 meets it by 0.07 ps, and neither was routed, so whether the repair steps close these paths is not known.
 - The reduced layouts have shallower folds, merges, sums and comparisons than the full units, and aa_feat leaves out the stages that no kept feature reads, because the depths follow the reduced sizes and those stages would take aa_feat past 35,000 cells.
 - The default aa_feat is shown unchanged by its reduced-size defines only through cell counts and the unit benches, because its equivalence check did not finish.
 - The reduced benches call the C model on the crossing padded to 48 cells, so a model fault shared by both sizes is not found, `feat_reduced` runs only the layout mask, the layout sizes of aa_cal, aa_l1, aa_l23 and aa_wts are not simulated, and no layout size is linted, because `make lint` covers the shipped builds only.
@@ -157,12 +162,14 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - The clus bench keeps the last crossing's total while it drives random energies after it, so `a_balance` holds on that extra crossing only by the values drawn.
 - Nothing checks the size defines at elaboration, so a top-level build with the `AA_WTS_` defines would connect ports of different widths, an aa_seed cell count that is not a multiple of `AA_SEED_BCAST` drops its last cells, and an `AA_FEAT_KEPT` mask without features 4 to 8 makes `-Wall` warn.
 - Input hold of every unit layout rests on the clock tree of the receiving unit, because every earliest arrival of the SDC is one clock-to-output (aa_rx needed 230 hold buffers).
-- `make pnr-report` passes a unit laid out from a tree with local changes (a commit ending in `-modified`), so a pass does not show that the committed tree was laid out.
 - The exports of `syn/config.mk` (`DESIGN_NAME` and the synthesis hierarchy options) reach every target, because the top Makefile includes `syn/*.mk`. The layout config sets those options itself.
 - The whole netlist was not simulated, because it needs about 23 GB in Icarus and 60 GB in Verilator, so both gate-level checks ran 41,207 of 2,121,499 cells as gates.
-- `gate_random` runs with every weight and scale zero, because a netlist has no bank backdoor and an I2C bank load takes millions of cycles, and without the upset injector, checkers and cover, reset and swap tests, because they name RTL internals.
+- The `make synth` netlist was not rebuilt on the final RTL, because its 85-minute, 5.3 GB synthesis could not run beside the layouts, so the gate runs of the final RTL used per-unit netlists from the layout flow's synthesis of aa_exp, aa_rx, aa_cal, aa_clus and aa_seed.
+- aa_l1 (over 3.5 GB in synthesis), aa_l23 (2.28 GB) and aa_feat have not run as gates, because their unit synthesis did not fit beside the layouts, and aa_wts as gates is estimated (not measured) at about 15 GB to compile in Icarus, so it runs as RTL in every gate run.
+- The earlier Verilator gate run with aa_ctl and aa_out as gates used the flow's ASAP7 flop models, which race in Verilator (a flop can take the new value of the flop before it on the same edge), so that pass does not count until it is rerun with `dv/gate/aa_gate_flops.v`.
+- `gate_random` runs without the upset injector, the checkers and the cover, reset and swap tests, because they name RTL internals.
 - Only the Icarus bench checks reset from X, because Verilator starts registers at random values, and its expected values are typed from the specification, because Icarus has no DPI. Neither check uses cell timing.
-- The timing step of `make synth` was not rerun on the release RTL, because it was stopped at 6.3 GB to free memory for the layouts, so the clock figures predate the last change of aa_out. The other figures come from `make synth-count`, because the run stopped at its copy check on a report-script fault, which is fixed.
+- `make synth` was not rerun on the final RTL (aa_exp without its own gain multiply, registered MAC-array selects), because the layouts held the machine, so its cell, flop and clock figures predate those changes, and its clock figures also predate the last change of aa_out.
 - The clock figures are taken before placement with no wire load, an ideal clock and the reset paths timed only in a second pass, so placement will use part of the slack, and the full design was never placed.
 - Reset tree 0 carries more load than trees 1 and 2, because every comparison and OR-tree stage resets from it.
 - Nothing is optimized across unit boundaries, because the synthesis keeps every unit as a module, and the cost of this was not measured.
@@ -172,8 +179,8 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Upsets and glitches
 
-- `make campaign` and `make upset-sweep` were not rerun on the final RTL, whose comparison stages reset and whose ports are gated in reset. `top_campaign`, `top_campaign_valid`, `top_upset_flops` and the reset tests run on it in CI.
-- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped. The upset scan leaves out 266 cells, all loop variables of clocked `for` loops that synthesis removes.
+- `make campaign` and `make upset-sweep` were not rerun on the final RTL (comparison stages with reset, ports gated in reset, the new aa_exp and the registered MAC-array selects), because they need the machine free of layouts. `top_campaign`, `top_campaign_valid`, `top_upset_flops` and the reset tests run on it in CI.
+- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped. The upset scan leaves out 272 cells, all loop variables of clocked `for` loops that synthesis removes.
 - The campaign's traffic has the same timing in every seed, and only the data and the kind of bank burst vary, so upsets meet I2C writes only 27 to 37 times per seed within two cycles of a commit on the slow bus, and `top_cover_upset_write` covers that case directly.
 - The aa_ctl checker catches an unrepaired phase copy one cycle late in a cycle that begins a crossing, because it cannot tell it from a new upset there.
 - The campaign's counter bounds allow two events per synchronizer stage upset, because two such upsets in consecutive crossings can set both chains for a cycle.
@@ -188,12 +195,12 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 - The ends of the blocked window are placed to the cycle only without a relock and with relocks at phase 9 of crossing n + 4 or phase 5 of crossing n + 9, and other relocks are checked by `top_relock_bank` for the bank only.
 - The swap check does not judge a swap still open when a run ends or a reset comes, so a missing change, event or count in the last fourteen cycles before either is not reported.
-- The top-level build and tests set most of the CI time, because Verilator cannot split five testbench coroutines (the largest 42,470 lines in 3.3 MB) or one scheduling function of 31,190 lines, every split file loads the 110 MB precompiled header again, and each of the four time points per cycle (about five in the campaign) evaluates the design again.
+- The top-level build and tests set most of the CI time, because Verilator cannot split five testbench coroutines or one scheduling function of 31,190 lines and every split file loads the 110 MB precompiled header again. The test processes build at -O1 and most cycles have two time points, which the verification plan (CI time) measures step by step.
 - On a shared machine the mutant step finishes later, because it waits for the unit benches, which run at nice 5 against nice -5 for the checks, and the memory guard of `make ci` reads the free memory only at the start.
 - With any local change every mutant baseline runs in its own copy, because a baseline takes the test run's verdict only on a clean tree.
 - A proof or a mutant row can time out on a loaded machine, because its wall-clock limit counts time lost to load.
 - CI runs `top_reset_counters` from seed 7 only (`FULL=1` adds seeds 3 and 11), because a full I2C read of the control space takes about 222,000 cycles, which also makes `top_reset_ports` long.
-- Only `top_mask_tp` drives I2C at irregular timing, because the other tests use the shortest timing of the specification, and the swap window tests and `top_reset_ports` cannot run at another.
+- Only `top_mask_tp` and `top_bank_map_i2c` drive I2C at drawn timing (every SCL phase, START and SDA hold up to 160 cycles, bus free 33 to 160 cycles), because the other tests use the shortest timing of the specification, and the swap window tests and `top_reset_ports` cannot run at another.
 - The testbench cannot tell at which cycle of the high SCL before a read byte the design fetched it, because it accepts the model's value at either end of that stretch, as the specification allows (Aachen-MLP interface specification, I2C target).
 - `top_cover_upset_write` upsets 30 neighboring weights from a random start, because it writes them in one transfer, rather than 30 drawn anywhere in the layer-one array.
 - `top_glitch_valid` spends most of its length reading counters 16 to 24 and `CNT_UPSET_CTL` in ten transfers, where one transfer could read counters 16 to 24.
@@ -203,17 +210,18 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - Cluster sums are proved exactly on a reduced 12-cell grid only, because the full grid did not finish, and the unclustered energy is not asserted on its own.
 - The aa_out proof does not prove the lock and late-slot terms of `m_valid`, because it feeds one phase copy to all three copies with the lock set and the late slot clear.
 - No proof injects upsets into aa_clus, aa_out, aa_wts_swap or aa_ctl_phase, and these proofs apply reset only at the start.
-- No assertion checks that the I2C bit counter is at the acknowledge slot on every SCL rise past the data bits, which the plain `else` of the SCL-rise decode assumes since its unreachable arm and that arm's proof were deleted.
 - aa_ctl runs with the real aa_wts only at the top level, because the aa_ctl bench uses a stand-in bank store and checks only the bound where the specification gives one.
 - The aa_wts bench does not check the section buses for crossings started before the last relock, because their outputs are flushed.
-- `top_bank_i2c` loads only parts of each bank over I2C, because a whole bank takes about 18 million cycles, and no top-level test writes the neighbor table, `THR`, `SEED_THR`, `L1R` or `L2R` over I2C in traffic (Design review, case 9). Only `GAIN`, `ESHIFT`, `FEAT`, `L1W`, `L2W`, `HW` and `HR` bytes are, and the aa_wts bench checks both neighbor-table section buses.
-- No directed top-level test alternates quality scores and saturating weights crossing by crossing (Design review, case 2) or drives the exponential stage at its clamp edges (Design review, case 3), so only `top_random` mixes the former, the mac bench checks the flags per cluster, and only random traffic with the `random_s1` weights reaches `cov_exp_input_low_edge` and `cov_exp_input_high_edge`.
+- `top_bank_map_i2c` writes one constant of every bank section over I2C in traffic and `top_bank_i2c` loads parts of each bank, because a whole bank takes about 18 million cycles, so FEAT scales and shifts and the requantization multipliers and shifts are not written over I2C at the top level. `top_bank_map_i2c` takes about 2.5 minutes for its 355,000 cycles of drawn-timing I2C traffic.
+- `top_quality_alternate` flips only layer-one saturation, the exp clamp and the quality cut from crossing to crossing, so FEAT, layer-two, head and output saturation are not made to alternate, and `top_exp_clamp_round` puts head rounding ties on the clamp edges with a shift of 1 and a multiplier of 1 only.
+- In the default build no exact tie can reach the output rounding of aa_exp (the table generator checks this exhaustively), so the tie and k-mask branches of that rounding are exercised only by `exp_no_exp`.
+- The campaign-style tests spend over 95% of each run on bank loading, the wait for the I2C transfer in flight and the counter reads, because every run starts from its own reset.
 - No test reads `CLEAR` after a write or the unused control addresses 0x0080 to 0x00FF, 0x0100 to 0x7FFF (0x4000 is only written) and 0xC000 to 0xFFFE, and read-as-zero is checked only at reset for 0x0000 to 0x007F and at 0x0005 and 0xFFFF in the aa_ctl bench.
 
 ### Specification
 
-- The specification gives no bus-free time between a STOP and the next START, so the testbench leaves SDA high for 48 cycles, which the 32-cycle filter accepts.
+- A START sooner than the bus-free time (33 cycles) after a STOP that ended a write makes the target write the next device address to the register at the pointer, because the spike filter hides the short STOP. The specification states this (Aachen-MLP interface specification, I2C target), and the RTL has no guard against it.
 - An asynchronous release of `rst` can leave the reset trees one cycle apart (Aachen-MLP interface specification, Reset), which loses a strobe, counts one correction and can drop a disagreement, and the reset tests drive `rst` synchronously only, because the checkers take the reset from the bench's view and `a_reset_trees` would fire.
 - Registers can be read only after the phase locks, because the I2C target ignores the bus until then, a START one cycle before the first cycle after reset is taken like one in that cycle, and an SDA line held low with SCL high through the end of reset is taken as a START once the phase locks, because the filters restart high.
-- The largest internal error of the exponential stage, 2^-16.81 (`make run-exp`), is a little above its budget of about 2^-17 (Exponential stage, Word lengths), although far inside the 2^-14 target.
+- The largest error of the exponential stage, 2^-16.95 (`make run-exp`), is a little above the architecture's budget of about 2^-17, inside the stage's own bound of 2^-16 (Exponential stage, Error budget) and far inside the 2^-14 target.
 - Data-path registers carry no reset (Aachen-MLP interface specification, Reset), so the ReLU and accumulator-bound assertions of aa_l1 and aa_l23 are held off for two crossings after power-up and every phase jump, while the fill counter masks their pipelines.
