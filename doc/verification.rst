@@ -712,6 +712,15 @@ aa_rx     25,319  gate-reset    reset       137,114 cycles from X, 9,629       0
                                             CTRL, ``STATUS`` and 30 counters
 ========  ======  ============  ==========  =================================  ================  ==============  ======
 
+These runs were made on commit d19bfe5, whose aa_exp predates the move of the
+CORDIC gain into the energy multiply, and whose testbench predates its move to
+two time points per cycle. The aa_exp of the final RTL (20,177 cells in its own
+synthesis) passed ``gate_random`` with both weight sets and 0 mismatches in the
+testbench of d19bfe5. In the final testbench the netlist build fails: with
+aa_exp as gates, ``gate_random`` mismatches 297 of 8,927 slots, header words
+included, so the netlist build of the testbench still has to follow the new
+time points.
+
 The cell counts are those of the synthesis step (``synth_stat.txt``, whole
 hierarchy). The build peak is that of the largest process of the build, and
 with the generated code split it is set by the RTL part of the design, not by

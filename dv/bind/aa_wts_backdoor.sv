@@ -94,20 +94,24 @@ module aa_wts_backdoor (
 
   // Track the rising edges, so the forces below go on and off in the middle of a
   // cycle. The testbench clock falls just after it rises, so its falling edge
-  // cannot mark the middle.
-  time rise_last;
-  time rise_period;
+  // cannot mark the middle. The times are real, because in a netlist build this
+  // module takes the time unit of the cell models, in which a cycle is not a
+  // whole number.
+  realtime rise_last;
+  realtime rise_period;
 
   always @(posedge clk) begin
-    rise_period <= $time - rise_last;
-    rise_last <= $time;
+    rise_period <= $realtime - rise_last;
+    rise_last <= $realtime;
   end
 
   // Wait for the next middle of a cycle
   task automatic wait_mid_cycle();
-    time middle = rise_last + rise_period / 2;
-    if ($time >= middle) middle += rise_period;
-    #(middle - $time);
+    realtime middle;
+    while (rise_period <= 0.0) @(posedge clk);
+    middle = rise_last + rise_period / 2;
+    while (middle <= $realtime) middle += rise_period;
+    #(middle - $realtime);
   endtask
 
   // Commit a whole constant through the write strobes of the store

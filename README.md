@@ -111,7 +111,7 @@ described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement, on the RTL before the last change of aa_out: setup +287.2 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset paths +720.1 ps setup and +227.7 ps hold with the reset trees buffered, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits in 103,665 flops; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met: all 11 units routed with no DRC violation, worst WC setup +32.1 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | aa_rx, aa_cal, aa_seed, aa_clus and aa_exp each as gates from the layout flow's synthesis of that unit, every other unit as RTL with the random and the all plus-or-minus-127 weights, 300 crossings and 8,929 slots each, 0 mismatches (aa_exp on the RTL before the gain change, see known issues); the `make synth` netlist was not rebuilt | `make gate-top GATE_FROM=unit GATE_UNIT=<unit> GATE_WEIGHTS="random_s1 pm127"` |
+| Gate-level test | the netlist passes one top-level test | aa_rx, aa_cal, aa_seed, aa_clus and aa_exp (final RTL) each as gates from the layout flow's synthesis of that unit, every other unit as RTL with the random and the all plus-or-minus-127 weights, 300 crossings and 8,929 slots each, 0 mismatches, with the testbench of commit d19bfe5, before its move to two time points per cycle; on the final testbench it fails (see known issues), and the `make synth` netlist was not rebuilt | `make gate-top GATE_FROM=unit GATE_UNIT=<unit> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | passed with aa_rx as gates from its own synthesis (137,114 cycles), and on the earlier `make synth` netlist with aa_ctl, aa_out and the reset synchronizers as gates | `make gate-reset GATE_FROM=unit GATE_UNIT=rx`, `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 827 of 827 lines and 314 of 314 branches (100%), every cover point hit, the thinnest `cov_tb_upset_on_write` (10), over the 59 data files of the CI run | `make coverage` |
@@ -166,6 +166,7 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 - The whole netlist was not simulated, because it needs about 23 GB in Icarus and 60 GB in Verilator, so both gate-level checks ran 41,207 of 2,121,499 cells as gates.
 - The `make synth` netlist was not rebuilt on the final RTL, because its 85-minute, 5.3 GB synthesis could not run beside the layouts, so the gate runs of the final RTL used per-unit netlists from the layout flow's synthesis of aa_exp, aa_rx, aa_cal, aa_clus and aa_seed.
 - aa_l1 (over 3.5 GB in synthesis), aa_l23 (2.28 GB) and aa_feat have not run as gates, because their unit synthesis did not fit beside the layouts, and aa_wts as gates is estimated (not measured) at about 15 GB to compile in Icarus, so it runs as RTL in every gate run.
+- `make gate-top` fails on the final tree: with aa_exp as gates, `gate_random` mismatches 297 of 8,927 slots, header words included, while the same netlist passes with the testbench of commit d19bfe5, because the netlist build of the top-level testbench was not adapted when the RTL build moved to two time points per cycle.
 - The earlier Verilator gate run with aa_ctl and aa_out as gates used the flow's ASAP7 flop models, which race in Verilator (a flop can take the new value of the flop before it on the same edge), so that pass does not count until it is rerun with `dv/gate/aa_gate_flops.v`.
 - `gate_random` runs without the upset injector, the checkers and the cover, reset and swap tests, because they name RTL internals.
 - Only the Icarus bench checks reset from X, because Verilator starts registers at random values, and its expected values are typed from the specification, because Icarus has no DPI. Neither check uses cell timing.
