@@ -1158,6 +1158,13 @@ predict about 31 core-minutes for the build and 58 for the top-level tests,
 or about 149 core-minutes for the whole run, within the budget but without
 the margin that it should have.
 
+The whole ``.ci/run`` was then measured on a clean clone of the final tree on
+an otherwise idle 8-core machine: 11 min 21 s wall and 78 core-minutes (checks
+408 s, tests 3,545 s with a top-level build of 928 s, mutants 736 s of CPU
+time), far below the scaled figure. The scaling took the last idle run's
+figures, which were 2.1 to 2.9 times the per-step figures above, and the
+cause of that difference was not found.
+
 Design review cases
 -------------------
 

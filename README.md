@@ -40,12 +40,9 @@ release:
   aa_exp and of the MAC arrays, because its 85-minute, 5.3 GB run could not sit
   beside the layouts, so the clock and size figures and the gate-level runs of
   its netlist predate them. aa_l1, aa_l23, aa_feat and aa_wts have not run as
-  gates.
+  gates, and the netlist build of the final testbench fails `gate_random`.
 - Campaign. `make campaign` and `make upset-sweep` were not rerun on the final
   RTL.
-- CI time. The last `.ci/run` took 18 minutes and 86 core-minutes beside two
-  layouts, within the budget of 30 minutes and 150 core-minutes, but no run on
-  an otherwise idle machine was made.
 
 ## Features
 
@@ -96,7 +93,7 @@ and calls it (Aachen-MLP verification, Continuous integration).
 ## Measured results
 
 The simulation figures come from one `.ci/run` of a clean clone of commit
-0a1844d, the final RTL. The sign-off runs and their figures per unit are
+f76c724, the final RTL, on an otherwise idle machine. The sign-off runs and their figures per unit are
 described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
 
 | Target | Requirement | Measured | Make target |
@@ -116,7 +113,7 @@ described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 827 of 827 lines and 314 of 314 branches (100%), every cover point hit, the thinnest `cov_tb_upset_on_write` (10), over the 59 data files of the CI run | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | 17 min 55 s wall and 86 core-minutes (checks 393 s, tests 4,050 s with a top-level build of 1,055 s, mutants 774 s of CPU), measured while two unit layouts held 6 of the 8 cores; no run on an otherwise idle machine was made | `.ci/run` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | met: 11 min 21 s wall and 78 core-minutes on an otherwise idle 8-core machine (checks 408 s, tests 3,545 s with a top-level build of 928 s, mutants 736 s of CPU); an earlier run beside two layouts took 17 min 55 s and 86 core-minutes | `.ci/run` |
 
 ### Layout
 
