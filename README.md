@@ -33,16 +33,14 @@ exponential stage in [doc/exp.rst](doc/exp.rst), the verification plan in
 
 Release 1.0 is not declared. Every feature of the requirements is built, every
 test of `make ci` passes, every unit passes `make pnr`, and no known issue below
-is a data corruption or a hang. These runs stand between the block and the
-release:
+is a data corruption or a hang. The campaign and the sweep of every bank bit
+pass on the final RTL. These runs stand between the block and the release:
 
 - Synthesis and gate level. `make synth` was not rerun after the changes of
   aa_exp and of the MAC arrays, because its 85-minute, 5.3 GB run could not sit
   beside the layouts, so the clock and size figures and the gate-level runs of
   its netlist predate them. aa_l1, aa_l23, aa_feat and aa_wts have not run as
   gates, and the netlist build of the final testbench fails `gate_random`.
-- Campaign. `make campaign` and `make upset-sweep` were not rerun on the final
-  RTL.
 
 ## Features
 
@@ -102,9 +100,9 @@ described in [doc/verification.rst](doc/verification.rst) (Sign-off runs).
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 7.88e-6 (2^-16.95) at z = -27373 for each of six raw energies from 1 to 2^24 - 1, none above 2^-14 | `make run-exp` |
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,971 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid crossings of full-occupancy showers carried three clusters, none dropped | `make run-top_full_occupancy` |
-| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the RTL before the reset changes and not rerun: 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, each of the 645 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
+| No corrupted word with one upset and one glitch per crossing | 200,000 crossings | met on the final RTL: 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,330 corrections counted, each of the 660 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset taken in each of 8 full rounds, 0 corrupted words, 0 `m_valid` faults, 0 failed assertions | `make run-top_campaign_valid` |
-| Every control flop flipped once | no corrupted word | 5,158 flips (8 bits of each bank register) over 13,640 crossings, 0 corrupted words, exact upset counts per group; every bank bit: 104,971 flips over 136,375 crossings with 0 corrupted words, before the reset changes and not rerun | `make run-top_upset_flops`, `make upset-sweep` |
+| Every control flop flipped once | no corrupted word | 5,158 flips (8 bits of each bank register) over 13,640 crossings, 0 corrupted words, exact upset counts per group; every bank bit on the final RTL: 105,022 flips over 135,562 crossings, 0 corrupted words | `make run-top_upset_flops`, `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement, on the RTL before the last change of aa_out: setup +287.2 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset paths +720.1 ps setup and +227.7 ps hold with the reset trees buffered, no net over a slew, capacitance or fanout limit | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,121,499 cells, 152,036 flops, 228,629 um2, no latch; 126 protected registers of 34,555 bits in 103,665 flops; 18 kept voters of 535 bits, each its own cells (synthesis step 85 minutes, 5.3 GB) | `make synth` |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met: all 11 units routed with no DRC violation, worst WC setup +32.1 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
@@ -177,7 +175,6 @@ reason. A test that runs and fails is also listed in `dv/known_failing.txt`.
 
 ### Upsets and glitches
 
-- `make campaign` and `make upset-sweep` were not rerun on the final RTL (comparison stages with reset, ports gated in reset, the new aa_exp and the registered MAC-array selects), because they need the machine free of layouts. `top_campaign`, `top_campaign_valid`, `top_upset_flops` and the reset tests run on it in CI.
 - The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing (staged weight rows, requantization shifts, header bank bit, test-pattern words) are not flipped. The upset scan leaves out 272 cells, all loop variables of clocked `for` loops that synthesis removes.
 - The campaign's traffic has the same timing in every seed, and only the data and the kind of bank burst vary, so upsets meet I2C writes only 27 to 37 times per seed within two cycles of a commit on the slow bus, and `top_cover_upset_write` covers that case directly.
 - The aa_ctl checker catches an unrepaired phase copy one cycle late in a cycle that begins a crossing, because it cannot tell it from a new upset there.
