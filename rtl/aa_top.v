@@ -177,17 +177,12 @@ module aa_top #(
   wire [      2*`AA_NUM_CLUS*`AA_SUM_W-1:0] unused_energy_taps;
   wire [                    4*SB_OUT_W-1:0] unused_out_taps;
 
-  // Reset synchronizers, one per tree
-  genvar tree;
-  generate
-    for (tree = 0; tree < 3; tree = tree + 1) begin : g_reset
-      aa_reset_sync u_reset_sync (
-          .clk    (clk),
-          .rst_in (rst),
-          .rst_out(rst_tree[tree])
-      );
-    end
-  endgenerate
+  // Reset synchronizers and tree votes
+  aa_reset_sync u_reset_sync (
+      .clk     (clk),
+      .rst_in  (rst),
+      .rst_tree(rst_tree)
+  );
 
   // Vote the trees for data-path registers that need a reset
   assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |

@@ -118,7 +118,6 @@ module aa_ctl #(
   ) u_i2c (
       .clk       (clk),
       .rst_tree  (rst_tree),
-      .enable    (locked),
       .i2c_scl   (i2c_scl),
       .i2c_sda   (i2c_sda),
       .i2c_sda_oe(i2c_sda_oe),

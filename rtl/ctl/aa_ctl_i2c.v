@@ -6,7 +6,6 @@ module aa_ctl_i2c #(
 ) (
     input  wire                      clk,
     input  wire [               2:0] rst_tree,
-    input  wire                      enable,
     input  wire                      i2c_scl,
     input  wire                      i2c_sda,
     output wire                      i2c_sda_oe,
@@ -137,11 +136,7 @@ module aa_ctl_i2c #(
     shift_next     = shift_reg;
     timer_next     = (timer_reg != 3'd0) ? timer_reg - 3'd1 : timer_reg;
 
-    if (!enable) begin
-      state_next  = ST_IDLE;
-      bit_next    = 4'd0;
-      sda_oe_next = 1'b0;
-    end else if (start_cond) begin
+    if (start_cond) begin
       state_next  = ST_ADDR;
       bit_next    = 4'd0;
       sda_oe_next = 1'b0;
@@ -228,7 +223,7 @@ module aa_ctl_i2c #(
   always @(*) begin
     pointer_next = pointer_reg;
     rdata_next   = rdata_reg;
-    if (enable && !start_cond && !stop_cond && scl_rise && (bit_reg == BIT_LAST_DATA)) begin
+    if (!start_cond && !stop_cond && scl_rise && (bit_reg == BIT_LAST_DATA)) begin
       if (state_reg == ST_PTR_HI) begin
         pointer_next[15:8] = byte_in;
       end else if (state_reg == ST_PTR_LO) begin
