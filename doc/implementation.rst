@@ -1,0 +1,211 @@
+Aachen-MLP implementation
+=========================
+
+The block is implemented for the ASAP7 PDK through the OpenROAD flow at
+560 MHz, a cycle of 1,786 ps. ``make synth`` synthesizes and times the full
+design as one netlist, ``make pnr`` places and routes every unit on its own,
+and the gate-level checks simulate synthesized netlists against the C model
+and from X. None of these runs is part of CI. They need the flow, whose folder
+you name in ``FLOW_HOME``, and the reset check also needs Icarus Verilog. The
+figures of the last runs, unit by unit, are given in the verification plan
+(Aachen-MLP verification, Sign-off runs), and the README gives the summary
+with the make target of each figure.
+
+Synthesis
+---------
+
+``make synth`` runs the flow's synthesis step on the default build of
+``rtl/aa_top.f``, with the config ``syn/config.mk`` and the SDC
+``syn/constraint.sdc``, and then the two steps below. Both also run on the
+results of an earlier synthesis, so you can repeat them without the long step.
+
+=======================  ==================================================================
+Target                   Effect
+=======================  ==================================================================
+``make synth``           synthesis step with the slang front end and the area script of
+                         ABC, then the two targets below
+``make synth-count``     cells, flops and area of every unit, the copy count of every
+                         protected register and the check that every kept voter stays a
+                         cell of its own
+``make synth-report``    gain-based buffering and slow-corner timing, a second pass with
+                         the reset trees buffered, and the check of the reset
+                         synchronizers
+=======================  ==================================================================
+
+Mapping uses the area script of ABC, because the speed script ran for over
+ten minutes on the layer-one array alone and then failed. Every unit is kept
+as a module, so that the cell statistics give a size for each unit. Nothing is
+therefore optimized across unit boundaries, and what this costs in cells or
+slack was not measured. The failure cases of the copy count were tried on a
+small design only, not on the full netlist.
+
+The synthesis step of the full design takes about 85 minutes and 5.3 GB. It
+could not run beside the layouts, so it was not rerun after the CORDIC gain of
+aa_exp moved into the energy multiply and the operand selects of the MAC
+arrays were registered. Its cell, flop and clock figures predate those
+changes, and its clock figures also predate the last change of aa_out (the
+reset gate of ``m_data`` after the data vote and one more kept voter).
+
+Timing
+^^^^^^
+
+The timing is taken before placement, with no wire load and an ideal clock, so
+placement will use part of the slack. The full design is never placed, because
+the layout runs unit by unit. The main figures leave the reset paths out. A
+second pass buffers the three reset trees, repairs the design again and then
+times the reset paths as well. Every comparison and OR-tree stage of the copy
+checks resets from tree 0, so tree 0 carries more load than trees 1 and 2.
+
+The chip pins get 30 percent of the cycle at the latest and 5 percent at the
+earliest in ``syn/constraint.sdc``, while the layout SDC gives them fixed
+times (see Constraints). Neither run checks the pins against the budget of the
+other. The paths inside aa_top (the sideband delay lines, the reset vote and
+the sideband shift decode, and the paths from the aa_feat sideband into the
+delay lines) are timed only here, because no unit layout holds aa_top.
+
+Build settings
+^^^^^^^^^^^^^^
+
+The top Makefile includes every ``syn/*.mk`` file, so the exports of
+``syn/config.mk`` (``PLATFORM``, ``DESIGN_NAME``, the file lists and the
+synthesis hierarchy options) reach every make target, not only the synthesis.
+The layout config sets the hierarchy options itself, because the keep list of
+the full design names modules that a single unit does not have.
+
+Layout
+------
+
+``make pnr`` runs the stock flow on every unit with the config
+``syn/pnr/config.mk`` and the SDC ``syn/pnr/constraint.sdc``. It runs as many
+units at once as the cores and the free memory allow (``PNR_CORES``, 2 cores
+each by default, and ``PNR_GB``, 8 GB each), and ``PNR_UNIT`` picks one unit.
+Each run records the commit it started from, with the suffix ``-modified``
+when ``rtl`` or ``syn`` has local changes, and ``make pnr-report`` then prints
+one table from the flow's reports.
+
+A unit passes when every net is routed with no router DRC violation and no
+negative setup or hold slack at the slow (WC) and the fast (BC) corner.
+``make pnr-report`` also fails a unit on a missing report or corner, a stale
+or unnumbered result, an unparsed line, or a start from a tree with local
+changes, because such a pass would not show that a committed tree was laid
+out.
+
+Sizes
+^^^^^
+
+A unit of at most 40,000 cells in ``make synth`` is laid out whole. A larger
+one is laid out at the reduced size of the interface specification (Aachen-MLP
+interface specification, Layout sizes), whose defines the config holds in its
+``PNR_SIZE_`` lines. The flow reads only the shared blocks and the sources of
+the unit, because the front end checks every module it reads and a reduced
+size is legal only for the unit it is meant for. The reduced units land
+between about 17,000 and 35,000 cells in the flow's report.
+
+The folds, merges, sums and comparisons of a reduced unit are shallower than
+at full size, because their depths follow the reduced counts. The full depths
+are therefore timed only by ``make synth``, before placement. All six merge
+levels of aa_seed would need more than 32 cells, and 36 cells with 3 per beat
+gave 43,059 cells in the flow's synthesis step, so aa_seed is laid out at 24
+cells with 2 per beat and five merge levels. The reduced aa_feat keeps
+features 0 and 6 and leaves out the stages that no kept feature reads, because
+those stages would take it past 35,000 cells.
+
+The reduced-size defines of aa_feat leave its default build unchanged as far
+as the cell counts and the unit benches show. A formal equivalence check of
+the two builds was started and did not finish. The layout sizes of aa_seed,
+aa_clus and aa_feat are also simulated by their benches (Aachen-MLP
+verification, Layout sizes). Those of aa_cal, aa_l1, aa_l23 and aa_wts are not
+simulated, and no layout size is linted, because ``make lint`` covers the
+shipped builds only. Nothing checks the size defines at elaboration, and the
+interface specification (Layout sizes) gives what a wrong set does.
+
+Constraints
+^^^^^^^^^^^
+
+The layout SDC gives every kind of net between units one latest and one
+earliest arrival time, each with its reason in the file. The receiving unit
+takes them as input delays and the driving unit must meet them, so the two
+sides of a boundary add up to one cycle. The chip pins get a latest arrival of
+400 ps at the inputs and 1,000 ps at the outputs.
+
+The earliest arrivals are counted from the clock pin of a register of the
+unit, because from the ideal edge every input of a unit with a deep clock tree
+fails hold by the whole insertion delay (255 ps on the link inputs of aa_rx at
+the slow corner), and the repair runs out of buffers. Each earliest arrival is
+a single clock-to-output of 20 or 40 ps, so input hold of every unit rests on
+the clock tree of the receiving unit. aa_rx needed 230 hold buffers after
+clock tree synthesis.
+
+Runs
+^^^^
+
+The layouts of the final RTL ran through ``make pnr`` two at a time, with three
+cores each, beside other work. Each took 6 to 48 minutes, and its detailed
+routing peaked at 2.6 to 9.4 GB. Six units started from commit bf309da and
+five from commit acd8d5d, after the changes of aa_exp and of the MAC arrays.
+The two commits hold the same RTL, config and SDC for the first six units, and
+acd8d5d is the RTL of the release for every unit. The run time and peak of
+each unit are listed in the verification plan (Aachen-MLP verification,
+Layout).
+
+Gate level
+----------
+
+``make gate-top`` builds the top-level testbench on a netlist in Verilator and
+runs ``gate_random`` against the C model. ``make gate-reset`` starts a netlist
+from X in Icarus, runs it through the shortest reset and checks the control
+outputs and registers. Neither check uses cell timing. The variables that
+choose the netlist and the units run as gates are listed in the verification
+plan (Aachen-MLP verification, Gate level).
+
+Netlists
+^^^^^^^^
+
+Neither simulator here can hold the whole netlist of ``make synth``. From the
+memory per cell measured on unit netlists it needs about 23 GB in Icarus and
+60 GB in Verilator. The checks therefore run part of the design as gates and
+the rest as RTL, in one of two ways:
+
+* ``GATE_FROM=synth`` takes the ``make synth`` netlist and swaps units for their
+  RTL. Its runs kept aa_ctl, aa_out, the reset synchronizers and the logic of
+  aa_top as gates, 41,207 of 2,121,499 cells.
+* ``GATE_FROM=unit`` takes the netlist of each unit of ``GATE_UNIT`` from the
+  flow's synthesis of that unit alone at full size (``make gate-syn``) and
+  splices it into the RTL top level. Because ``make synth`` was not rerun,
+  the gate runs of the final RTL use this way.
+
+aa_l1, aa_l23 and aa_feat have not run as gates, because the machine had no
+memory to spare beside the layouts. The synthesis of aa_l1 alone reached
+3.5 GB and was stopped, that of aa_l23 took 2.28 GB, so its gate build was not
+started, and aa_feat was not synthesized at full size. aa_wts runs as RTL in
+every gate run. Its netlist is estimated, not measured, at about 15 GB to
+compile in Icarus, and the weight sets need it as RTL anyway, because they are
+loaded through the backdoor bound into its RTL store.
+
+Cell models
+^^^^^^^^^^^
+
+The Verilator build takes its flops from ``dv/gate/aa_gate_flops.v`` instead
+of the flow's models, because the sequential primitive of those models runs as
+blocking logic in Verilator, so a flop can take the new value of the flop
+before it on the same edge. A netlist with any other sequential cell stops
+that build. Icarus keeps the flow's models. The earlier Verilator run of the
+``make synth`` netlist with aa_ctl and aa_out as gates used the flow's models,
+so its pass does not count until it is rerun with ``dv/gate/aa_gate_flops.v``.
+
+Testbench
+^^^^^^^^^
+
+The netlist build of the testbench (``AA_TB_GATE``) leaves out the upset
+injector, the bound checkers and the cover, reset and swap tests, because they
+name RTL internals. Verilator starts registers at random values, not X, so only
+the Icarus bench checks reset from X. Icarus has no DPI to the C model, so the
+expected values of that bench (register defaults, ``STATUS`` after lock and
+fill, the header of an empty crossing) are typed from the interface
+specification.
+
+The netlist build was not adapted when the RTL build of the testbench moved to
+two time points per cycle. On the final testbench ``gate_random`` with aa_exp
+as gates mismatches 297 of 8,927 slots, header words included, while the same
+netlist passes on the testbench of commit d19bfe5. The passing runs of the
+unit netlists were made on that testbench.
