@@ -1735,3 +1735,139 @@ Icarus                 reset (two high samples), ``m_valid``, ``i2c_sda_oe`` and
                        pulses checked after the lock; 137,114 cycles in 41 minutes on
                        a loaded machine
 =====================  ===============================================================  ===================
+
+Limits of the tests and checkers
+--------------------------------
+
+The tests and checkers above leave the gaps below. Each is listed once more,
+in one line with its cause, among the known issues of the README.
+
+Upsets and their counts
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The campaign flips control flops only, as the fault model of the interface
+specification says (Redundancy and upsets). Data flops that hold a constant
+for one beat or one crossing, such as the staged weight rows, the
+requantization shifts, the header bank bit and the test-pattern words, are
+never flipped. The upset scan also leaves out 272 cells, all of them loop
+variables of clocked ``for`` loops, which synthesis removes.
+
+The campaign's traffic has the same timing in every seed, and only the data
+and the kind of bank burst vary. An upset therefore meets an I2C write within
+two cycles of its commit on the slow bus only 27 to 37 times per seed.
+``top_cover_upset_write`` places that case directly. It upsets 30 neighboring
+weights from a random start, because it writes them in one transfer, rather
+than 30 weights drawn anywhere in the layer-one array.
+
+``top_upset_flops`` flips 8 random bits of each bank register, about 1,700 of
+the 101,176 bank flops, because flipping every bank bit takes
+``make upset-sweep`` about 15 minutes. The testbench finds the counter groups,
+the active bank, the swap event and the ``CNT_SWAP`` copies by hierarchy name,
+so a renamed register shows only as a count mismatch or a swap check failure.
+
+Some upsets are outvoted without a count, and some are counted as data:
+
+* an upset in the first stage of an I2C pin synchronizer is outvoted but not
+  counted, because the three copies may resolve a pin edge one cycle apart,
+* an upset in a link word, a delay line or the data behind counters 16 to 24
+  counts as a link error or changes the count of one crossing, because these
+  flops hold data.
+
+An upset of one phase, lock or late-slot copy together with a glitch on the
+wire of another copy into aa_out defeats the vote, because these are two
+faults in one triplicated register outside the output path.
+
+The register checker (see Register property checker) takes each copy one
+picosecond after every edge, and the testbench injects at 900 ps. An injection
+in the first picosecond of a cycle would be taken for the loaded value and
+fail the checker falsely. The checker also assumes two comparison stages, and
+the aa_tmr_reg proof does not use it.
+
+``top_reset_counters`` shows that a reset empties the comparison stages only
+through its CTL flip and its event-path flips in the first two stages. Its WTS
+and REG events reach the counters while reset is still asserted.
+
+Swap checks
+^^^^^^^^^^^
+
+The swap check judges a swap only when the fourteen cycles after its strobe
+have passed. A swap still open when a run ends or a reset comes is not judged,
+so a missing bank change, event or count in the last fourteen cycles before
+either is not reported. The ends of the blocked window are placed to the cycle
+only as listed under Status. Other relocks are checked by
+``top_relock_bank``, for the bank of every crossing only.
+
+I2C timing and run length
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Most tests drive I2C at the shortest timing of the interface specification.
+Only ``top_mask_tp`` and ``top_bank_map_i2c`` draw the timing (see Tests), and
+the swap window tests and ``top_reset_ports`` cannot run at another timing.
+The testbench accepts a read byte with the model's value at either end of the
+high SCL before it, as the interface specification allows (I2C target), so it
+cannot tell at which cycle of that stretch the design fetched the byte.
+
+A full I2C read of the control space takes about 222,000 cycles. CI therefore
+runs ``top_reset_counters`` from seed 7 only, ``FULL=1`` adds seeds 3 and 11,
+and the same read makes ``top_reset_ports`` long. ``top_glitch_valid`` spends
+most of its length reading counters 16 to 24 and ``CNT_UPSET_CTL`` in ten
+transfers, where one transfer could read counters 16 to 24. The campaign-style
+tests spend over 95 percent of each run on bank loading, the wait for the I2C
+transfer in flight and the counter reads, because every run starts from its
+own reset.
+
+A whole bank takes about 18 million cycles over I2C. ``top_bank_i2c`` therefore
+writes parts of each bank and fills the rest through the backdoor, and
+``top_bank_map_i2c`` writes one constant of every bank section in traffic,
+which takes about 2.5 minutes for its 355,000 cycles. The FEAT scales and
+shifts and the requantization multipliers and shifts are never written over
+I2C at the top level.
+
+No test reads ``CLEAR`` after a write, or the unused control addresses 0x0080
+to 0x00FF, 0x0100 to 0x7FFF (0x4000 is only written) and 0xC000 to 0xFFFE.
+Read-as-zero is checked only at reset for 0x0000 to 0x007F, and at 0x0005 and
+0xFFFF in the aa_ctl bench.
+
+Data-path corners
+^^^^^^^^^^^^^^^^^
+
+``top_quality_alternate`` flips only layer-one saturation, the exp clamp and
+the quality cut from crossing to crossing, so FEAT, layer-two, head and output
+saturation are not made to alternate. ``top_exp_clamp_round`` puts the head
+rounding ties on the clamp edges with a shift of 1 and a multiplier of 1 only.
+In the default build no exact tie can reach the output rounding of aa_exp, as
+the table generator checks exhaustively, so the tie and *k*-mask branches of
+that rounding are exercised only by ``exp_no_exp``.
+
+The clustering bench keeps the crossing total of its last crossing while it
+drives random energies after it, so ``a_balance`` holds on that extra crossing
+only by the values drawn. ``tb_seed_reduced`` and ``tb_clus_reduced`` repeat
+most of ``tb_seed`` and ``tb_clus``, because those benches do not follow the
+size defines as ``tb_feat`` does. The reduced benches call the C model on the
+crossing padded to 48 cells (see Layout sizes), so a model fault shared by
+both sizes is not found, and ``feat_reduced`` runs the layout mask only.
+
+Coverage evidence
+^^^^^^^^^^^^^^^^^
+
+Toggle coverage is not run. The extra hits of ``cov_ctl_swap_executed`` and
+``cov_out_late_slot`` (see Coverage results) are explained as power-up values
+from the code and the test, not from a log of the hit.
+
+CI time and memory
+^^^^^^^^^^^^^^^^^^
+
+The top-level build and the top-level tests set most of the CI time. Verilator
+cannot split the five coroutines of the testbench or its scheduling function of
+31,190 lines (see Cost), and every split file loads the 110 MB precompiled
+header again. The test processes build at ``-O1`` and most cycles have two
+time points (see CI time).
+
+The mutant step waits for the unit benches, because each baseline waits for
+its bench in the test run. Those benches run at nice 5 against nice -5 for the
+checks, so on a shared machine the mutant step finishes later. The memory
+guard of ``make ci`` reads the free memory only at the start. With any local
+change in the tree every mutant baseline runs in its own copy, because a
+baseline takes the test run's verdict only on a clean tree (see Mutant
+testing, Running). A proof or a mutant row can time out on a loaded machine,
+because its wall-clock limit counts the time lost to load.
