@@ -246,8 +246,8 @@ m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed 
 Survivors
 ---------
 
-Two rows survive their benches, and both are proved equivalent, so no waiver
-is used.
+Two rows survive their benches. m04 is proved equivalent, and m30 is waived
+for the reason given below.
 
 m04 fills the vacated low bit of the I2C read shift register with one instead
 of zero. A read byte is shifted at most seven times before it is reloaded, so

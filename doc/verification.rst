@@ -1236,7 +1236,8 @@ The following points are known weak:
 * on the final RTL, with the bank change required at the end of cycle 1,
   ``top_swap_window_first``, ``top_swap_window_middle`` and
   ``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),
-  ``top_swap_window_last`` failed as listed, and ``top_swap_check_faults``
+  ``top_swap_window_last`` failed and was then listed as a known failure (it
+  has passed since and is off the list), and ``top_swap_check_faults``
   passed (8.3 s) with each planted fault reported. In these runs the swap
   check counted one swap event at power-up, before the first edge, and none
   after it. The other swap tests were not run again on the final RTL,
