@@ -57,31 +57,32 @@ only just after a rising edge.
 Reset
 ^^^^^
 
-``rst`` passes through three reset synchronizers, which drive three reset
-trees. Each synchronizer samples ``rst`` in two chains of two flip-flops and
-asserts its tree only while both chains are set. Tree *k* resets copy *k* of
-every protected register, and the copy comparisons and their OR trees are reset
-by tree 0 (see Redundancy and upsets). Hardware reset returns every register to
-its default in the register tables, clears the link delay lines to all-zero
-words, unlocks the phase, clears the fill counter and empties the copy
-comparisons, so no correction event is in flight after it and every counter
-reads 0. Registers of the data path (the pipeline stages that hold one
-crossing's data) have no reset, because every crossing overwrites them and
-``m_data`` stays zero until the first output after lock. Nothing relies on the
-values that registers hold at power-up. The
-block has a single clock domain, so a reset of one clock domain alone is this
-hardware reset.
+``rst`` is sampled by three synchronizer chains of two flip-flops each, and
+each chain samples it on its own. Three reset trees are driven from these
+chains, each tree through its own majority voter of the three chain outputs.
+Tree *k* resets copy *k* of every protected register, and the copy
+comparisons and their OR trees are reset by tree 0 (see Redundancy and
+upsets). Hardware reset returns every register to its default in the register
+tables, clears the link delay lines to all-zero words, unlocks the phase,
+clears the fill counter and empties the copy comparisons, so no correction
+event is in flight after it and every counter reads 0. Registers of the data
+path (the pipeline stages that hold one crossing's data) have no reset,
+because every crossing overwrites them and ``m_data`` stays zero until the
+first output after lock. Nothing relies on the values that registers hold at
+power-up. The block has a single clock domain, so a reset of one clock domain
+alone is this hardware reset.
 
 The table counts rising edges of ``clk`` twice. Edge A0 is the first edge at
-which ``rst`` is sampled high, and A1, A2 and so on follow it. Edge B0 is the
-first later edge at which ``rst`` is sampled low, followed by B1, B2 and so on.
-The cycle after an edge is the cycle that this edge starts.
+which at least two chains sample ``rst`` high, and A1, A2 and so on follow it.
+Edge B0 is the first later edge at which at least two chains sample ``rst``
+low, followed by B1, B2 and so on. The cycle after an edge is the cycle that
+this edge starts.
 
 ================  ===========================================================
 Edge              Effect
 ================  ===========================================================
-A0                The first flip-flop of every chain is set. The block runs
-                  normally in the cycle after A0.
+A0                The first flip-flop of at least two chains is set. The
+                  block runs normally in the cycle after A0.
 A1                The trees are asserted, and the block is in reset from the
                   cycle after A1 through the cycle after B0. In every cycle of
                   reset ``m_valid`` and ``i2c_sda_oe`` are low and ``m_data``
@@ -96,39 +97,49 @@ B2                Inputs are taken normally from this edge on. A strobe
                   their first samples of the pins.
 ================  ===========================================================
 
-The shortest legal reset has ``rst`` sampled high at two consecutive edges, A0
-and A1, so that B0 is A2. The block is then in reset in the cycles after A1 and
-A2, and its registers take their reset values at A2 and A3. This holds at
-power-up as well, from any state of the registers. A single high sample is not
-a reset, because an asynchronous pulse that short can be missed by some chains
-and reset only some copies. Inputs sampled at A0 act normally. Inputs sampled
-at A1 are taken as well, but what they change is cleared at A2 and never
-reaches the ports.
+All three trees are the same majority of the same three chains, so they are
+asserted together and released together, whenever ``rst`` changes. When
+``rst`` is synchronous to ``clk`` every chain samples it at the same edges.
+When it rises or falls close to an edge, one or two chains can sample the new
+level one edge later than the others, as a metastable first stage can. A0 and
+B0 are then the edges at which the second chain samples the new level, which
+is one of the two edges next to the change, and the table holds from there
+for every tree. No copy is ever reset or released on its own, and a strobe in
+the first cycle after reset is taken by every copy. You can therefore release
+``rst`` at any time.
+
+The shortest legal reset has ``rst`` sampled high by at least two chains at
+two consecutive edges, A0 and A1, so that B0 is A2. The block is then in reset
+in the cycles after A1 and A2, and its registers take their reset values at A2
+and A3. This holds at power-up as well, from any state of the registers. A
+pulse that fewer than two chains sample high is outvoted and resets nothing.
+A single high sample taken by two or three chains is not a legal reset. It
+asserts all three trees for one cycle, so every copy is treated alike, but
+the block need not reach its reset state. Inputs sampled at A0 act normally.
+Inputs sampled at A1 are taken as well, but what they change is cleared at A2
+and never reaches the ports.
 
 After reset ``m_valid`` stays low and ``m_data`` zero until the first output
 after the phase locks (see Phase lock and Fill). ``i2c_sda_oe`` stays low until
 the target answers a transfer.
 
 The I2C pin synchronizers and spike filters leave reset with both filtered
-levels high. The target acts on a new pin level at the 33rd edge after the edge
-at which that level is first sampled, when every sample in between agrees, and
-it acts only while the phase is locked, which holds from the second edge after
-the locking strobe on. A START whose SDA fall is first sampled at edge *E*,
-with SCL high, is therefore taken at edge *E* + 33 if the locking strobe was
-sampled at *E* + 31 or earlier. The earliest START after reset has its SDA fall
-sampled at B2, together with the locking strobe, and is taken at B35. Because
-the filters restart high, an SDA line held low from before B2 while SCL is high
-is taken as a START in the same way, and a START whose fall the filter accepts
-before the target is enabled is ignored.
+levels high. The target acts on a new pin level at the 33rd edge after the
+edge at which that level is first sampled, when every sample in between
+agrees. It does so from the end of reset, whether the phase is locked or not
+(see Access before the lock). The earliest START after reset has its SDA fall
+sampled at B2, with SCL high, and is taken at B35. A START whose SDA fall is
+first sampled at a later edge *E* is taken at edge *E* + 33. Because the
+filters restart high, an SDA line held low from before B2 while SCL is high
+is taken as a START at B35 in the same way.
 
-The six synchronizer chains sample ``rst`` on their own. The edges above are
-exact when ``rst`` is synchronous to ``clk``. If ``rst`` is released
-asynchronously, close to a clock edge, the three trees can leave reset up to
-one cycle apart. In that cycle only the copies of the released trees run, so a
-strobe in it is taken by one copy only and outvoted, the phase locks at the
-next strobe, and one correction event can be counted in ``CNT_UPSET_CTL``. To
-avoid this, release ``rst`` synchronously to ``clk`` or send no strobe in the
-first cycle after reset.
+A single upset in a chain stage makes that chain's output wrong for one
+cycle. The other two chains outvote it, so it neither asserts a tree outside
+reset nor releases one during reset, and it is not counted. Two upsets in
+different chains whose wrong outputs fall in the same cycle outvote the third
+chain. Outside reset they assert every tree for one cycle, which is the
+single high sample described above, and during reset they release every tree
+for one cycle.
 
 Phase lock
 ^^^^^^^^^^
@@ -137,7 +148,9 @@ After reset the phase is unlocked and held at 0, so no unit starts a crossing
 and the link delay lines stay cleared. The first strobe locks it: that strobe's
 cycle becomes cycle 0 of a crossing, and its link words and fast-command word
 are taken. From then on the phase counter runs freely, and a crossing starts at
-every phase 0 whether or not a strobe arrives.
+every phase 0 whether or not a strobe arrives. Link words and fast commands are
+taken from the locking strobe on. Slow control does not wait for the lock
+(see Access before the lock).
 
 Every strobe is examined, whatever its phase:
 
@@ -665,6 +678,41 @@ transfer. The outcome depends on how that transfer ended:
 
 In both cases the transfer ends at the next STOP that the target takes.
 
+Access before the lock
+^^^^^^^^^^^^^^^^^^^^^^
+
+The target answers from the end of reset, whether the phase is locked or not,
+so you can identify and diagnose a block that receives no strobe and load its
+banks and link settings before fast control starts. The earliest START after
+reset is given under Reset. Before the first lock no crossing is in flight,
+and every access does what it does while locked with no crossing in flight:
+
+* A control-space write commits at its usual edge. The registers read by the
+  links are sampled in cycle 1 of the locking crossing, so a write that
+  commits at the end of the locking strobe's cycle or earlier applies from
+  that crossing.
+* A bank byte is judged by the bank rules. No swap has executed since reset,
+  so there is no blocked window. A byte addressed to the inactive bank (bank B
+  after reset) is taken unless a swap is armed. A byte addressed to the active
+  bank, and every bank byte while a swap is armed, is refused, not
+  acknowledged and counted in ``CNT_REFUSED``.
+* A read returns the present value. ``STATUS`` shows LOCKED, BC_SYNCED,
+  FILL_DONE, UNARMED_SWAP and ACTIVE_BANK clear, ARMED and WRITE_BLOCKED set
+  while a swap is armed, and WRITE_REFUSED set once a bank byte has been
+  refused.
+  ``MISALIGN`` and ``LINK_ERR_STICKY`` read zero, and so do the counters that
+  count from the first lock (see Control space).
+* A write of 1 to ``CTRL.ARM`` arms a swap, which stays armed. The first
+  bank-swap command taken executes it, and this can be the command of the
+  locking strobe itself. ``CLEAR`` acts as at any other time.
+
+The lock, the first lock after reset and every relock leave a transfer in
+progress untouched. The target, its pointer, its holding registers and a
+pending byte access carry on as if no strobe had arrived, and every byte is
+timed, judged and acknowledged as given above. A register that the lock
+changes (``STATUS.LOCKED``, for example) follows the rule for a register that
+changes while SCL is high before a read byte.
+
 Register map
 ------------
 
@@ -756,8 +804,12 @@ at 0x0040 + 2k.
 Counters 16 to 24 count only crossings whose output is sent with VALID set. They
 count when the output is sent, and the new value can be read from cycle 144 of
 the crossing, so the data of flushed crossings never reaches a counter.
-Counters 0 to 15, 28 and 29 count from the first lock on, within eight cycles of
-their event.
+Counters 0 to 14, 28 and 29 count events of the strobe, the fast commands and
+the links, which are taken from the first lock on. ``CNT_REFUSED`` counts
+refused bank writes from the end of reset. Each of counters 0 to 15, 28 and 29
+counts within eight cycles of its event. Before the first lock, counters 0 to
+14 and 16 to 24, 28 and 29 therefore read zero. The upset counters 25 to 27
+count from the end of reset, with the delay given under Redundancy and upsets.
 
 Bank space
 ^^^^^^^^^^
@@ -883,12 +935,14 @@ decode per-copy enables from its own vote.
 Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
 register. The copy comparisons and the OR-tree stages are held once and are
 reset by tree 0 directly, never by a vote of the trees, so every reset empties
-them together with the counters. A single upset in a synchronizer stage never asserts a tree, because
-the other chain of the same synchronizer stays clear, so it resets nothing and is
-not counted. Without the second chain, such a pulse would reset copy *k* two
-cycles later, in the next crossing, where an allowed upset of another copy of the
-same bit would leave two copies wrong. The reset synchronizers are not compared
-with each other.
+them together with the counters. Every tree is the majority of the same three
+synchronizer chains, through a kept voter of its own, so a single upset in a
+chain stage is outvoted in every tree. It resets nothing, releases nothing and
+is not counted (see Reset). A vote per tree, and not one chain per tree, is
+needed because a pulse that reached only tree *k* would reset copy *k* two
+cycles later, possibly in the next crossing, where an allowed upset of another
+copy of the same bit would leave two copies wrong. The synchronizer chains are
+not compared with each other.
 
 Exceptions
 ^^^^^^^^^^
@@ -920,9 +974,9 @@ compared.
        the link counts one and its bit in ``LINK_ERR_STICKY`` is set. The
        misalignment state is left alone, because a word with a parity error
        never updates it.
-   * - reset synchronizers
-     - One per reset tree, each of two chains that must both be set, as
-       described above. An upset there is masked and not counted.
+   * - reset synchronizer chains
+     - Three chains, voted by a kept voter per reset tree, as described
+       above. An upset there is outvoted and not counted.
 
 Concurrent requests
 -------------------
@@ -945,6 +999,9 @@ Relock strobe in old phase 13                      the output due at the old pha
                                                    the cycle after the relock strobe, is still sent
                                                    with ``m_valid``
 Write to a read-only register                      acknowledged and dropped
+I2C transfer and the locking strobe or a relock    the transfer goes on as if no strobe had arrived
+Swap armed before the first lock                   executed by the first bank-swap command taken,
+                                                   which can be that of the locking strobe
 =================================================  ===================================================
 
 Internal schedule
