@@ -5,12 +5,14 @@ Cases 1 to 14 were found by working concrete cases through the architecture
 before design work, and cases 15 to 18 by a second pass over it. Each of these
 failed on the architecture as first written. Cases 19 to 49 were found later,
 in the RTL, its checkers and tests, and the upset campaign, and case 50 in a
-review of the change that folded the CORDIC gain into the energy multiply. A
-case that failed on the RTL names the module, register or signal that it failed
-on. Cases 37, 38 and 41 were faults of the campaign and of two checkers, and
-they name the test or checker instead. Case 43 is a behaviour of the reset
-synchronizers that the specification states and the RTL keeps, and cases 45 and
-49 were gaps in the specification that needed no RTL change. Cases 15 and 16
+review of the change that folded the CORDIC gain into the energy multiply.
+Cases 51 and 52 were weaknesses in the known-issues list that a later change
+of the specification and RTL removed. A case that failed on the RTL names the
+module, register or signal that it failed on. Cases 37, 38 and 41 were faults
+of the campaign and of two checkers, and they name the test or checker
+instead. Case 43 was a behaviour of the reset synchronizers that the
+specification stated until case 52 removed it, and cases 45 and 49 were gaps
+in the specification that needed no RTL change. Cases 15 and 16
 also give the reason why the output path samples the packing logic three times
 instead of holding it, and case 17 the reason why every strobe is examined. The
 table gives the fix that is now in the specification and the test or run that
@@ -312,7 +314,8 @@ are named by their make target.
      - serious
      - Each synchronizer samples ``rst`` in two kept chains and asserts its
        tree only while both are set, so one stage upset resets nothing. The
-       reset latency is unchanged.
+       reset latency is unchanged. Case 52 replaces the two chains per tree by
+       a vote of three chains per tree, which outvotes one stage upset as well.
      - top_upset_flops (every synchronizer stage flipped, no event owed)
    * - 36
      - A glitch on one ``m_valid`` decode followed by an upset of another
@@ -375,15 +378,16 @@ are named by their make target.
        assertion.
      - ctl
    * - 43
-     - With an asynchronous release of ``rst`` the reset trees can leave reset
-       one cycle apart. A strobe in that cycle is taken by one copy only, so
-       the lock waits for the next strobe and one correction is counted. Each
-       of the three aa_reset_sync cells samples ``rst`` on its own, so their
-       ``rst_out`` can fall one cycle apart.
+     - With an asynchronous release of ``rst`` the reset trees could leave
+       reset one cycle apart. A strobe in that cycle was taken by one copy
+       only, so the lock waited for the next strobe and one correction was
+       counted. Each of the three aa_reset_sync cells sampled ``rst`` on its
+       own, so their ``rst_out`` could fall one cycle apart.
      - minor
-     - The reset section states the effect and asks for a synchronous release
-       or no strobe in that cycle.
-     - none (a unit probe only)
+     - First the reset section stated the effect and asked for a synchronous
+       release or no strobe in that cycle. Case 52 removes the effect and the
+       caveat.
+     - see case 52
    * - 44
      - The comparison stages that carry corrections to the upset counters have
        no reset, so a reset of one edge just after power-up counts a
@@ -471,3 +475,36 @@ are named by their make target.
        figures of aa_exp must be taken again.
      - exp (error figure); no test yet for the timing (``make synth``,
        ``make pnr`` and the gate-level runs of aa_exp on this RTL)
+   * - 51
+     - A board whose strobe or links are missing: the I2C target ignored the
+       bus until the first strobe locked the phase (the ``enable`` input of
+       aa_ctl_i2c was the lock), so ID, ``STATUS`` and the link counters could
+       not be read to find out why, and the banks and link settings could not
+       be loaded before fast control started, which is the usual bring-up
+       order.
+     - moderate
+     - The target runs from the end of reset whether the phase is locked or
+       not. The specification gives what every access does before the lock,
+       that the lock and every relock leave a transfer in progress untouched,
+       and the edge at which the first START after reset is taken.
+     - ctl, top_bringup_*
+   * - 52
+     - ``rst`` released close to a clock edge: each tree was the AND of its
+       own two chains, and the six chains could sample the release one edge
+       apart, so the trees left reset a cycle apart. A strobe in that cycle
+       was taken by the copies of the released trees only and lost, a
+       correction was counted in ``CNT_UPSET_CTL`` with no upset, and a
+       disagreement in flight could be dropped. The specification asked for a
+       synchronous release, which a reset pin driven from off the chip does
+       not give.
+     - moderate
+     - aa_reset_sync samples ``rst`` in three kept chains, and every tree is
+       the majority of all three through a kept voter of its own
+       (``g_tree[k].u_vote``), so all trees leave reset on the same edge for
+       any release time, and a single upset in a chain stage neither asserts
+       nor releases a tree. The caveat leaves the specification. Two chain
+       upsets whose wrong outputs meet in one cycle now assert or release
+       every tree for that cycle, where the AND of two chains reset one copy,
+       and the reset section states this.
+     - top_reset_release*, ctl, make synth (three chains and three tree
+       voters, each a kept cell)
