@@ -11,6 +11,9 @@ LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
 COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_(?:(\w+)_)?copy([012])$")
 COPY_CELL = "aa_tmr_copy$"
 VOTE = re.compile(r"^aa_vote\$aa_top\.(.+)$")
+RESET_CHAIN = re.compile(r"^aa_reset_chain\$aa_top\.u_reset_sync\.g_chain\[(\d+)\]\.u_chain$")
+RESET_VOTE = re.compile(r"^aa_vote\$aa_top\.u_reset_sync\.g_tree\[(\d+)\]\.u_vote$")
+RESET_STAGES = 2
 BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
 SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack", "reset_setup_slack", "reset_hold_slack")
 COUNTS = ("setup_violations", "slew_violations", "cap_violations", "fanout_violations",
@@ -478,6 +481,28 @@ def main():
             print(f"synth: voter {path} has {cells[module]} cells for {width} bits")
             errors += 1
     print(f"synth: {len(votes)} kept voters of {sum(votes.values())} bits")
+
+    # Reset synchronizer chains and the voter of each tree, each a kept cell of its own
+    chains = sorted(module for module in defined if RESET_CHAIN.match(module))
+    tree_votes = sorted(module for module in votes if RESET_VOTE.match(module))
+    chain_numbers = sorted(int(RESET_CHAIN.match(module).group(1)) for module in chains)
+    vote_numbers = sorted(int(RESET_VOTE.match(module).group(1)) for module in tree_votes)
+    if chain_numbers != list(range(RESET_TREES)):
+        print(f"synth: reset synchronizer chains {chain_numbers} in the netlist, not 0 to {RESET_TREES - 1}")
+        errors += 1
+    if vote_numbers != list(range(RESET_TREES)):
+        print(f"synth: reset tree voters {vote_numbers} in the elaborated design, not 0 to {RESET_TREES - 1}")
+        errors += 1
+    for module in chains:
+        if uses[module] != 1 or flops[module] != RESET_STAGES:
+            print(f"synth: reset chain {module} is used {uses[module]} times with {flops[module]} flops, "
+                  f"not once with {RESET_STAGES}")
+            errors += 1
+    for module in tree_votes:
+        if votes[module] != 1:
+            print(f"synth: reset tree voter {module} is {votes[module]} bits wide, not 1")
+            errors += 1
+    print(f"synth: {len(chains)} reset synchronizer chains and {len(tree_votes)} kept reset tree voters")
     if missing or errors:
         fail(f"{len(missing)} units not kept as modules, {errors} copy count errors")
     print("synth: every protected register keeps three copies of its width in flops, every voter its own cells")
