@@ -407,9 +407,11 @@ rotation of seven turns, and reads ``STATUS`` and four counters.
 Every output word is compared with the model and must not change between
 ``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
 must lie between the number of upsets into the banks and that number plus the
-synchronizer upsets, because two synchronizer upsets in consecutive crossings
-can set both chains of one synchronizer for a cycle and reset one copy of
-every group. A glitch on an ``m_valid`` term is not counted, because the term
+synchronizer upsets. The allowance dates from the synchronizers of two chains
+per tree, in which two synchronizer upsets in consecutive crossings could set
+both chains of one synchronizer for a cycle and reset one copy of every group.
+With the voted chains of the reset section, one chain upset counts nothing,
+and two chain upsets whose wrong outputs meet in one cycle reset every copy. A glitch on an ``m_valid`` term is not counted, because the term
 holds no state. ``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
 same way, because the testbench does not tell their copies apart.
 
@@ -455,9 +457,10 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its 
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
                                                                             specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
-aa_ctl,   ctl            I2C, fast commands, counters, glitches, resets,    a reference written from the
-aa_out                   phase copy upsets in consecutive cycles across a   specification,
-                         crossing boundary                                  ``dv/unit/ctl/aa_ctl_ref.sv``
+aa_ctl,   ctl            I2C before and after the lock, a lock or relock    a reference written from the
+aa_out                   in mid-transfer, fast commands, counters,          specification,
+                         glitches, resets, phase copy upsets in             ``dv/unit/ctl/aa_ctl_ref.sv``
+                         consecutive cycles across a crossing boundary
 ========  =============  =================================================  ===================================
 
 The aa_exp bench measures the accuracy target on the product *P* / (*E*·2^45),
@@ -498,12 +501,27 @@ In the aa_ctl bench the bank store is a stand-in that returns the address
 XOR 0x5A and refuses on command. The bench drives the three reset trees from
 ``rst`` directly, so every cycle with ``rst`` high is a cycle of reset, and it
 checks in each of them that ``m_valid`` and ``i2c_sda_oe`` are low and
-``m_data`` is zero. It runs a reset of two cycles while the target drives
+``m_data`` is zero. Its first case lets SDA fall in the first cycle after
+reset, with no strobe, and checks that the target takes the START exactly at
+the 33rd edge after the first sample of the fall (``state_reg`` of
+aa_ctl_i2c), as the reset section gives. Before any strobe it then reads the
+whole register map at its reset values, writes link delays, test-pattern
+links and ``CTRL.ARM``, writes one bank byte that the store takes and one
+that it refuses, reads a bank, and checks that link errors are not counted
+and that ``CNT_REFUSED`` and ``CNT_UPSET_WTS`` count. The locking strobe
+carries a bank swap. A later case sends the locking strobe, after a reset of
+two cycles, and then a resync relock at another phase into the middle of I2C
+writes (before the target takes the device address, at the commit edge of a
+data byte and the edge after it, and in the next byte) and of a read, and
+checks every acknowledge, read byte and configuration output against the
+reference. The bench also runs a reset of two cycles while the target drives
 the acknowledge slot, a strobe in the first cycle after it, and reads of the
 three upset counters, which must read zero. Its last case sends a START after
 a STOP with SDA sampled high at 32 edges, the shortest that the I2C target
 section allows, and then at 31 edges after a write and after a read, and
 expects the outcome that the section gives for a START that comes too soon.
+``make run-ctl`` runs 1.74 million cycles, nearly all of them in I2C bytes at
+the shortest bus timing, and its watchdog stops a run at 2.6 million.
 
 Two unit tests are not in the table. ``tmr_prop`` drives the protection cell
 (aa_tmr_reg) with its property checker bound and is described under Register
@@ -1437,8 +1455,10 @@ The aa_ctl and aa_out checkers and the control and output cover points take the
 reset from the bench and not from the reset trees, whose synchronizers start at
 random values. The top-level bench samples its own ``rst`` at every edge and
 passes it on two edges later, as the two-flop chains of the reset synchronizers
-do, and the aa_ctl bench passes ``rst`` on as it is, because it drives the
-trees directly. The checkers start after the first two cycles of that reset,
+do when at least two of them sample ``rst`` at the same edges as the bench.
+A test that makes two chains sample a release one edge late must delay its
+own view by that edge as well. The aa_ctl bench passes ``rst`` on as it is,
+because it drives the trees directly. The checkers start after the first two cycles of that reset,
 the shortest legal reset, and are never turned off by a reset after that. Each
 fails the run at its end if it saw no such reset. From then on the aa_ctl
 checker also asserts that the vote of the three trees equals the bench's reset

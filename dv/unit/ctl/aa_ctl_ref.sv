@@ -386,16 +386,19 @@ package aa_ctl_ref_pkg;
       return d;
     endfunction
 
-    // Link errors of one crossing from aa_rx
+    // Link errors of one crossing from aa_rx, taken from the first lock on
     function void link_errors(bit [NUM_LINKS-1:0] errors);
+      if (!locked) return;
       for (int link = 0; link < NUM_LINKS; link++) begin
         if (errors[link]) count(CNT_LINK0 + link);
       end
       link_err_sticky |= errors;
     endfunction
 
-    // Single-cycle events from the banked store
+    // Single-cycle events from the banked store. Swap commands are taken from the first lock
+    // on, but slow control runs from the end of reset, so a refusal counts before the lock.
     function void wts_unarmed_swap();
+      if (!locked) return;
       count(CNT_UNARMED);
       unarmed_swap = 1'b1;
     endfunction
@@ -406,6 +409,7 @@ package aa_ctl_ref_pkg;
     endfunction
 
     function void wts_swapped();
+      if (!locked) return;
       count(CNT_SWAP);
     endfunction
 

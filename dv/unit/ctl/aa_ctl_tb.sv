@@ -8,7 +8,9 @@ module aa_ctl_tb;
 
   localparam int PERIOD = 10;
   localparam int HALF = 100;
-  localparam int WATCHDOG_CYCLES = 1_500_000;
+  // The stimulus takes about 1.7 million cycles, nearly all of them in I2C bytes at the
+  // shortest bus timing, and the watchdog allows half as many again
+  localparam int WATCHDOG_CYCLES = 2_600_000;
   localparam int COMMIT_CYCLES = `AA_I2C_COMMIT;
   localparam int FILL_CYCLE = 128;
   localparam bit [6:0] DEVICE = 7'h2C;
@@ -26,6 +28,7 @@ module aa_ctl_tb;
   localparam bit [7:0] FCMD_BAD_PARITY = 8'h00;
   localparam bit [7:0] FCMD_BAD_RESYNC = 8'h82;
   localparam bit [7:0] FCMD_RESERVED = 8'h10;
+  localparam bit [7:0] FCMD_SWAP = 8'h08;
 
   typedef struct {
     int addr;
@@ -302,7 +305,6 @@ module aa_ctl_tb;
           fail($sformatf("BC %0d, expected %0d", xs_bc, ref_model.bc));
         if (xs_bc_synced !== ref_model.bc_synced) fail("BC synchronized flag wrong");
       end
-      if (!ref_model.locked && i2c_sda_oe !== 1'b0) fail("SDA driven before lock");
 
       // Configuration outputs follow the committed writes
       foreach (ref_model.link_delay[i]) delays[3*i+:3] = ref_model.link_delay[i];
@@ -314,13 +316,11 @@ module aa_ctl_tb;
       if (ctl_arm_set) arm_set_count++;
       if (ctl_arm_clr) arm_clr_count++;
 
-      // Events from the other units, counted from the first lock on
-      if (ref_model.locked) begin
-        ref_model.link_errors(rx_link_err);
-        if (wts_unarmed_swap) ref_model.wts_unarmed_swap();
-        if (wts_refused) ref_model.wts_refused();
-        if (wts_swapped) ref_model.wts_swapped();
-      end
+      // Events from the other units
+      ref_model.link_errors(rx_link_err);
+      if (wts_unarmed_swap) ref_model.wts_unarmed_swap();
+      if (wts_refused) ref_model.wts_refused();
+      if (wts_swapped) ref_model.wts_swapped();
       if (out_evt_valid_in) ref_model.out_event(out_evt_crossing_in, out_evt_clusters_in);
       if (wts_upset) ref_model.upset(0);
       if (rx_upset || (|pipe_upset_in)) ref_model.upset(2);
@@ -435,6 +435,7 @@ module aa_ctl_tb;
   // I2C controller
 
   int eighth_rise = -1;
+  int bytes_out = 0;
   int data_pointer = 0;
 
   task automatic i2c_start();
@@ -490,6 +491,7 @@ module aa_ctl_tb;
     wait_cycles(HALF / 2);
     scl_low = 1'b0;
     eighth_rise = cyc;
+    bytes_out++;
     if (commit_addr >= 0 && commit_addr < 'h8000)
       pending.push_back('{commit_addr, value, cyc + COMMIT_CYCLES + 1});
     wait_cycles(HALF);
@@ -650,22 +652,99 @@ module aa_ctl_tb;
     rst = 1'b0;
   endtask
 
-  task automatic test_unlocked();
+  // START in the first cycle after reset, then the whole control space before any strobe
+  task automatic test_before_lock();
+    localparam int START_EDGES = `AA_I2C_FILTER + 1;
+    localparam bit [2:0] STATE_IDLE = 3'd0;
+    localparam bit [2:0] STATE_ADDR = 3'd1;
     bit ack;
-    $display("[%0d] test: target ignores the bus before lock", cyc);
-    i2c_start();
+    bit acks[$];
+    bit [7:0] value;
+    bit [7:0] expected;
+    bit [7:0] data[$];
+    $display("[%0d] test: START in the first cycle after reset, no strobe", cyc);
+    auto_strobe = 1'b0;
+    do_reset(5);
+
+    // The first edge after reset samples the SDA fall, and the target takes it 33 edges later
+    sda_low = 1'b1;
+    wait_cycles(START_EDGES);
+    if (u_dut.u_i2c.state_reg !== STATE_IDLE) fail("START taken before its 33rd edge");
+    wait_cycles(1);
+    if (u_dut.u_i2c.state_reg !== STATE_ADDR) fail("START not taken at its 33rd edge");
+    else $display("[%0d] START taken at edge %0d after its first sample", cyc, START_EDGES);
+    wait_cycles(HALF - START_EDGES - 1);
+    scl_low = 1'b1;
     i2c_byte_out({DEVICE, 1'b0}, -1, ack);
-    if (ack !== ref_model.locked) fail("target answered while the phase was unlocked");
+    if (!ack) fail("device address in the first transfer after reset not acknowledged");
+    i2c_byte_out(8'h00, -1, ack);
+    i2c_byte_out(8'h00, -1, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    if (!ack) fail("read address before the lock not acknowledged");
+    expected = expected_read(`AA_ADDR_ID);
+    i2c_byte_in(1'b0, value);
+    if (value !== expected) fail($sformatf("ID read %h before the lock, expected %h", value, expected));
     i2c_stop();
+
+    // Every register at its reset value, read-only writes and a general call
+    test_register_map();
+
+    $display("[%0d] test: configuration, bank access and events before the lock", cyc);
+    rx_link_err = 12'hFFF;
+    wts_upset = 1'b1;
+    wait_cycles(1);
+    rx_link_err = '0;
+    wts_upset = 1'b0;
+    i2c_write(`AA_ADDR_LINK_DELAY + 6, '{8'h07, 8'h06, 8'h05, 8'h04}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("LINK_DELAY byte before the lock not acknowledged");
+    i2c_write(`AA_ADDR_TP_LINKS, '{8'h3C, 8'h0A}, acks);
+    foreach (acks[i]) if (!acks[i]) fail("TP_LINKS byte before the lock not acknowledged");
+    write_reg(`AA_ADDR_CTRL, 8'h01);
+    if (arm_set_count != arm_set_expected) fail("CTRL.ARM before the lock did not pulse ctl_arm_set");
+
+    // The stand-in store takes the byte for the inactive bank and refuses the next one
+    wts_refuse = 1'b0;
+    i2c_address(16'hA123, ack);
+    i2c_byte_out(8'h77, 16'hA123, ack);
+    if (!ack) fail("bank write before the lock not acknowledged");
+    if (!last_req_we || last_req_addr != 16'hA123 || last_req_data != 8'h77)
+      fail("bank write before the lock carries the wrong address or data");
+    wts_refuse = 1'b1;
+    i2c_byte_out(8'h78, 16'hA124, ack);
+    if (ack) fail("refused bank write before the lock was acknowledged");
+    wts_refuse = 1'b0;
+    i2c_stop();
+    i2c_read(16'h8040, 2, data);
+    foreach (data[i]) begin
+      if (data[i] !== (8'h5A ^ (8'h40 + i)))
+        fail($sformatf("bank read %0d before the lock returned %h", i, data[i]));
+    end
+
+    // The store reports the swap armed, and STATUS shows it with LOCKED clear
+    wts_armed = 1'b1;
+    wts_blocked = 1'b1;
+    check_read(`AA_ADDR_ID, 4);
+    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+    check_read(`AA_ADDR_TP_LINKS, 2);
+    check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
+    expect_counter(`AA_CNT_LINK0 + 11, "CNT_LINK11 before the lock");
+    expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED before the lock");
+    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS before the lock");
   endtask
 
+  // Lock on a strobe that carries the swap armed before it
   task automatic test_lock();
-    $display("[%0d] test: lock on the first strobe", cyc);
+    $display("[%0d] test: lock on the first strobe, with the armed swap", cyc);
     wait_cycles(5);
-    strobe_now(FCMD_NOP);
+    strobe_now(FCMD_SWAP);
     auto_strobe = 1'b1;
     wait_cycles(3);
     if (locked !== ref_model.locked) fail("not locked after the first strobe");
+    wts_armed = 1'b0;
+    wts_blocked = 1'b0;
+    write_reg(`AA_ADDR_CLEAR, 8'h03);
+    check_read(`AA_ADDR_STATUS, 1);
   endtask
 
   // Read the whole register map once at its reset values, then write to read-only registers
@@ -1433,6 +1512,81 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_STROBE, "CNT_STROBE after reset");
   endtask
 
+  // Strobe a number of cycles after the eighth SCL rise of a later byte of the controller
+  int strobe_byte = -1;
+  int strobe_delay = 0;
+  bit [7:0] strobe_word = FCMD_NOP;
+  bit strobe_off_phase = 1'b0;
+
+  always @(bytes_out) begin
+    if (strobe_byte >= 0 && bytes_out == strobe_byte) begin
+      int at;
+      at = eighth_rise + strobe_delay;
+      if (strobe_off_phase && phase_of(at) == 0) at++;
+      manual_fcmd = strobe_word;
+      strobe_at = at;
+      strobe_byte = -1;
+    end
+  end
+
+  task automatic strobe_after_byte(int byte_count, int delay, bit [7:0] word, bit off_phase);
+    strobe_at = -1;
+    strobe_delay = delay;
+    strobe_word = word;
+    strobe_off_phase = off_phase;
+    strobe_byte = bytes_out + byte_count;
+  endtask
+
+  // Byte of the transfer and cycles after its eighth SCL rise at which the strobe arrives:
+  // before the target takes the rise, at the commit edge of a data byte, and in the next byte
+  localparam int LOCK_POINTS = 4;
+  localparam int LOCK_BYTE[LOCK_POINTS] = '{1, 4, 4, 5};
+  localparam int LOCK_DELAY[LOCK_POINTS] = '{20, COMMIT_CYCLES, COMMIT_CYCLES + 1, 300};
+
+  // The configuration outputs are compared with the reference in every cycle, so each byte is
+  // checked at its commit edge without a read-back
+  task automatic write_across_strobe(int point, bit [7:0] word, bit off_phase, string name);
+    bit acks[$];
+    int strobes;
+    strobes = crossings;
+    strobe_after_byte(LOCK_BYTE[point], LOCK_DELAY[point], word, off_phase);
+    i2c_write(`AA_ADDR_LINK_DELAY + point, '{8'(point + 1), 8'(point + 3), 8'(point + 5)}, acks);
+    foreach (acks[i]) if (!acks[i]) fail($sformatf("%s: byte %0d not acknowledged", name, i));
+    if (strobe_at < 0 || strobe_at >= cyc) fail($sformatf("%s: strobe not inside the transfer", name));
+    strobe_at = -1;
+  endtask
+
+  // A read of registers that the lock leaves alone, with the strobe in its third data byte
+  task automatic read_across_strobe(bit [7:0] word, bit off_phase, string name);
+    strobe_after_byte(4, 2 * 9 * HALF + 300, word, off_phase);
+    check_read(`AA_ADDR_LINK_DELAY, 6);
+    if (strobe_at < 0 || strobe_at >= cyc) fail($sformatf("%s: strobe not inside the transfer", name));
+    strobe_at = -1;
+  endtask
+
+  task automatic test_lock_in_transfer();
+    $display("[%0d] test: the locking strobe in the middle of I2C writes and reads", cyc);
+    for (int point = 0; point <= LOCK_POINTS; point++) begin
+      auto_strobe = 1'b0;
+      do_reset(2);
+      auto_strobe = 1'b1;
+      wait_cycles(HALF);
+      if (point < LOCK_POINTS) write_across_strobe(point, FCMD_NOP, 1'b0, "write across the lock");
+      else read_across_strobe(FCMD_NOP, 1'b0, "read across the lock");
+      if (lock_cycle < 0) fail("no lock after the transfer");
+    end
+
+    $display("[%0d] test: a resync relock in the middle of I2C writes and reads", cyc);
+    wait_cycles(2 * FILL_CYCLE);
+    for (int point = 0; point < LOCK_POINTS; point++) begin
+      write_across_strobe(point, FCMD_RESYNC, 1'b1, "write across a relock");
+    end
+    read_across_strobe(FCMD_RESYNC, 1'b1, "read across a relock");
+    wait_cycles(3 * `AA_CYCLES);
+    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC after relocks in transfers");
+    expect_counter(`AA_CNT_STROBE, "CNT_STROBE after relocks in transfers");
+  endtask
+
   // The trees are driven directly here, so two cycles of rst are the shortest legal reset
   task automatic test_reset_in_acknowledge();
     bit [7:0] address = {DEVICE, 1'b0};
@@ -1468,11 +1622,8 @@ module aa_ctl_tb;
 
   initial begin
     $display("aa_ctl bench: start");
-    do_reset(5);
-    wait_cycles(30);
-    test_unlocked();
+    test_before_lock();
     test_lock();
-    test_register_map();
     test_registers();
     test_repeated_start();
     test_commit_cycle();
@@ -1491,6 +1642,7 @@ module aa_ctl_tb;
     test_saturation_and_clear();
     test_reset_mid_transaction();
     test_reset_in_acknowledge();
+    test_lock_in_transfer();
     test_phase_copy_boundary();
     test_phase_copy_pairs();
     test_bus_free();
