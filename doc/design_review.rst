@@ -7,7 +7,8 @@ failed on the architecture as first written. Cases 19 to 49 were found later,
 in the RTL, its checkers and tests, and the upset campaign, and case 50 in a
 review of the change that folded the CORDIC gain into the energy multiply.
 Cases 51 and 52 were weaknesses in the known-issues list that a later change
-of the specification and RTL removed. A case that failed on the RTL names the
+of the specification and RTL removed, and case 53 was found by working cases
+through that change. A case that failed on the RTL names the
 module, register or signal that it failed on. Cases 37, 38 and 41 were faults
 of the campaign and of two checkers, and they name the test or checker
 instead. Case 43 was a behaviour of the reset synchronizers that the
@@ -508,3 +509,19 @@ are named by their make target.
        and the reset section states this.
      - top_reset_release*, ctl, make synth (three chains and three tree
        voters, each a kept cell)
+   * - 53
+     - Two upsets allowed by one upset per crossing, the first in the last
+       cycle of crossing *n* in ``stage_reg[0]`` of ``g_chain[0].u_chain`` and
+       the second in the first cycle of crossing *n* + 1 in ``stage_reg[1]``
+       of ``g_chain[1].u_chain`` (aa_reset_sync): both chain outputs are set
+       in the same cycle and outvote the third chain, so all three trees
+       assert for one cycle and every copy of every register takes its reset
+       value. The configuration, the banks and the lock are lost. With the
+       AND of two chains per tree of case 35 the same two upsets reset one
+       copy, which the other two outvoted.
+     - serious
+     - None in the RTL yet. The reset section states the effect. Voting
+       three synchronizers that each AND two chains, as case 35 built them,
+       keeps every tree on one edge for any release time, and then two chain
+       upsets can never assert a tree and one can never release one.
+     - none
