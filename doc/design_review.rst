@@ -499,16 +499,14 @@ are named by their make target.
        synchronous release, which a reset pin driven from off the chip does
        not give.
      - moderate
-     - aa_reset_sync samples ``rst`` in three kept chains, and every tree is
-       the majority of all three through a kept voter of its own
-       (``g_tree[k].u_vote``), so all trees leave reset on the same edge for
-       any release time, and a single upset in a chain stage neither asserts
-       nor releases a tree. The caveat leaves the specification. Two chain
-       upsets whose wrong outputs meet in one cycle now assert or release
-       every tree for that cycle, where the AND of two chains reset one copy,
-       and the reset section states this.
-     - top_reset_release*, ctl, make synth (three chains and three tree
-       voters, each a kept cell)
+     - The three synchronizers of case 35 stay, each the AND of its own two
+       chains, and every tree is the majority of all three synchronizer
+       outputs through a kept voter of its own (``g_reset[k].u_reset_vote``
+       in aa_top), so all trees leave reset on the same edge for any release
+       time, and a single upset in a chain stage neither asserts nor releases
+       a tree. The caveat leaves the specification.
+     - top_reset_release*, make synth (six chains and three tree voters, each
+       a kept cell)
    * - 53
      - Two upsets allowed by one upset per crossing, the first in the last
        cycle of crossing *n* in ``stage_reg[0]`` of ``g_chain[0].u_chain`` and
@@ -520,8 +518,12 @@ are named by their make target.
        AND of two chains per tree of case 35 the same two upsets reset one
        copy, which the other two outvoted.
      - serious
-     - None in the RTL yet. The reset section states the effect. Voting
-       three synchronizers that each AND two chains, as case 35 built them,
-       keeps every tree on one edge for any release time, and then two chain
-       upsets can never assert a tree and one can never release one.
-     - none
+     - This was the first form of the change of case 52, which voted three
+       single chains. Each voter input is now a synchronizer that ANDs two
+       chains, as case 35 built them, so two chain upsets set at most one
+       voter input and can never assert a tree, and one upset can never
+       release one. During reset two upsets in chains of different
+       synchronizers in one cycle still release every tree for that cycle,
+       and the reset goes on, as the reset section states.
+     - top_reset_release* (two chains of different synchronizers and of one
+       synchronizer set in one cycle)

@@ -57,9 +57,10 @@ only just after a rising edge.
 Reset
 ^^^^^
 
-``rst`` is sampled by three synchronizer chains of two flip-flops each, and
-each chain samples it on its own. Three reset trees are driven from these
-chains, each tree through its own majority voter of the three chain outputs.
+``rst`` passes through three reset synchronizers. Each samples it in two
+chains of two flip-flops, and its output is set only while both chains are
+set. Three reset trees are driven from the synchronizers, each tree through
+its own majority voter of the three synchronizer outputs.
 Tree *k* resets copy *k* of every protected register, and the copy
 comparisons and their OR trees are reset by tree 0 (see Redundancy and
 upsets). Hardware reset returns every register to its default in the register
@@ -72,17 +73,19 @@ first output after lock. Nothing relies on the values that registers hold at
 power-up. The block has a single clock domain, so a reset of one clock domain
 alone is this hardware reset.
 
-The table counts rising edges of ``clk`` twice. Edge A0 is the first edge at
-which at least two chains sample ``rst`` high, and A1, A2 and so on follow it.
-Edge B0 is the first later edge at which at least two chains sample ``rst``
-low, followed by B1, B2 and so on. The cycle after an edge is the cycle that
-this edge starts.
+A synchronizer samples ``rst`` high at an edge when both its chains do, and
+low when either does. The table counts rising edges of ``clk`` twice. Edge A0
+is the first edge at which at least two synchronizers sample ``rst`` high, and
+A1, A2 and so on follow it. Edge B0 is the first later edge at which at least
+two synchronizers sample ``rst`` low, followed by B1, B2 and so on. The cycle
+after an edge is the cycle that this edge starts.
 
 ================  ===========================================================
 Edge              Effect
 ================  ===========================================================
-A0                The first flip-flop of at least two chains is set. The
-                  block runs normally in the cycle after A0.
+A0                The first flip-flop of both chains of at least two
+                  synchronizers is set. The block runs normally in the cycle
+                  after A0.
 A1                The trees are asserted, and the block is in reset from the
                   cycle after A1 through the cycle after B0. In every cycle of
                   reset ``m_valid`` and ``i2c_sda_oe`` are low and ``m_data``
@@ -97,14 +100,14 @@ B2                Inputs are taken normally from this edge on. A strobe
                   their first samples of the pins.
 ================  ===========================================================
 
-All three trees are the same majority of the same three chains, so they are
-asserted together and released together, whenever ``rst`` changes. When
-``rst`` is synchronous to ``clk`` every chain samples it at the same edges.
-When it rises or falls close to an edge, one or two chains can sample the new
+All three trees are the same majority of the same three synchronizers, so
+they are asserted together and released together, whenever ``rst`` changes.
+When ``rst`` is synchronous to ``clk`` every chain samples it at the same
+edges. When it rises or falls close to an edge, any chain can sample the new
 level one edge later than the others, as a metastable first stage can. A0 and
-B0 are then the edges at which the second chain samples the new level, which
-is one of the two edges next to the change, and the table holds from there
-for every tree. No copy is ever reset or released on its own, and a strobe in
+B0 are then the edges at which the second synchronizer samples the new level,
+which is one of the two edges next to the change, and the table holds from
+there for every tree. No copy is ever reset or released on its own, and a strobe in
 the first cycle after reset is taken by every copy. You can therefore release
 ``rst`` at any time.
 
@@ -112,8 +115,9 @@ The shortest legal reset has ``rst`` sampled high by at least two chains at
 two consecutive edges, A0 and A1, so that B0 is A2. The block is then in reset
 in the cycles after A1 and A2, and its registers take their reset values at A2
 and A3. This holds at power-up as well, from any state of the registers. A
-pulse that fewer than two chains sample high is outvoted and resets nothing.
-A single high sample taken by two or three chains is not a legal reset. It
+pulse that fewer than two synchronizers sample high is outvoted and resets
+nothing. A single high sample taken by two or three synchronizers is not a
+legal reset. It
 asserts all three trees for one cycle, so every copy is treated alike, but
 the block need not reach its reset state. Inputs sampled at A0 act normally.
 Inputs sampled at A1 are taken as well, but what they change is cleared at A2
@@ -134,12 +138,14 @@ filters restart high, an SDA line held low from before B2 while SCL is high
 is taken as a START at B35 in the same way.
 
 A single upset in a chain stage makes that chain's output wrong for one
-cycle. The other two chains outvote it, so it neither asserts a tree outside
-reset nor releases one during reset, and it is not counted. Two upsets in
-different chains whose wrong outputs fall in the same cycle outvote the third
-chain. Outside reset they assert every tree for one cycle, which is the
-single high sample described above, and during reset they release every tree
-for one cycle.
+cycle. Outside reset the other chain of its synchronizer holds the
+synchronizer low, and during reset the other two synchronizers outvote it, so
+it neither asserts a tree outside reset nor releases one during reset, and it
+is not counted. Outside reset no two chain upsets can assert a tree, because
+two set chains can set at most one synchronizer, which the other two outvote.
+During reset two upsets in chains of different synchronizers whose wrong
+outputs fall in the same cycle release every tree for that cycle, and the
+reset goes on from the next cycle.
 
 Phase lock
 ^^^^^^^^^^

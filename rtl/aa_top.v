@@ -19,6 +19,7 @@ module aa_top #(
   localparam integer SB_OUT_W = `AA_NUM_CLUS * (2 * `AA_CENTROID_W + 1) + `AA_BC_W + `AA_XST_W;
 
   // Reset trees
+  wire [                               2:0] rst_sync;
   wire [                               2:0] rst_tree;
   wire                                      rst_voted;
 
@@ -178,11 +179,27 @@ module aa_top #(
   wire [                    4*SB_OUT_W-1:0] unused_out_taps;
 
   // Reset synchronizers and tree votes
-  aa_reset_sync u_reset_sync (
-      .clk     (clk),
-      .rst_in  (rst),
-      .rst_tree(rst_tree)
-  );
+  // Every tree follows the vote of all three synchronizers, so that a chain
+  // that resolves the release of rst an edge late moves every tree together.
+  genvar tree;
+  generate
+    for (tree = 0; tree < 3; tree = tree + 1) begin : g_reset
+      aa_reset_sync u_reset_sync (
+          .clk    (clk),
+          .rst_in (rst),
+          .rst_out(rst_sync[tree])
+      );
+
+      aa_vote #(
+          .WIDTH(1)
+      ) u_reset_vote (
+          .own    (rst_sync[tree]),
+          .other_a(rst_sync[(tree+1)%3]),
+          .other_b(rst_sync[(tree+2)%3]),
+          .q      (rst_tree[tree])
+      );
+    end
+  endgenerate
 
   // Vote the trees for data-path registers that need a reset
   assign rst_voted = (rst_tree[0] & rst_tree[1]) | (rst_tree[1] & rst_tree[2]) |

@@ -9,14 +9,14 @@ read_db $::env(SYN_ODB)
 read_sdc $::env(SYN_SDC)
 set_dont_use $::env(SYN_DONT_USE)
 
-# Find the output stage of each of the three reset synchronizer chains, whose votes drive the trees
+# Find the two chain outputs of each of the three reset synchronizers, whose votes drive the trees
 set reset_sources [get_cells -hierarchical *u_reset_sync*u_chain*stage_reg*1*]
-if {[llength $reset_sources] != 3} {
-  puts "sta: error: expected 3 reset synchronizer chain outputs, found [llength $reset_sources]"
+if {[llength $reset_sources] != 6} {
+  puts "sta: error: expected 6 reset synchronizer chain outputs, found [llength $reset_sources]"
   exit 1
 }
 set reset_nets [get_nets rst_tree*]
-if {[llength $reset_nets] != 3} {
+if {[llength $reset_nets] != 6} {
   puts "sta: error: expected 3 reset tree nets, found [llength $reset_nets]"
   exit 1
 }

@@ -11,8 +11,9 @@ LATCH = re.compile(r"^(DHL|DLL)\w*_ASAP7_75t_R$")
 COPY = re.compile(r"^aa_tmr_copy\$aa_top\.(.+)\.u_(?:(\w+)_)?copy([012])$")
 COPY_CELL = "aa_tmr_copy$"
 VOTE = re.compile(r"^aa_vote\$aa_top\.(.+)$")
-RESET_CHAIN = re.compile(r"^aa_reset_chain\$aa_top\.u_reset_sync\.g_chain\[(\d+)\]\.u_chain$")
-RESET_VOTE = re.compile(r"^aa_vote\$aa_top\.u_reset_sync\.g_tree\[(\d+)\]\.u_vote$")
+RESET_CHAIN = re.compile(r"^aa_reset_chain\$aa_top\.g_reset\[(\d+)\]\.u_reset_sync\.g_chain\[(\d+)\]\.u_chain$")
+RESET_VOTE = re.compile(r"^aa_vote\$aa_top\.g_reset\[(\d+)\]\.u_reset_vote$")
+RESET_CHAINS = 2
 RESET_STAGES = 2
 BUFFERED = re.compile(r"^\[INFO RSZ-0038\] Inserted (\d+) buffers in (\d+) nets\.$")
 SLACKS = ("unbuffered_slack", "worst_slack", "tns", "hold_slack", "reset_setup_slack", "reset_hold_slack")
@@ -485,10 +486,12 @@ def main():
     # Reset synchronizer chains and the voter of each tree, each a kept cell of its own
     chains = sorted(module for module in defined if RESET_CHAIN.match(module))
     tree_votes = sorted(module for module in votes if RESET_VOTE.match(module))
-    chain_numbers = sorted(int(RESET_CHAIN.match(module).group(1)) for module in chains)
+    chain_numbers = sorted(tuple(int(number) for number in RESET_CHAIN.match(module).groups())
+                           for module in chains)
     vote_numbers = sorted(int(RESET_VOTE.match(module).group(1)) for module in tree_votes)
-    if chain_numbers != list(range(RESET_TREES)):
-        print(f"synth: reset synchronizer chains {chain_numbers} in the netlist, not 0 to {RESET_TREES - 1}")
+    expected_chains = [(tree, chain) for tree in range(RESET_TREES) for chain in range(RESET_CHAINS)]
+    if chain_numbers != expected_chains:
+        print(f"synth: reset synchronizer chains {chain_numbers} in the netlist, not {expected_chains}")
         errors += 1
     if vote_numbers != list(range(RESET_TREES)):
         print(f"synth: reset tree voters {vote_numbers} in the elaborated design, not 0 to {RESET_TREES - 1}")

@@ -1,43 +1,31 @@
-// Reset synchronizers and tree votes
-// Kept as its own cell so that synthesis cannot merge the chains, which share
-// one input.
+// Reset synchronizer for one reset tree
+// Kept as its own cell so that synthesis cannot merge the three trees, which
+// share one input.
 (* keep_hierarchy *)
 module aa_reset_sync (
-    input  wire       clk,
-    input  wire       rst_in,
-    output wire [2:0] rst_tree
+    input  wire clk,
+    input  wire rst_in,
+    output wire rst_out
 );
 
-  localparam integer COPIES = 3;
+  localparam integer CHAINS = 2;
 
-  wire [COPIES-1:0] chain_reset;
+  wire [CHAINS-1:0] chain_reset;
 
-  // Sample the pin in three separate chains
-  genvar copy;
+  // Sample the pin in two separate chains
+  genvar chain;
   generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_chain
+    for (chain = 0; chain < CHAINS; chain = chain + 1) begin : g_chain
       aa_reset_chain u_chain (
           .clk    (clk),
           .rst_in (rst_in),
-          .rst_out(chain_reset[copy])
+          .rst_out(chain_reset[chain])
       );
     end
   endgenerate
 
-  // Drive every tree from the majority of the three chains, so that a chain
-  // that resolves a cycle late moves all trees together, and an upset in one
-  // chain stage neither asserts nor releases a tree.
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_tree
-      aa_vote #(
-          .WIDTH(1)
-      ) u_vote (
-          .own    (chain_reset[copy]),
-          .other_a(chain_reset[(copy+1)%COPIES]),
-          .other_b(chain_reset[(copy+2)%COPIES]),
-          .q      (rst_tree[copy])
-      );
-    end
-  endgenerate
+  // Assert the tree only while both chains are set, so that an upset in one
+  // stage never resets a copy. A real reset sets both in the same edge.
+  assign rst_out = &chain_reset;
 
 endmodule
