@@ -1,5 +1,6 @@
 // Aachen-MLP top level
 `include "aa_defines.vh"
+`include "aa_wts_defines.vh"
 
 module aa_top #(
     parameter [6:0] I2C_ADDR = 7'h2C
@@ -240,6 +241,22 @@ module aa_top #(
       .pipe_upset       (pipe_upset)
   );
 
+  // Stop on section sizes that are not the block's own, because the section buses here are
+  // sized by the shared defines and the bank map by the block's layer sizes
+  generate
+    if ((`AA_WTS_CAL_CELLS != `AA_NUM_CELLS) || (`AA_WTS_NBR_ROWS != `AA_NUM_CELLS) ||
+        (`AA_WTS_FEAT_N != `AA_NUM_FEAT) ||
+        (`AA_WTS_L1_N != `AA_L1_N) || (`AA_WTS_L1_IN != `AA_L1_IN) ||
+        (`AA_WTS_L2_N != `AA_L2_N) || (`AA_WTS_L2_IN != `AA_L2_IN) ||
+        (`AA_WTS_HEAD_N != `AA_HEAD_N) || (`AA_WTS_HEAD_IN != `AA_HEAD_IN)) begin : g_check_wts
+      aa_error_AA_WTS_defines_set_in_a_top_level_build u_error ();
+    end else if ((`AA_L1_N * `AA_L1_IN != `AA_OFS_L1R - `AA_OFS_L1W) ||
+                 (`AA_L2_N * `AA_L2_IN != `AA_OFS_L2R - `AA_OFS_L2W) ||
+                 (`AA_HEAD_N * `AA_HEAD_IN != `AA_OFS_HR - `AA_OFS_HW)) begin : g_check_layers
+      aa_error_AA_L1_N_AA_L2_N_or_AA_HEAD_IN_differs_from_the_bank_map u_error ();
+    end
+  endgenerate
+
   aa_wts u_wts (
       .clk             (clk),
       .rst_tree        (rst_tree),
@@ -386,6 +403,22 @@ module aa_top #(
       .clus_status     (clus_status),
       .upset           (pipe_upset[`AA_PIPE_CLUS])
   );
+
+  // Stop on a feature layout size. slang reads every file as its own compilation unit and sees
+  // these defines only when they are given on the command line. Verilator also carries over the
+  // defaults of aa_feat, which pass.
+  generate
+`ifdef AA_FEAT_CLUSTERS
+    if (`AA_FEAT_CLUSTERS != `AA_NUM_CLUS) begin : g_check_feat_clusters
+      aa_error_AA_FEAT_CLUSTERS_set_in_a_top_level_build u_error ();
+    end
+`endif
+`ifdef AA_FEAT_KEPT
+    if (`AA_FEAT_KEPT != (1 << `AA_NUM_FEAT) - 1) begin : g_check_feat_kept
+      aa_error_AA_FEAT_KEPT_set_in_a_top_level_build u_error ();
+    end
+`endif
+  endgenerate
 
   aa_feat u_feat (
       .clk             (clk),

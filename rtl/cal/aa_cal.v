@@ -33,6 +33,16 @@ module aa_cal (
 
   localparam [EXP_W-1:0] EXP_ONE = 1;
 
+  // Stop on a cell count that the group sums would cut short
+  generate
+    if ((GROUPS < 1) || (`AA_NUM_CELLS % GROUP_CELLS != 0)) begin : g_check_groups
+      aa_error_AA_NUM_CELLS_not_a_multiple_of_8_in_aa_cal u_error ();
+    end else if ((`AA_CODES_W != `AA_NUM_CELLS * `AA_CODE_W) ||
+                 (`AA_ES_W != `AA_NUM_CELLS * `AA_E_W)) begin : g_check_widths
+      aa_error_AA_CODES_W_or_AA_ES_W_not_sized_by_AA_NUM_CELLS_in_aa_cal u_error ();
+    end
+  endgenerate
+
   localparam [`AA_PHASE_W-1:0] PH_MULTIPLY = (`AA_T_RX + 1) % `AA_CYCLES;
   localparam [`AA_PHASE_W-1:0] PH_ROUND = (`AA_T_RX + 2) % `AA_CYCLES;
   localparam [`AA_PHASE_W-1:0] PH_GROUP = (`AA_T_RX + 3) % `AA_CYCLES;

@@ -39,6 +39,20 @@ module aa_clus (
   localparam integer GROUPS = CELLS / GROUP_CELLS;
   localparam integer GROUP_W = `AA_E_W + 3;
 
+  // Stop on a cell count that the group sums would cut short or the cell counts overflow
+  generate
+    if ((GROUPS < 1) || (CELLS % GROUP_CELLS != 0)) begin : g_check_groups
+      aa_error_AA_NUM_CELLS_not_a_multiple_of_8_in_aa_clus u_error ();
+    end else if (CELLS >= (1 << `AA_COUNT_W)) begin : g_check_count
+      aa_error_AA_NUM_CELLS_above_63_in_aa_clus u_error ();
+    end else if (CELLS != `AA_NUM_LINKS * `AA_CELLS_PER_LINK) begin : g_check_links
+      aa_error_AA_NUM_CELLS_not_4_cells_per_AA_NUM_LINKS_in_aa_clus u_error ();
+    end else if ((`AA_ES_W != CELLS * `AA_E_W) || (`AA_NBR_W != CELLS * CELLS) ||
+                 (`AA_RINGS_W != CELLS * `AA_RING_W)) begin : g_check_widths
+      aa_error_AA_ES_W_AA_NBR_W_or_AA_RINGS_W_not_sized_by_AA_NUM_CELLS_in_aa_clus u_error ();
+    end
+  endgenerate
+
   // Stage phases, counted from the first cycle of the section window
   localparam integer FIRST_PHASE = `AA_WIN_CLU_CLUS % `AA_CYCLES;
   localparam integer OUT_PHASE = `AA_T_CLUS % `AA_CYCLES;

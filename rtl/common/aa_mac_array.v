@@ -59,6 +59,18 @@ module aa_mac_array #(
   localparam integer GROUP_SHIFT_W = RQ_LANES * SHIFT_W;
   localparam integer GROUP_RESULT_W = RQ_LANES * RESULT_W;
 
+  // Stop on a shape that would leave inputs or neurons out. INPUTS and NEURONS come from
+  // AA_L1_IN and AA_L1_N, AA_L2_IN and AA_L2_N, or AA_HEAD_IN and AA_HEAD_N.
+  generate
+    if ((BEATS < 1) || (INPUTS < BEATS) || (INPUTS % BEATS != 0)) begin : g_check_beats
+      aa_error_AA_L1_IN_AA_L2_IN_or_AA_HEAD_IN_not_a_multiple_of_the_beats u_error ();
+    end else if (LANES % PART_TERMS != 0) begin : g_check_parts
+      aa_error_AA_L1_IN_AA_L2_IN_or_AA_HEAD_IN_gives_lanes_past_8_not_a_multiple_of_8 u_error ();
+    end else if ((GROUPS < 1) || (NEURONS % GROUPS != 0)) begin : g_check_groups
+      aa_error_AA_L1_N_AA_L2_N_or_AA_HEAD_N_not_a_multiple_of_the_requantization_groups u_error ();
+    end
+  endgenerate
+
   // Registered selects, decoded one cycle ahead (FIRST + CYCLES - 1 is FIRST - 1 modulo a crossing)
   localparam integer AHEAD = `AA_CYCLES - 1;
   localparam integer SOURCE_SELECTS = (SOURCES > 1) ? SOURCES : 0;

@@ -123,6 +123,24 @@ module aa_feat #(
   localparam integer SLOT_MASK = (1 << CLUSTERS) - 1;
   localparam [NC-1:0] CLUSTER_SLOTS = SLOT_MASK[NC-1:0];
 
+  // Stop on a layout size that leaves a port unread or a slot unscheduled
+  generate
+    if (MOMENT_SUMS == 5'd0) begin : g_check_moments
+      aa_error_AA_FEAT_KEPT_keeps_none_of_features_4_to_8 u_error ();
+    end else if ((KEPT_FEATURES >> NF) != 0) begin : g_check_kept
+      aa_error_AA_FEAT_KEPT_has_bits_above_AA_NUM_FEAT u_error ();
+    end else if ((CLUSTERS < 1) || (CLUSTERS > NC)) begin : g_check_clusters
+      aa_error_AA_FEAT_CLUSTERS_outside_1_to_AA_NUM_CLUS u_error ();
+    end else if (`AA_NUM_CELLS > TABLE_CELLS) begin : g_check_cells
+      aa_error_AA_NUM_CELLS_above_64_in_aa_feat u_error ();
+    end else if (NF * `AA_ACT_W != `AA_FEATS_W) begin : g_check_features
+      aa_error_AA_NUM_FEAT_differs_from_AA_FEATS_W u_error ();
+    end else if ((`AA_ES_W != `AA_NUM_CELLS * `AA_E_W) ||
+                 (`AA_RINGS_W != `AA_NUM_CELLS * `AA_RING_W)) begin : g_check_widths
+      aa_error_AA_ES_W_or_AA_RINGS_W_not_sized_by_AA_NUM_CELLS_in_aa_feat u_error ();
+    end
+  endgenerate
+
 `ifdef AA_NO_SHAPE
   localparam integer SHAPE_REMOVED = 1;
 `else

@@ -21,6 +21,16 @@ module aa_l1 (
   localparam integer CLUSTERS = `AA_NUM_CLUS;
   localparam integer STRIDE = `AA_CLUS_STRIDE;
 
+  // Stop on buses that the neuron and input counts do not fill
+  generate
+    if (`AA_L1_IN * `AA_ACT_W != `AA_FEATS_W) begin : g_check_inputs
+      aa_error_AA_L1_IN_differs_from_AA_FEATS_W u_error ();
+    end else if ((`AA_L1W_W != `AA_L1_N * `AA_L1_IN * `AA_WGT_W) ||
+                 (`AA_L1_ACTS_W != `AA_L1_N * `AA_ACT_W)) begin : g_check_widths
+      aa_error_AA_L1W_W_or_AA_L1_ACTS_W_not_sized_by_AA_L1_N u_error ();
+    end
+  endgenerate
+
   wire    [  `AA_L1_N-1:0] clipped;
   wire    [  CLUSTERS-1:0] side_load;
   wire    [  CLUSTERS-1:0] out_load;

@@ -36,6 +36,19 @@ module aa_l23 (
   localparam integer SIDE_LAST_L1 = `AA_T_L2_BEAT0 + `AA_BEATS - 1;
   localparam integer SIDE_L2_SAT = 3;
 
+  // Stop on buses that the neuron and input counts do not fill
+  generate
+    if (`AA_L2_IN * `AA_ACT_W != `AA_L1_ACTS_W) begin : g_check_inputs
+      aa_error_AA_L2_IN_differs_from_AA_L1_ACTS_W u_error ();
+    end else if (`AA_HEAD_IN != `AA_L2_N) begin : g_check_head
+      aa_error_AA_HEAD_IN_differs_from_AA_L2_N u_error ();
+    end else if ((`AA_L2W_W != `AA_L2_N * `AA_L2_IN * `AA_WGT_W) ||
+                 (`AA_L2_ACTS_W != `AA_L2_N * `AA_ACT_W) ||
+                 (`AA_HW_W != `AA_HEAD_N * `AA_HEAD_IN * `AA_WGT_W)) begin : g_check_widths
+      aa_error_AA_L2W_W_AA_L2_ACTS_W_or_AA_HW_W_not_sized_by_the_counts u_error ();
+    end
+  endgenerate
+
   wire [           `AA_L2_ACTS_W-1:0] a2;
   wire [                `AA_L2_N-1:0] l2_clipped;
   wire [`AA_HEAD_N*HEAD_RESULT_W-1:0] head_result;

@@ -37,6 +37,16 @@ module aa_rx (
   localparam integer ERRORS_W = 2 * `AA_NUM_LINKS;
   localparam integer UPSETS = 4;
 
+  // Stop on a link count that the link and delay buses do not carry
+  generate
+    if ((`AA_NUM_LINKS * `AA_LINK_W != `AA_LINKS_W) ||
+        (`AA_NUM_LINKS * `AA_DELAY_W != `AA_DELAYS_W)) begin : g_check_links
+      aa_error_AA_NUM_LINKS_differs_from_AA_LINKS_W_and_AA_DELAYS_W u_error ();
+    end else if (`AA_CODES_W != `AA_NUM_LINKS * CELLS_W) begin : g_check_codes
+      aa_error_AA_CODES_W_not_sized_by_AA_NUM_LINKS_in_aa_rx u_error ();
+    end
+  endgenerate
+
   localparam [`AA_PHASE_W-1:0] PH_SELECT = 1;
   localparam [`AA_PHASE_W-1:0] PH_CHECK = 2;
   localparam [`AA_PHASE_W-1:0] PH_OUT = `AA_T_RX % `AA_CYCLES;

@@ -53,6 +53,21 @@ module aa_seed #(
   localparam integer LISTS5 = (LISTS4 + 1) / 2;
   localparam integer LISTS6 = (LISTS5 + 1) / 2;
 
+  // Stop on a size the broadcast or the merge tree cannot cover, because the cells left over
+  // would be dropped without a warning
+  generate
+    if ((BCAST < 1) || (`AA_NUM_CELLS % BCAST != 0)) begin : g_check_bcast
+      aa_error_AA_NUM_CELLS_not_a_multiple_of_AA_SEED_BCAST u_error ();
+    end else if (BEATS > `AA_CYCLES - 1) begin : g_check_beats
+      aa_error_AA_SEED_BCAST_gives_more_than_13_beats u_error ();
+    end else if (LEAVES > 64) begin : g_check_leaves
+      aa_error_AA_NUM_CELLS_above_64_in_aa_seed u_error ();
+    end else if ((`AA_ES_W != `AA_NUM_CELLS * `AA_E_W) ||
+                 (`AA_NBR_W != `AA_NUM_CELLS * `AA_NUM_CELLS)) begin : g_check_widths
+      aa_error_AA_ES_W_or_AA_NBR_W_not_sized_by_AA_NUM_CELLS_in_aa_seed u_error ();
+    end
+  endgenerate
+
   // Phases of the merge levels and the record
   localparam integer LEVEL1_PHASE = (`AA_WIN_CLU_SEED + BEATS) % `AA_CYCLES;
   localparam integer LEVEL2_PHASE = (LEVEL1_PHASE + 1) % `AA_CYCLES;

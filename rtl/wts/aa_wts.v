@@ -172,6 +172,19 @@ module aa_wts #(
     end
   endgenerate
 
+  // Stop on a section that is empty or would run into the next one in the bank map
+  generate
+    if ((CAL_CELLS < 1) || (CAL_CELLS > `AA_NUM_CELLS) ||
+        (NBR_ROWS < 1) || (NBR_ROWS > `AA_NUM_CELLS) ||
+        (FEAT_N < 1) || (FEAT_N > `AA_NUM_FEAT) ||
+        (L1_N < 1) || (L1_N > `AA_L1_N) || (L1_IN < 1) || (L1_IN > `AA_L1_IN) ||
+        (L2_N < 1) || (L2_N > `AA_L2_N) || (L2_IN < 1) || (L2_IN > `AA_L2_IN) ||
+        (HEAD_N < 1) || (HEAD_N > `AA_HEAD_N) ||
+        (HEAD_IN < 1) || (HEAD_IN > `AA_HEAD_IN)) begin : g_check_counts
+      aa_error_AA_WTS_counts_outside_1_to_the_shared_sizes u_error ();
+    end
+  endgenerate
+
   // Both banks
   aa_wts_store #(
       .CAL_CELLS(CAL_CELLS),
