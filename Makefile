@@ -75,6 +75,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  script syn/elab.ys"
 	@echo "elab: $* build clean"
 
+# Size define checks at elaboration, run by hand and not in CI: every layout size of the
+# layout config must elaborate, and every broken combination must stop on its own check
+PNR_SIZE_UNITS = $(shell awk '$$1 ~ /^PNR_SIZE_aa_/ && $$2 == "=" { sub(/^PNR_SIZE_/, "", $$1); print $$1 }' $(PNR_CONFIG))
+
+.PHONY: size-checks
+size-checks:
+	VERILATOR=$(VERILATOR) SLANG=$(SLANG) YOSYS=$(YOSYS) BUILD=$(BUILD) dv/scripts/size_checks.sh \
+	  $(foreach unit,$(PNR_SIZE_UNITS),"$(unit):$(call pnr_size,$(unit))")
+
 # Self-checking unit and top-level tests
 # The top-level build and the unit benches first, then the top-level runs, the longest
 # ones first so that none of them starts last
