@@ -1077,12 +1077,55 @@ The other reduced units keep depths that follow their reduced sizes:
   weights), and its copy comparison has a widest fan-in of 13 (the read bytes)
   instead of 79 (a bank of layer-one weights).
 
-aa_seed accepts only sizes that divide the cells evenly into at most 13 beats
-and fit six merge levels (at most 64 cells). Note that nothing checks this at
-elaboration, and a cell count that is not a multiple of ``AA_SEED_BCAST``
-leaves its last cells out of the broadcast without a warning. The ``AA_WTS_``
-defines are meant for a unit layout only. aa_top sizes the section buses from
-the shared defines, so a top-level build with them set would connect ports of
-different widths. An ``AA_FEAT_KEPT`` mask that keeps none of features 4 to 8
-(for example 1) leaves the cell energies of the moments unread, and Verilator
-``-Wall`` then warns on them.
+Size checks
+^^^^^^^^^^^
+
+A build of the block has its own sizes only: 12 links, 48 cells, 24 features
+and the 24-32-16-2 network, with the ``AA_WTS_`` and ``AA_FEAT_`` defines at
+their defaults. A reduced size is legal only in a build of the one unit it is
+meant for, and only where the unit's rules below hold. Every rule is checked
+at elaboration.
+When a rule is broken, a generate branch instantiates a module that does not
+exist, and its name states the rule, for example
+``aa_error_AA_NUM_CELLS_not_a_multiple_of_AA_SEED_BCAST``. Verilator, slang
+and Yosys all stop on it and print that name (Yosys in its log, as ``make
+elab`` writes it). A branch that is not taken adds no logic.
+
+==========================  ==========================================================
+Checked in                  Rule
+==========================  ==========================================================
+aa_rx                       ``AA_NUM_LINKS`` fills ``AA_LINKS_W`` and ``AA_DELAYS_W``
+                            (12 links), and ``AA_CODES_W`` is 28 bits per link
+aa_cal                      ``AA_NUM_CELLS`` is a multiple of 8 (the group sums),
+                            ``AA_CODES_W`` is 7 and ``AA_ES_W`` 18 bits per cell
+aa_seed                     ``AA_NUM_CELLS`` is a multiple of ``AA_SEED_BCAST``, in
+                            at most 13 beats and at most 64 cells (six merge levels),
+                            ``AA_ES_W`` is 18 bits per cell and ``AA_NBR_W`` the
+                            square of the cell count
+aa_clus                     ``AA_NUM_CELLS`` is a multiple of 8 below 64 (the group sums
+                            and the 6-bit cell counts) and 4 per link, ``AA_ES_W``,
+                            ``AA_NBR_W`` and ``AA_RINGS_W`` (2 bits per cell) follow it
+aa_feat                     ``AA_FEAT_KEPT`` keeps at least one of features 4 to 8 and
+                            no bit above feature 23, ``AA_FEAT_CLUSTERS`` is 1 to 3,
+                            ``AA_NUM_CELLS`` is at most 64, ``AA_NUM_FEAT`` fills
+                            ``AA_FEATS_W`` (24 features), ``AA_ES_W`` and
+                            ``AA_RINGS_W`` follow the cell count
+aa_l1                       ``AA_L1_IN`` fills ``AA_FEATS_W``, ``AA_L1W_W`` and
+                            ``AA_L1_ACTS_W`` follow ``AA_L1_N``
+aa_l23                      ``AA_L2_IN`` fills ``AA_L1_ACTS_W``, ``AA_HEAD_IN`` equals
+                            ``AA_L2_N``, ``AA_L2W_W``, ``AA_L2_ACTS_W`` and ``AA_HW_W``
+                            follow the counts
+aa_mac_array (aa_l1,        the inputs are a multiple of the beats, a beat of more than
+aa_l23)                     8 lanes has a multiple of 8, and the neurons are a multiple
+                            of the requantization groups (2 in layer one and layer two)
+aa_wts                      every ``AA_WTS_`` count is at least 1 and at most its
+                            shared size, so no section runs into the next one
+aa_top                      every ``AA_WTS_`` count equals its shared size, the layer
+                            sizes fill the weight sections of the bank map (768, 512
+                            and 32 weights), and ``AA_FEAT_CLUSTERS`` and
+                            ``AA_FEAT_KEPT`` keep their defaults
+==========================  ==========================================================
+
+The rules of one unit are checked in the order of the table row, and the
+first one broken stops the build. aa_top does not check ``AA_SEED_BCAST``. The
+block is tested only with the default of 4 cells per beat.

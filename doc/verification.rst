@@ -604,6 +604,31 @@ reached, and no point in aa_clus or aa_feat. All
 three units stayed at 100 percent of lines and branches in that run. The
 coverage results below come from an earlier CI run without these targets.
 
+Size checks
+^^^^^^^^^^^
+
+``make size-checks`` runs the elaboration checks of the size defines (see
+Aachen-MLP interface specification, Size checks) outside CI. It first
+elaborates every unit that holds a check at the block size, and each unit of
+a ``PNR_SIZE_`` line of ``syn/pnr/config.mk`` at that size, with Verilator
+``--lint-only -Wall``, slang ``--std 1364-2005`` and Yosys ``read_slang``.
+Each of these runs must pass and name no check. It then builds one broken
+combination for each of the 31 checks with the same three tools and a
+Verilator ``--binary`` build. A combination passes only if every tool exits
+with an error and the only check named in its output (for Yosys, its log) is
+the expected one. The combinations and the expected names are listed in
+``dv/scripts/size_checks.sh``, and the logs are kept in
+``build/size_checks``. The builds of the block (default, ``AA_NO_EXP`` and
+``AA_NO_SHAPE``) are checked by ``make lint`` and ``make elab``. The run below
+shared the machine with a synthesis run and other builds.
+
+====================  ===============================================  ==========  ======
+Run                   Checked                                          Wall time   Result
+====================  ===============================================  ==========  ======
+``make size-checks``  15 supported sizes with 3 tools each, 31 broken  2 min 56 s  pass
+                      combinations with 4 tools each (169 tool runs)
+====================  ===============================================  ==========  ======
+
 Gate level
 ----------
 
