@@ -81,6 +81,7 @@ PNR_SIZE_UNITS = $(shell awk '$$1 ~ /^PNR_SIZE_aa_/ && $$2 == "=" { sub(/^PNR_SI
 
 .PHONY: size-checks
 size-checks:
+	@test -n "$(PNR_SIZE_UNITS)" || { echo "size-checks: no PNR_SIZE_ lines in $(PNR_CONFIG), FAIL"; exit 1; }
 	VERILATOR=$(VERILATOR) SLANG=$(SLANG) YOSYS=$(YOSYS) BUILD=$(BUILD) dv/scripts/size_checks.sh \
 	  $(foreach unit,$(PNR_SIZE_UNITS),"$(unit):$(call pnr_size,$(unit))")
 
