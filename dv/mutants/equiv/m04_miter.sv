@@ -4,7 +4,6 @@
 module miter_m04 (
     input wire       clk,
     input wire       rst,
-    input wire       enable,
     input wire       i2c_scl,
     input wire       i2c_sda,
     input wire [7:0] reg_rdata,
@@ -39,7 +38,6 @@ module miter_m04 (
   aa_ctl_i2c u_gold (
       .clk       (clk),
       .rst_tree  ({3{rst}}),
-      .enable    (enable),
       .i2c_scl   (i2c_scl),
       .i2c_sda   (i2c_sda),
       .i2c_sda_oe(gold_sda_oe),
@@ -62,7 +60,6 @@ module miter_m04 (
   aa_ctl_i2c_gate u_gate (
       .clk       (clk),
       .rst_tree  ({3{rst}}),
-      .enable    (enable),
       .i2c_scl   (i2c_scl),
       .i2c_sda   (i2c_sda),
       .i2c_sda_oe(gate_sda_oe),
