@@ -183,17 +183,35 @@ Results
 
 The table gives, for every row, its line in the current design, the result of
 its last run on it and the wall-clock time of that run, which includes the
-build of the bench. All rows come from one whole-table run with
-``MUTANT_PARALLEL=2 MUTANT_JOBS=2`` on the current design, in which every bench
-passed its baseline. The lines of m07, m09, m11, m15 and m31 to m33 moved when
-aa_ctl, aa_ctl_phase, aa_ctl_regs and aa_out changed for the per-copy output
-valid decode, and every row of those files was run again on the changed files.
-The run reported m30 as a survivor under its earlier waiver, and the table
-gives the verdict recorded since its proof. The lines of m26 and m29 moved when
-the gain compensation of aa_exp moved into the energy multiply, and both rows
-were run again on the changed stage (``make mutants MUTANT_IDS="m26 m29"``).
-No row held a line of the gain multiply that this change removed, so no row
-left the table.
+build of the bench. All rows come from one whole-table run
+(``make mutants MUTANT_PARALLEL=2 MUTANT_JOBS=2``) on the current design, in
+which every bench passed its baseline. Every row kept the verdict of the run
+before, and every killed row was killed by the same bench.
+
+That run followed these changes to the RTL:
+
+* The I2C target lost its ``enable`` input and now answers from the end of
+  reset, whether the phase is locked or not. The control bench was extended
+  to match.
+* Elaboration size checks were added to aa_top, aa_rx, aa_cal, aa_seed,
+  aa_clus, aa_feat, aa_l1, aa_l23, aa_wts and aa_mac_array.
+* SDA and the output port are held quiet from the first cycle of reset, and
+  the copy comparisons and OR-tree stages are reset from reset tree 0.
+* aa_out zeroes its data port in reset after the data vote.
+* The gain compensation of aa_exp moved into the energy multiply.
+* The word counts of the banked store became parameters per section.
+
+They moved the rows in aa_ctl_i2c (m01, m04 to m06 and m10), aa_ctl (m07 and
+m09), aa_feat (m16, m19, m22 and m30), aa_seed (m21, m23 and m24), aa_clus
+(m17, m20, m25 and m27), aa_cal (m18 and m28), aa_out (m31), aa_exp (m26) and
+aa_exp_scale (m29), and no row lost its line. The anchor of m06 moved to a
+nearer line, which became unique in its file when the enable branch was
+removed. Its old text still occurs exactly once in ``aa_ctl_i2c.v``, at the
+same branch of the transfer state machine, so m06 plants the same fault as
+before. The rows whose lines did not move (m02, m08, m11, m12, m15, m32 and
+m33) were run again as well, because their benches or the banked store changed
+under them. The run reported m04 and m30 as survivors with the verdicts that
+the table records.
 
 Rows m03, m13 and m14 left the table because their lines in
 ``aa_ctl_phase.v`` are gone: the fast-command word is now decoded into a
@@ -208,39 +226,39 @@ disables that register's writes.
 ===  =======  ==================  ====================  ===============  ====================  ====
 Row  Pool     Line                Fault                 Tests            Result                Time
 ===  =======  ==================  ====================  ===============  ====================  ====
-m01  control  aa_ctl_i2c.v:237    ``+`` to ``-``        ctl              killed by ctl         230s
-m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         187s
+m01  control  aa_ctl_i2c.v:234    ``+`` to ``-``        ctl              killed by ctl         19s
+m02  control  aa_wts_swap.v:179   ``1'b1`` to ``1'b0``  wts              killed by wts         138s
 m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, line gone
-m04  control  aa_ctl_i2c.v:214    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  64s
-m05  control  aa_ctl_i2c.v:197    ``==`` to ``!=``      ctl              killed by ctl         35s
-m06  control  aa_ctl_i2c.v:151    ``!=`` to ``==``      ctl              killed by ctl         33s
-m07  control  aa_ctl.v:211        ``1'b0`` to ``1'b1``  ctl              killed by ctl         46s
-m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         185s
-m09  control  aa_ctl.v:212        ``1'b0`` to ``1'b1``  ctl              killed by ctl         42s
-m10  control  aa_ctl_i2c.v:155    ``+`` to ``-``        ctl              killed by ctl         38s
-m11  control  aa_ctl_phase.v:115  ``1'b1`` to ``1'b0``  ctl              killed by ctl         228s
-m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         112s
+m04  control  aa_ctl_i2c.v:211    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  38s
+m05  control  aa_ctl_i2c.v:194    ``==`` to ``!=``      ctl              killed by ctl         17s
+m06  control  aa_ctl_i2c.v:147    ``!=`` to ``==``      ctl              killed by ctl         18s
+m07  control  aa_ctl.v:212        ``1'b0`` to ``1'b1``  ctl              killed by ctl         33s
+m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         142s
+m09  control  aa_ctl.v:213        ``1'b0`` to ``1'b1``  ctl              killed by ctl         30s
+m10  control  aa_ctl_i2c.v:151    ``+`` to ``-``        ctl              killed by ctl         16s
+m11  control  aa_ctl_phase.v:115  ``1'b1`` to ``1'b0``  ctl              killed by ctl         20s
+m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         42s
 m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
 m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
-m15  control  aa_ctl_regs.v:251   ``&&`` to ``||``      ctl              killed by ctl         33s
-m16  data     aa_feat.v:173       ``1'b0`` to ``1'b1``  feat             killed by feat        26s
-m17  data     aa_clus.v:276       ``+`` to ``-``        clus             killed by clus        21s
-m18  data     aa_cal.v:117        ``<`` to ``<=``       mut_cal          killed by mut_cal     9s
-m19  data     aa_feat.v:137       ``==`` to ``!=``      feat             killed by feat        30s
-m20  data     aa_clus.v:246       ``&`` to ``|``        clus             killed by clus        18s
-m21  data     aa_seed.v:182       ``==`` to ``!=``      seed             killed by seed        14s
-m22  data     aa_feat.v:543       ``&`` to ``|``        feat             killed by feat        30s
-m23  data     aa_seed.v:263       ``==`` to ``!=``      seed             killed by seed        20s
-m24  data     aa_seed.v:180       ``1'b0`` to ``1'b1``  seed             killed by seed        53s
-m25  data     aa_clus.v:316       ``-`` to ``+``        clus             killed by clus        20s
-m26  data     aa_exp.v:120        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  7s
-m27  data     aa_clus.v:245       ``&`` to ``|``        clus             killed by clus        16s
-m28  data     aa_cal.v:112        ``+`` to ``-``        mut_cal          killed by mut_cal     10s
-m29  data     aa_exp_scale.v:112  ``&`` to ``|``        exp, exp_no_exp  killed by exp         6s
-m30  data     aa_feat.v:162       ``1'b0`` to ``1'b1``  feat             survived, waived      36s
-m31  control  aa_out.v:138        ``&&`` to ``||``      ctl              killed by ctl         56s
-m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         41s
-m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         29s
+m15  control  aa_ctl_regs.v:251   ``&&`` to ``||``      ctl              killed by ctl         18s
+m16  data     aa_feat.v:215       ``1'b0`` to ``1'b1``  feat             killed by feat        18s
+m17  data     aa_clus.v:290       ``+`` to ``-``        clus             killed by clus        9s
+m18  data     aa_cal.v:127        ``<`` to ``<=``       mut_cal          killed by mut_cal     9s
+m19  data     aa_feat.v:179       ``==`` to ``!=``      feat             killed by feat        15s
+m20  data     aa_clus.v:260       ``&`` to ``|``        clus             killed by clus        10s
+m21  data     aa_seed.v:214       ``==`` to ``!=``      seed             killed by seed        7s
+m22  data     aa_feat.v:606       ``&`` to ``|``        feat             killed by feat        13s
+m23  data     aa_seed.v:307       ``==`` to ``!=``      seed             killed by seed        11s
+m24  data     aa_seed.v:212       ``1'b0`` to ``1'b1``  seed             killed by seed        26s
+m25  data     aa_clus.v:330       ``-`` to ``+``        clus             killed by clus        10s
+m26  data     aa_exp.v:120        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  16s
+m27  data     aa_clus.v:259       ``&`` to ``|``        clus             killed by clus        10s
+m28  data     aa_cal.v:122        ``+`` to ``-``        mut_cal          killed by mut_cal     11s
+m29  data     aa_exp_scale.v:112  ``&`` to ``|``        exp, exp_no_exp  killed by exp         12s
+m30  data     aa_feat.v:204       ``1'b0`` to ``1'b1``  feat             survived, waived      16s
+m31  control  aa_out.v:141        ``&&`` to ``||``      ctl              killed by ctl         24s
+m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         29s
+m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         18s
 ===  =======  ==================  ====================  ===============  ====================  ====
 
 Survivors
@@ -266,9 +284,12 @@ and reset, that its upset output stays zero and that it gives only output
 sequences that the stand-in gives for some pin sequence: the level is high
 after every reset cycle, and outside reset a rise or a fall is flagged exactly
 when the level changes at the next edge. A proof with the stand-in therefore
-holds for the real filter. ``make mutants-equiv`` proves the lemma at once and
-the miter in 37 seconds (``dprove``, closed by property directed reachability
-with an inductive invariant of 232 clauses), so m04 is recorded as equivalent.
+holds for the real filter. The miter connects both sides by the ports of the
+current target, which has no ``enable`` input, and compares the same ports
+under the same conditions as before. ``make mutants-equiv`` proves the lemma
+at once and the miter in 38 seconds (``dprove``, closed by property directed
+reachability with an inductive invariant of 196 clauses), so m04 stays
+recorded as equivalent.
 
 The qualification that remains is the write data, which is compared only under
 its strobes. Removing it would need aa_ctl_regs and aa_wts inside the miter,
@@ -298,13 +319,14 @@ specification requires. An earlier run of this miter gave every register of
 the two sides its own free initial value and found a difference in the first
 frame, which is why both sides now start from the same state.
 
-No change of line 162 alone can make the two sides differ in this miter. The
-line sets only the value that enters the reciprocal divider in the idle phases,
-and that value is exactly what the proof shows to be unobservable while the
-phase counts by one. To check that the miter and its proof flow can fail at
-all, a fault is planted in the same ``case`` statement instead, on line 158,
-where the cluster 2 branch gives the divider all ones instead of the cluster's
-energy. This is a deliberate test bug. It is kept as row m30p of
+No change of the m30 line alone can make the two sides differ in this miter.
+The line sets only the value that enters the reciprocal divider in the idle
+phases, and that value is exactly what the proof shows to be unobservable while
+the phase counts by one. To check that the miter and its proof flow can fail at
+all, a fault is planted in the same ``case`` statement instead, on the cluster
+2 branch (line 158 when the runs below were made, line 200 now), so that the
+branch gives the divider all ones instead of the cluster's energy. This is a
+deliberate test bug. It is kept as row m30p of
 ``dv/mutants/equiv/m30_planted.tsv``, in the format of the mutant table, and
 equiv.sh applies it to a copy of ``aa_feat.v`` when ``EQUIV_TABLE`` names that
 table. The runs below use the m30 miter, the same AIGER flow and the same start
@@ -329,27 +351,28 @@ Engine                            Result                                        
 Writing the AIGER file took 277 seconds of CPU time in the second run. Frame 35
 falls in the third crossing of the miter's phase counter, so the difference
 shows at the first output load that can carry a cluster which entered the
-divider after the reset. The miter is therefore not vacuous for a fault in
-this statement. The proof engine
-``dprove -a`` itself did not find the difference within its limit, because its
-bounded check covers only the first 20 frames before it starts induction.
-Because the proof set-up was not shown to fail on a fault of line 162 itself,
-m30 is waived with that reason, although ``dprove -a`` closes its proof. It is
-one of the two waivers the mutant table allows.
+divider after the reset. The miter is therefore not vacuous for a fault in this
+statement. The proof engine ``dprove -a`` itself did not find the difference
+within its limit, because its bounded check covers only the first 20 frames
+before it starts induction. Because the proof set-up was not shown to fail on a
+fault of the m30 line itself, m30 is waived with that reason, although
+``dprove -a`` closes its proof. It is one of the two waivers the mutant table
+allows.
 
 An earlier check ran this miter with the fault of m16
 (``EQUIV_MITER=m30 EQUIV_ENGINES="bmc3 -F 60 -v" dv/mutants/equiv.sh m16``).
 Bounded model checking passed the first 20 frames at once and was stopped by
 the 900-second limit on frame 21. The same flow with the m04 miter finds the
-faults of m05 and m10 in frames 21 and 22 (``EQUIV_MITER=m04
-dv/mutants/equiv.sh m05 m10``).
+fault of m05 in frame 22 and that of m10 in frame 21 (``EQUIV_MITER=m04
+dv/mutants/equiv.sh m05 m10``, run again on the target without its
+``enable`` input).
 
 Running in CI
 -------------
 
 ``make mutants`` runs with the defaults above. Most of its time goes into
 building the control bench, which generates about 11 MB of C++ in 29 files and
-is built once for its baseline and once for each of its thirteen rows, and the
+is built once for its baseline and once for each of its twelve rows, and the
 store bench, built once for its baseline and once for each of its three rows.
 The fault of m04, for example, changes two of the 29 generated files. Before
 the build options above, Verilator grouped the files into two compile units, so
@@ -358,18 +381,23 @@ a row recompiled at least half of the bench at ``-O2``.
 The runs below were made with ``MUTANT_PARALLEL=2 MUTANT_JOBS=2 make mutants``
 under one of the shared build slots, on 8 cores shared with other builds,
 each from an empty ``build/mutants`` and so with an empty ccache. The first two
-ran on the same RTL, before the per-copy output valid decode, and the third on
-the current design. The time is the runner's own total.
+ran on the same RTL, before the per-copy output valid decode, and the third
+after it. The time is the runner's own total.
 
 ==========================  ===========  ============  =============  ==============
 Build options               RTL          Load average  Time           Control rows
 ==========================  ===========  ============  =============  ==============
 grouped, ``-O2``            before       8 to 11       2,151 s        132 to 341 s
 ``--output-groups 0 -O1``   before       13 to 16      646 s          12 to 122 s
-``--output-groups 0 -O1``   current      10 to 13      1,110 s        29 to 230 s
+``--output-groups 0 -O1``   after        10 to 13      1,110 s        29 to 230 s
 ==========================  ===========  ============  =============  ==============
 
 Every run killed 28 rows and left m04 and m30 as accepted survivors, with no
 open row. The third run spent longer in four rows (m01, m02, m08 and m11, 185
 to 230 seconds each). m01 took 90 seconds in the second run with the same
 fault on the same file, and the cause was not investigated.
+
+The whole-table run of the Results table, on the current design, took 606 s
+at a load average of 5 to 11, with the control rows at 16 to 38 s. Its copies
+compiled through a ccache that other builds on the machine share and that was
+not empty, so its time is not comparable with the runs above.
