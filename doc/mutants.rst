@@ -309,8 +309,10 @@ and 342,567 gates in about four minutes, and the first engine of ``m30.abc``
 (``dprove -a``) proves it in 10 seconds. Its phase abstraction unrolls the
 fourteen phases of a crossing into one step, in which every divider stage
 either carries a cluster or idles, and retiming and latch correspondence then
-close the proof. The proof holds for a phase that
-counts by one.
+close the proof. The proof holds for a phase that counts by one. On the
+current aa_feat, with its size checks, ``make mutants-equiv`` gave an AIGER
+file of the same size in 233 seconds and the same proof in 8 seconds. The runs
+with the planted fault below were not repeated on it.
 
 The proof does not cover a phase jump. At the first lock and at a relock that
 moves the phase, a load can take a stage that carries the idle value, and the
