@@ -16,7 +16,7 @@ if {[llength $reset_sources] != 6} {
   exit 1
 }
 set reset_nets [get_nets rst_tree*]
-if {[llength $reset_nets] != 6} {
+if {[llength $reset_nets] != 3} {
   puts "sta: error: expected 3 reset tree nets, found [llength $reset_nets]"
   exit 1
 }
