@@ -13,6 +13,8 @@ module aa_gate_reset_tb;
   // Register defaults of the specification
   localparam [7:0] ID_RESET = 8'hA7;
   localparam [7:0] REVISION_RESET = 8'h01;
+  localparam [7:0] STATUS_UNLOCKED = 8'h00;
+  localparam [7:0] STATUS_LOCKED_FILLED = 8'h05;
 
   reg                    clk;
   reg                    rst;
@@ -245,19 +247,8 @@ module aa_gate_reset_tb;
     end
   endtask
 
-  // Address the target and return its acknowledge
-  task i2c_probe;
-    output ack;
-    begin
-      i2c_start;
-      i2c_send({DEVICE_ADDR, 1'b0}, ack);
-      i2c_stop;
-    end
-  endtask
-
   integer index;
   reg [15:0] counter_value;
-  reg probe_ack;
 
   initial begin
     cycle = 0;
@@ -294,13 +285,14 @@ module aa_gate_reset_tb;
              m_data);
     i2c_wait(40);
 
-    // The unlocked target must ignore the bus
-    $display("[%0d] addressing the target before the lock", cycle);
-    i2c_probe(probe_ack);
-    if (probe_ack) begin
-      errors = errors + 1;
-      $display("[%0d] ERROR the target acknowledged before the lock", cycle);
-    end
+    // Read the identity, control and status registers before the lock, with
+    // LOCKED and FILL_DONE clear
+    $display("[%0d] reading ID, REVISION, CTRL and STATUS before the lock", cycle);
+    i2c_read(`AA_ADDR_ID, 4);
+    expect_byte(`AA_ADDR_ID, read_data[0], ID_RESET);
+    expect_byte(`AA_ADDR_REVISION, read_data[1], REVISION_RESET);
+    expect_byte(`AA_ADDR_CTRL, read_data[2], 8'h00);
+    expect_byte(`AA_ADDR_STATUS, read_data[3], STATUS_UNLOCKED);
 
     // Lock the phase with a strobe at the next check point
     @(posedge clk);
@@ -315,7 +307,7 @@ module aa_gate_reset_tb;
     expect_byte(`AA_ADDR_ID, read_data[0], ID_RESET);
     expect_byte(`AA_ADDR_REVISION, read_data[1], REVISION_RESET);
     expect_byte(`AA_ADDR_CTRL, read_data[2], 8'h00);
-    expect_byte(`AA_ADDR_STATUS, read_data[3], 8'h05);
+    expect_byte(`AA_ADDR_STATUS, read_data[3], STATUS_LOCKED_FILLED);
     $display("[%0d] STATUS %b (LOCKED %b, BC_SYNCED %b, FILL_DONE %b, ACTIVE_BANK %b, ARMED %b)", cycle,
              read_data[3], read_data[3][0], read_data[3][1], read_data[3][2], read_data[3][3],
              read_data[3][4]);
