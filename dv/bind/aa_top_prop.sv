@@ -1,9 +1,9 @@
 // Crossing slot and fill properties at the ports
 `include "aa_defines.vh"
+`include "aa_chk_pkg.svh"
 
 module aa_top_prop (
     input logic clk,
-    input logic rst,
     input logic s_strobe,
     input logic [`AA_FCMD_W-1:0] s_fcmd,
     input logic [`AA_PHASE_W-1:0] phase,
@@ -14,24 +14,20 @@ module aa_top_prop (
   localparam int CYCLES = `AA_CYCLES;
   localparam int LATENCY = `AA_LATENCY;
 
-  // Reset as the synchronizers deliver it
-  logic [1:0] rst_stage;
+  // Reset as the bench's model of the synchronizer chains delivers it, so that
+  // a synchronizer upset does not reach it
   logic in_reset;
   logic reset_seen;
   logic after_reset;
 
-  // Start the stages clear, because a random power-up value would mark a reset
-  // that rst never asked for
-  initial rst_stage = 2'b00;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    rst_stage <= {rst_stage[0], rst};
     after_reset <= in_reset;
     if (in_reset) reset_seen <= 1'b1;
   end
 
-  assign in_reset = rst_stage[1];
+  assign in_reset = aa_chk_pkg::tb_reset;
 
   // Reference lock and phase as the specification examines each strobe. The phase seen
   // in a relock strobe's own cycle is still the old one, because the strobe is registered.
@@ -136,7 +132,6 @@ endmodule
 
 bind aa_top aa_top_prop u_top_prop (
     .clk     (clk),
-    .rst     (rst),
     .s_strobe(s_strobe),
     .s_fcmd  (s_fcmd),
     .phase   (phase),

@@ -86,11 +86,25 @@ module aa_tb;
 
 `ifndef AA_TB_GATE
   // Give the bound checkers the reset of the trees as this bench drives it.
-  // Every synchronizer chain is two flops deep, so the trees follow rst two edges late.
-  logic [1:0] rst_samples;
-  initial rst_samples = 2'b00;
-  always @(posedge clk) rst_samples <= {rst_samples[0], rst};
-  always_comb aa_chk_pkg::tb_reset = rst_samples[1];
+  // Three chains of two flops sample rst, and every tree is their majority, so
+  // the trees follow rst two edges late. A chain whose bit of chain_late is set
+  // at an edge keeps its first stage there, as a first stage that resolves a
+  // cycle late does, which the reset tests force in the design at that edge.
+  logic [1:0] chain_samples[3];
+  logic [2:0] chain_late;
+  initial begin
+    foreach (chain_samples[chain]) chain_samples[chain] = 2'b00;
+    chain_late = 3'b000;
+  end
+  always @(posedge clk) begin
+    foreach (chain_samples[chain]) begin
+      chain_samples[chain] <= {chain_samples[chain][0], chain_late[chain] ? chain_samples[chain][0] : rst};
+    end
+  end
+  always_comb begin
+    aa_chk_pkg::tb_reset = (chain_samples[0][1] & chain_samples[1][1]) | (chain_samples[1][1] & chain_samples[2][1]) |
+                           (chain_samples[0][1] & chain_samples[2][1]);
+  end
 `endif
 
   // Model handle and run options
