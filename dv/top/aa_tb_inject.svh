@@ -327,13 +327,11 @@ function automatic void injection_summary();
   if (valid_pairs) pair_summary();
 endfunction
 
-// Copy of a register by its path, -1 for a register shared by the copies
+// Copy of a register by its path, -1 for a register shared by the copies. A
+// synchronizer chain feeds the vote of every tree, so it belongs to no copy.
 function automatic int copy_of(string path);
   for (int k = 0; k < 3; k++) begin
-    if (path_has(path, $sformatf("copy%0d", k)) || path_has(path, $sformatf("copy[%0d]", k)) ||
-        path_has(path, $sformatf("reset[%0d]", k))) begin
-      return k;
-    end
+    if (path_has(path, $sformatf("copy%0d", k)) || path_has(path, $sformatf("copy[%0d]", k))) return k;
   end
   return -1;
 endfunction

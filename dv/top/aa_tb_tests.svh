@@ -690,9 +690,7 @@ task automatic test_campaign();
 
   // Each copy upset is one event in its group, unless a write commit next to it
   // hid the event. A disagreement-path upset adds at most one event to its group.
-  // A synchronizer upset alone resets nothing, but two in consecutive crossings
-  // can set both chains of one synchronizer for a cycle, which resets one copy
-  // of everything and adds at most one event to every group. A glitch on an
+  // A synchronizer upset is outvoted in every tree and adds none. A glitch on an
   // m_valid term is not counted. The register and control groups are checked
   // together, because the testbench does not tell their copies apart.
   i2c_check_reads = 0;
@@ -703,13 +701,13 @@ task automatic test_campaign();
   ctl_count = values[2];
   $display("[%0d] CNT_UPSET_WTS %0d, CNT_UPSET_REG %0d, CNT_UPSET_CTL %0d", cyc, wts_count, reg_count, ctl_count);
   low = upsets_copy_wts - upsets_copy_uncertain;
-  high = upsets_copy_wts + upsets_event_wts + upsets_sync;
+  high = upsets_copy_wts + upsets_event_wts;
   if (wts_count < low || wts_count > high) begin
     tb_error($sformatf("CNT_UPSET_WTS %0d outside %0d to %0d", wts_count, low, high));
   end
   others = upsets_copy - upsets_copy_wts;
   low = others - upsets_copy_uncertain;
-  high = others + (upsets_event - upsets_event_wts) + 2 * upsets_sync;
+  high = others + (upsets_event - upsets_event_wts);
   if (reg_count + ctl_count < low || reg_count + ctl_count > high) begin
     tb_error($sformatf("CNT_UPSET_REG plus CNT_UPSET_CTL %0d outside %0d to %0d", reg_count + ctl_count, low, high));
   end
@@ -825,8 +823,8 @@ function automatic void owe_events(flip_t flip);
       owed_high[group]++;
     end
     FLIP_EVENT: owed_high[group]++;
-    // A tree is asserted only while both of its synchronizer chains are set,
-    // so one flipped stage resets nothing and owes no event.
+    // Every tree is the majority of the three synchronizer chains, so one
+    // flipped stage resets nothing and owes no event.
     FLIP_SYNC: ;
     default: ;
   endcase
