@@ -15,7 +15,7 @@ localparam bit [7:0] STATUS_LOCKED_FILLED = 8'h05;
 
 function automatic bit known_reset_test(string name);
   case (name)
-    "reset_counters", "reset_ports": return 1'b1;
+    "reset_counters", "reset_ports", "reset_release_late", "reset_release_upset": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -331,17 +331,6 @@ task automatic i2c_hold_read(int addr, output int sda_level);
   if (i2c_sda_oe !== 1'(sda_level)) tb_error($sformatf("i2c_sda_oe %0b for bit 7 of %02h", i2c_sda_oe, value));
 endtask
 
-// Address the device after a START that must be ignored
-task automatic i2c_expect_ignored();
-  bit ack;
-  longint rise;
-  i2c_start();
-  i2c_send({DEVICE_ADDR, 1'b0}, ack, rise);
-  if (ack) tb_error("the device address was acknowledged after a START taken before the target was enabled");
-  else $display("[%0d] device address not acknowledged, as the START came before the target was enabled", cyc);
-  i2c_stop();
-endtask
-
 // Set auto_lock so that the stimulus locks in the given cycle
 task automatic lock_at(longint target);
   at_cycle(target - 1);
@@ -351,7 +340,8 @@ endtask
 // One hardware reset in traffic with its port watch and its first accesses.
 // The reset rises at the given phase for the given number of edges. The I2C
 // START falls in the first cycle after reset plus start_offset, and the lock
-// strobe, carrying BC0, comes lock_delay cycles after that first cycle.
+// strobe, carrying BC0, comes lock_delay cycles after that first cycle. The
+// target takes the START whether or not the lock has come by then.
 task automatic reset_case(int case_number, int phase, int samples, bit hold_read, bit late_relock,
                           int start_offset, int lock_delay);
   bit [7:0] data[$];
@@ -359,7 +349,6 @@ task automatic reset_case(int case_number, int phase, int samples, bit hold_read
   longint rise;
   longint first;
   longint start;
-  bit taken;
 
   $display("[%0d] reset case %0d: %0d edges from phase %0d, START at %0d and lock at %0d cycles from the first cycle after reset%s%s",
            cyc, case_number, samples, phase, start_offset, lock_delay,
@@ -399,18 +388,10 @@ task automatic reset_case(int case_number, int phase, int samples, bit hold_read
   s_strobe = 1'b1;
   s_fcmd = fcmd_word(1, 0, 0, 0);
 
-  // START, taken when the lock strobe comes at most 31 edges after its first sample
+  // START, taken 33 edges after its first sample with the lock before or after it
   at_cycle(start);
   watch_sda_end = start + I2C_ADDRESS_CYCLES;
-  taken = (lock_delay <= 31);
-  if (taken) begin
-    i2c_read(`AA_ADDR_ID, 4, data);
-  end else begin
-    watch_sda_end = 64'h7FFF_FFFF_FFFF_FFFF;
-    i2c_expect_ignored();
-    wait (!watch_on);
-    i2c_read(`AA_ADDR_ID, 4, data);
-  end
+  i2c_read(`AA_ADDR_ID, 4, data);
   wait (!watch_on);
   $display("[%0d] reset case %0d: strobe and fast-command counters and CNT_RESYNC", cyc, case_number);
   i2c_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_STROBE, 4, data);
@@ -427,7 +408,251 @@ task automatic test_reset_ports();
   reset_case(3, $urandom_range(XC - 1), RESET_SHORTEST, 0, 0, 0, 31);
   reset_case(4, $urandom_range(XC - 1), RESET_SHORTEST, 0, 0, 0, 32);
   reset_case(5, $urandom_range(XC - 1), 9, 0, 0, 0, 0);
+  reset_case(6, $urandom_range(XC - 1), RESET_SHORTEST, 0, 0, 0, 20000);
+endtask
+
+// Synchronizer chains, as the upset scan names them
+localparam int CHAINS = 3;
+
+function automatic string chain_path(int chain);
+  return $sformatf("u_reset_sync.g_chain[%0d].u_chain.stage_reg", chain);
+endfunction
+
+// Find the scanned register of each chain, and fail unless the scan holds the
+// two stages of every chain and no other synchronizer register
+function automatic void find_chains(output int index[CHAINS]);
+  int found = 0;
+  for (int chain = 0; chain < CHAINS; chain++) index[chain] = -1;
+  for (int target = 0; target < upset_targets; target++) begin
+    if (!target_is_sync[target]) continue;
+    found++;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      if (aa_tb_upset_path(target) == chain_path(chain)) index[chain] = target;
+    end
+  end
+  for (int chain = 0; chain < CHAINS; chain++) begin
+    if (index[chain] < 0) begin
+      tb_error($sformatf("no upset target %s in the scan", chain_path(chain)));
+    end else if (aa_tb_upset_width(index[chain]) != 2 || aa_tb_upset_depth(index[chain]) != 1) begin
+      tb_error($sformatf("upset target %s has %0d bits in %0d elements, expected 2 in 1", chain_path(chain),
+                         aa_tb_upset_width(index[chain]), aa_tb_upset_depth(index[chain])));
+    end
+  end
+  $display("[%0d] %0d synchronizer registers in the upset scan", cyc, found);
+  if (found != CHAINS) tb_error($sformatf("%0d synchronizer registers in the upset scan, expected %0d", found, CHAINS));
+endfunction
+
+// Outputs of the three chains, the second stage of each
+function automatic bit [2:0] chain_outputs();
+  return {dut.u_reset_sync.g_chain[2].u_chain.stage_reg[1], dut.u_reset_sync.g_chain[1].u_chain.stage_reg[1],
+          dut.u_reset_sync.g_chain[0].u_chain.stage_reg[1]};
+endfunction
+
+// Hold both stages of the chains in late set. Called in the cycle after B0,
+// when the second stage is still set, it holds the first stage set as one that
+// resolves a cycle late.
+task automatic force_chains(bit [2:0] late);
+  if (late[0]) force dut.u_reset_sync.g_chain[0].u_chain.stage_reg = 2'b11;
+  if (late[1]) force dut.u_reset_sync.g_chain[1].u_chain.stage_reg = 2'b11;
+  if (late[2]) force dut.u_reset_sync.g_chain[2].u_chain.stage_reg = 2'b11;
+endtask
+
+task automatic release_chains(bit [2:0] late);
+  if (late[0]) release dut.u_reset_sync.g_chain[0].u_chain.stage_reg;
+  if (late[1]) release dut.u_reset_sync.g_chain[1].u_chain.stage_reg;
+  if (late[2]) release dut.u_reset_sync.g_chain[2].u_chain.stage_reg;
+endtask
+
+// Tree watch. All three trees must be asserted in the cycles from tree_from
+// through tree_to and clear in every other cycle, 3 ps after each edge and
+// 2 ps before the next one, until TREE_WATCH_AFTER cycles after reset. The
+// watch ends there, after the lock and the last upset, because its two time
+// points per cycle double the cost of a cycle.
+localparam int TREE_WATCH_AFTER = 20;
+bit tree_watch_on;
+longint tree_from;
+longint tree_to;
+longint tree_cycles;
+longint tree_wrong;
+
+function automatic void tree_check(string when);
+  bit [2:0] expected = (cyc >= tree_from && cyc <= tree_to) ? 3'b111 : 3'b000;
+  bit [2:0] trees = dut.u_reset_sync.rst_tree;
+  if (trees !== expected) begin
+    tree_wrong++;
+    tb_error($sformatf("reset trees %03b %s cycle %0d, expected %03b", trees, when, cyc, expected));
+  end
+endfunction
+
+initial begin
+  tree_watch_on = 0;
+  forever begin
+    wait (tree_watch_on);
+    wait_edge_offset(3);
+    if (tree_watch_on) begin
+      tree_check("early in");
+      #(2 * HALF_PERIOD - 5);
+      tree_check("late in");
+      tree_cycles++;
+    end
+  end
+end
+
+// First strobe of the current grid at or after a cycle
+function automatic longint grid_strobe_from(longint from);
+  return grid_origin + ((from - grid_origin + XC - 1) / XC) * XC;
+endfunction
+
+// Start a reset of the given length in shower traffic at the given phase,
+// with the port watch and the tree watch. The next strobe of the old grid
+// that the block can take locks the phase again, unless lock_first asks for
+// a strobe in the first cycle after reset.
+task automatic release_reset(int case_number, int phase, int samples, int extra, bit lock_first,
+                             output longint rise, output longint first);
+  longint lock;
+  step_to_phase((phase + XC - 1) % XC);
+  @(posedge clk);
+  #2;
+  auto_lock = 0;
+  start_reset(samples);
+  watch_start(case_number, 0);
+  rise = cyc;
+  first = rise + samples + 2 + extra;
+  lock = lock_first ? first : grid_strobe_from(first);
+  tree_from = rise + 2;
+  tree_to = first - 1;
+  tree_wrong = 0;
+  tree_watch_on = 1;
+  $display("[%0d] reset case %0d: %0d edges from phase %0d, first cycle after reset %0d, lock at %0d", cyc,
+           case_number, samples, phase, first - rise, lock - rise);
+  fork
+    lock_at(lock);
+    begin
+      at_cycle(first + TREE_WATCH_AFTER);
+      tree_watch_on = 0;
+    end
+  join_none
+endtask
+
+// Read the upset counters from the first cycle after reset, and wait for the
+// end of both watches
+task automatic release_reads(int case_number, longint first);
+  at_cycle(first);
+  watch_sda_end = first + I2C_ADDRESS_CYCLES;
+  check_upset_zero($sformatf("reset case %0d, read from the first cycle after reset", case_number));
+  wait (!watch_on && !tree_watch_on);
+  $display("[%0d] reset case %0d: reset trees checked in %0d cycles, %0d wrong", cyc, case_number, tree_cycles,
+           tree_wrong);
+  tree_cycles = 0;
+endtask
+
+// Release with the chains of late resolving their first stage a cycle late.
+// One late chain is outvoted and the trees leave reset at B1. Two late chains
+// make B0 the next edge, so the trees leave reset one edge later, all together,
+// and a strobe sampled at the nominal B2 falls in reset and is ignored.
+task automatic release_case(int case_number, bit [2:0] late, int phase, bit lock_first);
+  longint rise;
+  longint first;
+  longint fall;
+  bit two_late = $countones(late) >= 2;
+  $display("[%0d] reset case %0d: chains %03b resolve the release a cycle late", cyc, case_number, late);
+  release_reset(case_number, phase, RESET_SHORTEST, two_late, lock_first, rise, first);
+  fall = rise + RESET_SHORTEST;
+
+  // Hold the late first stages over the edge after B0
+  fork
+    begin
+      at_cycle(fall);
+      chain_late = late;
+      if (two_late) reset_fall = fall + 1;
+      @(posedge clk);
+      #3;
+      chain_late = 3'b000;
+      force_chains(late);
+      #(2 * HALF_PERIOD - 5);
+      release_chains(late);
+      @(posedge clk);
+      #3;
+      if (chain_outputs() !== late) begin
+        tb_error($sformatf("chain outputs %03b after B1, expected the late chains %03b", chain_outputs(), late));
+      end
+    end
+  join_none
+
+  // A strobe with BC0 sampled at the nominal B2 while two chains are late
+  if (two_late) begin
+    at_cycle(fall + 2);
+    s_strobe = 1'b1;
+    s_fcmd = fcmd_word(1, 0, 0, 0);
+  end
+  release_reads(case_number, first);
+  run_crossings(4);
+endtask
+
+task automatic test_reset_release_late();
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  run_crossings(12);
+  release_case(1, 3'b001, XC - RESET_SHORTEST - 2, 1);
+  release_case(2, 3'b010, $urandom_range(XC - 1), 0);
+  release_case(3, 3'b100, $urandom_range(XC - 1), 1);
+  release_case(4, 3'b011, XC - RESET_SHORTEST - 3, 1);
+  release_case(5, 3'b110, $urandom_range(XC - 1), 0);
+  release_case(6, 3'b101, $urandom_range(XC - 1), 1);
+endtask
+
+// Flip one stage of one chain in reset and just after it: with both stages set
+// in the middle of reset, between B0 and B1, and clear in the first and the
+// third cycle after reset. Every flip is one chain wrong at a time.
+localparam int UPSET_RESET_SAMPLES = 4;
+localparam int UPSET_FLIPS = 4;
+
+task automatic upset_case(int case_number, int chain_index, int chain, int stage, int phase);
+  longint rise;
+  longint first;
+  longint fall;
+  $display("[%0d] reset case %0d: upsets of chain %0d stage %0d", cyc, case_number, chain, stage);
+  release_reset(case_number, phase, UPSET_RESET_SAMPLES, 0, 0, rise, first);
+  fall = rise + UPSET_RESET_SAMPLES;
+  fork
+    begin
+      longint flip_cycles[UPSET_FLIPS] = '{rise + 3, fall + 1, first, first + 2};
+      foreach (flip_cycles[k]) begin
+        at_cycle(flip_cycles[k]);
+        #898;
+        flip_target(chain_index, 0, stage);
+        $display("[%0d] upset %s bit %0d, %0d cycles after the rise of rst", cyc, upset_last_path, stage,
+                 cyc - rise);
+      end
+    end
+  join_none
+  release_reads(case_number, first);
+  run_crossings(4);
+endtask
+
+task automatic test_reset_release_upset();
+  int chains[CHAINS];
+  int case_number = 0;
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  if (!upset_load()) return;
+  find_chains(chains);
+  run_crossings(12);
+  for (int chain = 0; chain < CHAINS; chain++) begin
+    for (int stage = 0; stage < 2; stage++) begin
+      case_number++;
+      if (chains[chain] >= 0) upset_case(case_number, chains[chain], chain, stage, $urandom_range(XC - 1));
+    end
+  end
+  $display("[%0d] %0d synchronizer upsets", cyc, upsets_sync);
+  if (upsets_sync != UPSET_FLIPS * 2 * CHAINS) begin
+    tb_error($sformatf("%0d synchronizer upsets, expected %0d", upsets_sync, UPSET_FLIPS * 2 * CHAINS));
+  end
 endtask
 
 `AA_TB_TEST(reset_counters, 3000000)
 `AA_TB_TEST(reset_ports, 2000000)
+`AA_TB_TEST(reset_release_late, 2000000)
+`AA_TB_TEST(reset_release_upset, 2000000)
