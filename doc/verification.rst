@@ -214,13 +214,28 @@ top_reset_counters  the shortest legal reset at power-up from random initial    
                     cycles before a shortest reset in traffic and an
                     event-path upset in the cycle after it, and the control
                     space read after each reset
-top_reset_ports     five resets in shower traffic, four of the shortest length  quiet ports from the first cycle of
+top_reset_ports     six resets in shower traffic, five of the shortest length   quiet ports from the first cycle of
                     and one of nine edges, with the target driving SDA, a       reset, a strobe sampled at B1
                     relock strobe sampled at A1, a BC0 strobe at B1 and a       ignored and one at B2 taken, a START
-                    START falling at B1 or B2, with ``m_valid``, ``m_data``     taken with the lock 31 edges after
-                    and ``i2c_sda_oe`` compared with the Reset section in       its first sample and ignored at 32
-                    every cycle from the rise of ``rst`` to the output of the
-                    locking crossing
+                    START falling at B1 or B2, the lock 0, 31, 32 or 20,000     taken at B35 with the lock before
+                    cycles after the first cycle after reset, with              it, after it or after the whole read
+                    ``m_valid``, ``m_data`` and ``i2c_sda_oe`` compared with
+                    the Reset section in every cycle from the rise of ``rst``
+                    to the output of the locking crossing
+top_reset_release\_ six shortest resets in shower traffic, each released with   every tree asserted and released on
+late                the first stage of one chain (each in turn) or of two       one edge, a strobe in the first
+                    chains (each pair) forced set for the cycle after B0, then  cycle after reset taken, a strobe
+                    a read of the three upset counters starting in the first    at the nominal B2 ignored while two
+                    cycle after reset and the next strobe of the old grid       chains are late, no correction
+                    locking (in the first cycle after reset in four cases),     counted
+                    with the port watch of ``top_reset_ports``, the reset
+                    trees checked twice in every cycle, and the counters read
+                    zero
+top_reset_release\_ six resets of four edges in shower traffic, one per chain   a single chain upset neither
+upset               stage, each stage flipped through the upset injector in     asserting nor releasing a tree and
+                    the middle of reset, between B0 and B1, and in the first    not counted
+                    and third cycles after reset, with the read, the watches
+                    and the checks of ``top_reset_release_late``
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
                     phase 5
 top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC
@@ -383,10 +398,11 @@ registers named in ``dv/top/aa_tb_data_regs.txt``. The scan writes the list and
 a Verilator configuration that makes those registers writable into
 ``build/top/scan``, and ``dv/top/aa_tb_upset.cpp`` flips the chosen bit in the
 simulator's storage, so the register holds the wrong bit until its next edge.
-Reset synchronizer stages are in the list as well. ``top_upset_flops`` flips
-every scanned flop that is not a protected copy once in a busy crossing, one bit
-of each protected register and a sample of the bank bits, and names every flop
-whose upset corrupts an output word.
+The six stages of the three reset synchronizer chains are in the list as well,
+and ``top_reset_release_upset`` fails unless the scan holds exactly these.
+``top_upset_flops`` flips every scanned flop that is not a protected copy once
+in a busy crossing, one bit of each protected register and a sample of the
+bank bits, and names every flop whose upset corrupts an output word.
 
 A glitch disturbs one random bit of one campaign point of the output path in
 aa_out for one clock period:
@@ -406,11 +422,17 @@ rotation of seven turns, and reads ``STATUS`` and four counters.
 
 Every output word is compared with the model and must not change between
 ``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
-must lie between the number of upsets into the banks and that number plus the
-synchronizer upsets, because two synchronizer upsets in consecutive crossings
-can set both chains of one synchronizer for a cycle and reset one copy of
-every group. A glitch on an ``m_valid`` term is not counted, because the term
-holds no state. ``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
+must lie between the number of copy upsets into the banks, less those next to
+a write commit, and the number of all upsets into the banks. A synchronizer
+upset is outvoted in every tree and owes no event. Two chain upsets whose
+wrong outputs fall in one cycle (a first stage at phase 13 and the second
+stage of another chain at phase 0 of the next crossing) assert every tree for
+one cycle, as the Reset section of the interface specification gives. The
+campaign draws such a pair in about one of 56 million pairs of consecutive
+crossings, or once in about 280 runs of 200,000 crossings, and the outputs and
+counters of that run would not hold. No such pair has been run. A glitch on an
+``m_valid`` term is not counted, because the term holds no state.
+``CNT_UPSET_REG`` and ``CNT_UPSET_CTL`` are checked together in the
 same way, because the testbench does not tell their copies apart.
 
 The CI test runs 3,000 crossings. ``make campaign`` runs all 200,000, which
@@ -1452,9 +1474,8 @@ The aa_clus and aa_out checkers disable themselves after a phase jump for as
 long as crossings that started before it are in flight, because the
 specification flushes those crossings. The bank checker instead checks every
 reader whose crossing started after the last phase jump, as the proof does.
-The crossing slot checker works from the ports of aa_top and its own model of the
-reset synchronizers, so a synchronizer upset does not reach it. The aa_clus
-checker takes the crossing total as the sum of the cell energies, as aa_cal
+The crossing slot checker works from the ports of aa_top and the bench's reset,
+so a synchronizer upset does not reach it either. The aa_clus checker takes the crossing total as the sum of the cell energies, as aa_cal
 sends it, so a bench that drives another total fails it.
 
 The checkers as listed were run in one top-level build with the tests
@@ -1713,8 +1734,10 @@ out the upset injector, the bound checkers and the cover, reset and swap
 tests, because they name RTL internals. Verilator starts registers at random
 values, not X, so only ``make gate-reset`` checks reset from X. It starts the
 netlist from X in Icarus, runs it through the shortest reset and checks the
-control outputs and registers. Its expected values (register defaults,
-``STATUS`` after lock and fill, the header of an empty crossing) are typed
+control outputs and registers. It reads ID, REVISION, CTRL and ``STATUS``
+(0x00) over I2C before the first strobe, because the target answers from the
+end of reset, and reads them again after the lock. Its expected values
+(register defaults, ``STATUS`` before the lock and after lock and fill, the header of an empty crossing) are typed
 from the interface specification, because Icarus has no DPI to the C model.
 Neither check uses cell timing.
 
