@@ -423,8 +423,10 @@ rotation of seven turns, and reads ``STATUS`` and four counters.
 Every output word is compared with the model and must not change between
 ``m_valid`` pulses. The upset counters are read at the end. ``CNT_UPSET_WTS``
 must lie between the number of copy upsets into the banks, less those next to
-a write commit, and the number of all upsets into the banks. A synchronizer
-upset is outvoted in every tree and owes no event. Two chain upsets whose
+a write commit, and the number of all upsets into the banks. The comparison
+stages of the slot decode copies in the phase unit belong to the disagreement
+path, as the other comparison stages do. A synchronizer upset is outvoted in
+every tree and owes no event. Two chain upsets whose
 wrong outputs fall in one cycle (a first stage at phase 13 and the second
 stage of another chain at phase 0 of the next crossing) assert every tree for
 one cycle, as the Reset section of the interface specification gives. The
