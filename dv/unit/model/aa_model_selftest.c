@@ -533,6 +533,53 @@ static void test_registers(void) {
   aa_ref_free(m);
 }
 
+/* Slow control before the first lock */
+static void test_before_lock(void) {
+  aa_ref *m = aa_ref_new();
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  int k;
+  printf("test: access before the lock\n");
+  memset(codes, 0, sizeof(codes));
+
+  /* Reads give the present values */
+  expect_eq("ID unlocked", aa_ref_i2c_read(m, AA_ADDR_ID), AA_ID_VALUE);
+  expect_eq("STATUS unlocked", aa_ref_i2c_read(m, AA_ADDR_STATUS), 0);
+  for (k = 0; k < AA_NUM_COUNTERS; k++) expect_eq("counter unlocked", aa_ref_i2c_read(m, AA_ADDR_COUNTERS + 2 * k), 0);
+
+  /* Writes commit, the active bank refuses and CNT_REFUSED counts */
+  aa_ref_i2c_write(m, AA_ADDR_LINK_DELAY + 2, 5);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_DELAY + 3, 5);
+  expect_eq("LINK_DELAY2 committed", aa_ref_i2c_read(m, AA_ADDR_LINK_DELAY + 2), 5);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK, 0x08);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK + 1, 0x00);
+  expect_eq("LINK_MASK committed", m->link_mask, 0x008);
+  expect_eq("bank B taken", aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_ESHIFT, 2), 1);
+  expect_eq("bank B committed", aa_ref_i2c_read(m, AA_BANK_B_BASE + AA_OFS_ESHIFT), 2);
+  expect_eq("bank A refused", aa_ref_i2c_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT, 2), 0);
+  expect_eq("CNT_REFUSED unlocked", aa_ref_i2c_read(m, AA_ADDR_COUNTERS + 2 * AA_CNT_REFUSED), 1);
+  expect_eq("STATUS after the refusal", aa_ref_i2c_read(m, AA_ADDR_STATUS), AA_STATUS_WRITE_REFUSED);
+
+  /* An armed swap refuses bank B too and waits for the lock */
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  expect_eq("STATUS armed", aa_ref_i2c_read(m, AA_ADDR_STATUS),
+            AA_STATUS_WRITE_REFUSED | AA_STATUS_ARMED | AA_STATUS_WRITE_BLOCKED);
+  expect_eq("bank B refused while armed", aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_ESHIFT, 3), 0);
+  run_empty(m, 3, words);
+  expect_eq("no crossing before the lock", m->crossings_seen, 0);
+
+  /* The locking strobe's own swap command executes the armed swap */
+  make_links(0, codes, links);
+  expect_eq("lock with a swap", aa_ref_strobe_at_phase(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 0, words), 1);
+  expect_eq("locking crossing uses bank B", (words[0] >> AA_HDR_BANK) & 1, 1);
+  expect_eq("STATUS after the locking swap", aa_ref_i2c_read(m, AA_ADDR_STATUS),
+            AA_STATUS_LOCKED | AA_STATUS_ACTIVE_BANK | AA_STATUS_WRITE_BLOCKED | AA_STATUS_WRITE_REFUSED);
+  expect_eq("CNT_SWAP", m->counter[AA_CNT_SWAP], 1);
+  expect_eq("delayed link 2 counts its zero word", m->counter[AA_CNT_LINK0 + 2], 1);
+  expect_eq("masked link 3 counts nothing", m->counter[AA_CNT_LINK0 + 3], 0);
+  aa_ref_free(m);
+}
+
 /* Counters of sent crossings: ten crossings late, dropped by a relock */
 static void test_sent_counters(void) {
   aa_ref *m = aa_ref_new();
@@ -778,6 +825,7 @@ int main(int argc, char **argv) {
   test_invariants();
   test_exp();
   test_registers();
+  test_before_lock();
   test_sent_counters();
   test_links();
   test_dpi_packing();
