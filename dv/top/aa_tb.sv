@@ -119,6 +119,7 @@ module aa_tb;
 `ifndef AA_TB_GATE
   `include "aa_tb_tests_swap.svh"
   `include "aa_tb_tests_corner.svh"
+  `include "aa_tb_tests_bringup.svh"
 `endif
 
   // Report an error, printing the first few in full
@@ -153,7 +154,8 @@ module aa_tb;
 `ifdef AA_TB_GATE
     if (!known_gate_test(test_name)) begin
 `else
-    if (!known_test(test_name) && !known_reset_test(test_name) && !known_corner_test(test_name)) begin
+    if (!known_test(test_name) && !known_reset_test(test_name) && !known_corner_test(test_name) &&
+        !known_bringup_test(test_name)) begin
 `endif
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");
