@@ -322,6 +322,39 @@ pairs               one cycle later, for every ordered pair of copies, first    
                     at phases 13 and 0 and then at phases 6 and 7, once in
                     every crossing of a 40-crossing campaign run per pair and
                     position, with no glitch
+top_bringup\_       ID, REVISION, CTRL, STATUS and counters 12 to 15 read       reads before the lock, STATUS with
+no_strobe           after the power-up reset with no strobe, then the lock and  LOCKED clear, counters at zero
+                    STATUS again
+top_bringup\_       both banks loaded with random_s1, then before the first     bank and register writes before the
+preload             strobe the HR section of bank B written from random_s2,     lock, a swap armed before it, each
+                    the delays of links 8 to 11 and the mask written, a         write seen in the output
+                    refused write to bank A, a swap armed, and CTRL, STATUS
+                    and CNT_REFUSED read, then the lock with BC0, the swap six
+                    crossings later and 30 crossings, with a probe model
+                    without the section write and one without the link writes
+top_bringup\_       after a reset with no strobe, the locking strobe at the     the lock leaves a write untouched, a
+lock_write          START, when the target acts on a delay byte, one cycle      commit in the locking strobe's cycle
+                    before and in the commit cycle of the mask, in the cycle    applies to its crossing
+                    that judges a bank byte, and in cycle 1 after it with a
+                    swap armed before the lock and carried by the locking
+                    strobe
+top_bringup\_       after a reset with no strobe, the locking strobe at the     the lock leaves a read untouched,
+lock_read           START and 32, 34, 36, 38 and 40 cycles after the            STATUS read across the lock
+                    acknowledge rise before a STATUS byte, and 35 cycles after
+                    the rise before a bank byte
+top_bringup\_       the write cases of top_bringup_lock_write without the       a relock leaves a write untouched
+relock_write        swap, with a resync relock in traffic instead of the lock
+                    and new values in every case, then a swap to the bank
+                    written
+top_bringup\_       a resync relock in traffic at the START, 32, 35 and 38      a relock leaves a read untouched,
+relock_read         cycles after the acknowledge rise before a STATUS byte,     FILL_DONE and CNT_RESYNC read across
+                    and 35 cycles after the rise before the low byte of         it
+                    CNT_RESYNC
+top_bringup\_       a START whose SDA fall is sampled at B2 after the power-up  the first START after reset, taken
+start_first         reset and after a reset while unlocked, and one with SDA    at B35 with no strobe
+                    held low from B1 after a reset in traffic, each with no
+                    strobe and the target's state register checked to leave
+                    its reset value at B35, then the lock
 ==================  ==========================================================  ====================================
 
 Corner tests of the data path and the bank map
@@ -372,6 +405,29 @@ has a shift of 0, so no rounding tie lands on a clamp edge. ``top_exp_clamp_roun
 covers those ties with a shift of 1 (an accumulator of 65,535 must round to
 32,768 and then clip, and one of -65,537 must round to -32,768 without the
 clamp).
+
+Slow control before the lock
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``top_bringup_`` tests drive I2C from the end of reset with the lock held
+off, so the stimulus sends no strobe until the test lets it lock. A test that
+places the locking or relock strobe inside a transfer takes its reference
+cycle from the bus controller itself: the cycle in which SDA falls for the
+START, the cycle in which a written byte is judged (40 edges after the first
+SCL rise of its eighth bit), or the SCL rise of the acknowledge before a read
+byte, at which the controller takes its early model value. The strobe is then
+sent a fixed number of cycles from that reference, and the test fails when it
+arrives in any other cycle. Every byte is acknowledged, judged and read as the
+model gives it, and every crossing from the lock on is compared with the model
+as in the other tests. The lock tests reset the block with no strobe before
+each case. The read tests lock without BC0, so that the lock changes STATUS
+in one bit only.
+
+``top_bringup_start_first`` reads the state register of the I2C target
+through the name that the control checker binds to, because the edge at
+which a START is taken does not show at the pins within the bus timing of the
+specification. It checks only that the register holds its reset value from
+B1 to B34 and differs from it at B35, not any encoding.
 
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^
