@@ -429,6 +429,26 @@ which a START is taken does not show at the pins within the bus timing of the
 specification. It checks only that the register holds its reset value from
 B1 to B34 and differs from it at B35, not any encoding.
 
+The figures below come from one run of each make target on the default seed,
+four at a time with ``JOBS=2`` on a machine at a load average of about 8, as
+CPU time of the run alone.
+
+======================================  =====  ==========================================================
+Target                                  CPU    Result
+======================================  =====  ==========================================================
+``make run-top_bringup_no_strobe``      19 s   pass, 35,682 cycles after reset without a strobe
+``make run-top_bringup_preload``        46 s   pass, loaded in 74,790 cycles before the lock, 30 and 40
+                                               crossings differ without the section and the link
+                                               writes, 6 valid slots sent with bank A and 35 with B
+``make run-top_bringup_lock_write``     48 s   pass, 6 cases, 3 bank bytes refused
+``make run-top_bringup_lock_read``      34 s   pass, 7 cases, 4 reads gave the value from before the
+                                               lock
+``make run-top_bringup_relock_write``   36 s   pass, 5 cases
+``make run-top_bringup_relock_read``    25 s   pass, 5 cases, 3 reads gave the value from before the
+                                               relock
+``make run-top_bringup_start_first``    13 s   pass, the START taken at B35 after all three resets
+======================================  =====  ==========================================================
+
 Upsets and glitches
 ^^^^^^^^^^^^^^^^^^^
 
