@@ -13,6 +13,13 @@ GATE_MODELS     = $(GATE_COMB) $(GATE_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 # sequential cell stops that build with an unknown module.
 GATE_VL_MODELS  = $(GATE_COMB) dv/gate/aa_gate_flops.v
 
+# Every file of the Verilator build runs in the time unit of the testbench. The
+# cell models set 1ns/10ps, which the netlist, the RTL and the bank backdoor
+# after them would take, and the backdoor then rounds its waits for the middle
+# of a cycle to whole nanoseconds or to nothing, so its forces miss the edges
+# and the banks keep their reset values. The combinational models have no delays.
+GATE_VL_TIME    = --timescale-override 1ps/1ps
+
 GATE_JOBS      ?= 2
 GATE_CROSSINGS ?= 300
 GATE_COUNTERS  ?= 30
@@ -114,7 +121,7 @@ gate-top-build: gate-inputs-top
 	@test -z "$(GATE_WEIGHTS)" -o -n "$(GATE_WTS_RTL)" || { echo "gate: GATE_WEIGHTS needs aa_wts as RTL"; exit 1; }
 	@echo "gate: building the top-level testbench, bank backdoor $(if $(GATE_WTS_RTL),at $(GATE_WTS_RTL),none)"
 	$(GATE_TIME) $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --x-assign unique --x-initial unique -j $(GATE_JOBS) --build-jobs $(GATE_JOBS) -CFLAGS "-O1" $(TOP_SPLIT) \
+	  --x-assign unique --x-initial unique $(GATE_VL_TIME) -j $(GATE_JOBS) --build-jobs $(GATE_JOBS) -CFLAGS "-O1" $(TOP_SPLIT) \
 	  +define+AA_TB_GATE $(if $(GATE_WTS_RTL),+define+AA_TB_WTS=$(GATE_WTS_RTL)) \
 	  $(addprefix -I,$(GATE_INCDIRS)) -Idv/top -Idv/model -Idv/gate \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
