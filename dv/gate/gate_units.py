@@ -73,17 +73,53 @@ def cells(names, modules):
     return sum(modules[name].cells for name in names)
 
 
-def wrapper(name, unit, module):
+def wrapper(name, unit, module, params):
     if not module.ports:
         sys.exit(f"gate units: no ports found in {name}")
     text = ["// RTL of the unit in place of its netlist\n"]
     text += module.header
     for direction, width, port in module.ports:
         text.append(f"  {direction} {width + ' ' if width else ''}{port};\n")
-    text.append(f"  {unit} u_rtl (\n")
+    if params:
+        text.append(f"  {unit} #(\n")
+        text.append(",\n".join(f"      .{param}({value})" for param, value in params))
+        text.append("\n  ) u_rtl (\n")
+    else:
+        text.append(f"  {unit} u_rtl (\n")
     text.append(",\n".join(f"      .{port.lstrip(chr(92))}({port} )" for _, _, port in module.ports))
     text.append("\n  );\nendmodule\n")
     return text
+
+
+def top_defaults(top_text):
+    """Default values of the parameters of the RTL top level."""
+    header = re.search(r"^module\s+aa_top\s*#\((.*?)\)\s*\(", top_text, re.MULTILINE | re.DOTALL)
+    if not header:
+        return {}
+    return dict(re.findall(r"parameter\s*(?:\[[^\]]*\])?\s*(\w+)\s*=\s*([^,\n]+?)\s*(?:,|$)", header.group(1),
+                           re.MULTILINE))
+
+
+def unit_params(unit, top_text):
+    """Parameters that the RTL top level sets on a unit, at the top level's defaults.
+
+    The netlist was synthesized with those defaults, so the RTL of the unit gets the
+    same values. A parameter set from anything but a top-level parameter or a
+    number stops the script.
+    """
+    instance = re.search(rf"^\s*{unit}\s*#\((.*?)\)\s*u_\w+\s*\(", top_text, re.MULTILINE | re.DOTALL)
+    if not instance:
+        return []
+    defaults = top_defaults(top_text)
+    params = []
+    for param, value in re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", instance.group(1)):
+        if value in defaults:
+            value = defaults[value]
+        elif not re.fullmatch(r"\d*'?[bdhoBDHO]?[0-9a-fA-F_]+", value):
+            sys.exit(f"gate units: the RTL top level sets {param} of {unit} to {value}, which is no top-level "
+                     "parameter or number")
+        params.append((param, value))
+    return params
 
 
 def renamed(name, unit):
@@ -181,9 +217,10 @@ def main():
             continue
         if unit not in kept:
             sys.exit(f"gate units: {unit} is not kept as a module of its own; kept: {' '.join(sorted(kept))}")
-        if re.search(rf"^\s*{unit}\s*#\(", top_text, re.MULTILINE):
-            sys.exit(f"gate units: the RTL top level sets parameters of {unit}, so it cannot stand in")
-        replaced[kept[unit]] = unit
+        params = unit_params(unit, top_text)
+        for param, value in params:
+            print(f"gate units: {unit} takes {param} = {value}, the top level's default", flush=True)
+        replaced[kept[unit]] = (unit, params)
 
     # Write every module still reached from aa_top, copying the netlist text
     missing = open_units - {f"aa_{short}" for short in args.units}
@@ -194,8 +231,8 @@ def main():
     rtl_units = " ".join(f"aa_{short}" for short in args.units)
     with open(args.out, "w") as out, open(args.netlist) as netlist:
         out.write(f"// {args.netlist} with RTL for {rtl_units}, by gate_units.py\n")
-        for name in replaced:
-            out.writelines(wrapper(name, replaced[name], modules[name]))
+        for name, (unit, params) in replaced.items():
+            out.writelines(wrapper(name, unit, modules[name], params))
         copying = False
         for line in netlist:
             if not copying:
