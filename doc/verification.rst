@@ -645,7 +645,9 @@ A weight set needs aa_wts as RTL, because the testbench loads it through the
 backdoor bound into the RTL store and tells the model of every byte. The
 store is ``dut.u_wts`` in the RTL top level and ``dut.u_wts.u_rtl`` inside
 the wrapper that replaces it in the ``make synth`` netlist. The build stops
-when ``GATE_WEIGHTS`` is set and aa_wts runs as gates.
+when ``GATE_WEIGHTS`` is set and aa_wts runs as gates. A wrapper gives its
+unit the parameters that aa_top sets on it at the defaults of aa_top, which
+are the values the netlist was synthesized with (``I2C_ADDR`` of aa_ctl).
 
 ``gate_random`` loads the weight set before the first lock, then sends 300
 crossings in three blocks of random, shower and full-occupancy payloads, with
@@ -658,6 +660,12 @@ To run each data-path unit as gates in turn, with both weight sets::
    for unit in exp rx cal clus seed; do
      make gate-syn gate-top GATE_FROM=unit GATE_UNIT=$unit GATE_WEIGHTS="random_s1 pm127" || break
    done
+
+To take the netlist of a ``make synth`` run in another folder, give its results
+folder, for example with five data-path units as gates::
+
+   make gate-top GATE_RESULTS=$SYNTH/build/synth/results/asap7/aa_top/base \
+     GATE_UNIT="rx cal seed clus exp" GATE_WEIGHTS="random_s1 pm127"
 
 The sequential UDP of the flow's flop models runs as blocking logic in
 Verilator, so a flop can take the new value of the flop ahead of it at the
@@ -673,15 +681,78 @@ in none of them with the own models, and in none of 19,799 cycles in Icarus
 with the flow's models. The earlier Verilator runs of aa_ctl and aa_out as
 gates used the flow's models.
 
+The netlist bench keeps an even duty cycle, so its falling edge lies at 893 ps,
+in the middle of the cycle. The inputs are driven at 1 ps as in the RTL bench,
+and the scoreboard runs at 3 ps in a process of its own. The cell models have
+no delays and the flops load with a nonblocking assignment, so every net has
+settled at both times. The bank backdoor applies and releases its forces at
+893 ps, and each write is taken by the rising edge between them.
+
+The Verilator build gives every file the time unit of the testbench
+(``--timescale-override 1ps/1ps``). The cell models set 1ns/10ps, and every
+file after them on the command line (the netlist, the RTL units and the bank
+backdoor) would otherwise run in nanoseconds. The backdoor finds the middle of
+the cycle from the times of the rising edges, and in nanoseconds its waits
+shrank to nothing, so all 1,681 constants of a bank were forced and released
+within one cycle and both banks kept their reset values. This is why the
+netlist bench failed ``gate_random`` with 297 of 8,927 slots mismatched once
+the backdoor stopped waiting for the falling edge. The combinational cell
+models have no delays, so the override changes nothing else in the netlist.
+
+After ``gate_random`` loads a weight set, it reads every constant of both
+banks back from the RTL store and fails on any that differs from the weight
+set, so a lost backdoor write is reported as such rather than as mismatched
+slots.
+
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
-The runs below used netlists of the flow's synthesis step of each unit alone
-(``make gate-syn``), not the netlist of ``make synth``, which could not be run
-again on this machine. The runs of the ``make synth`` netlist with a data-path
-unit as gates, with weight sets, and with aa_rx as gates in ``make
-gate-reset`` are still to be done, so the ``dut.u_wts.u_rtl`` path and the
-new defaults of ``GATE_RESET_RTL`` have not been run.
+The runs of the final testbench are given first. Each ran ``gate_random``
+over 300 crossings with both weight sets from one build. The cells are those
+run as gates.
+
+=======================================  =======  =========  =========  ========================  ==============  =============  ======
+Units as gates                           Cells    Netlist    Weights    Checked                   Peak memory     Wall time      Result
+                                                                                                  (build, run)    (build, run)
+=======================================  =======  =========  =========  ========================  ==============  =============  ======
+aa_rx                                    25,319   own        random_s1  8,927 slots, 480          1.86 GB, 12 MB  349 s, 28 s    pass
+                                                  synthesis             clusters, 61 bytes read,
+                                                                        0 mismatches
+aa_rx                                    25,319   own        pm127      8,927 slots, 839          (same build),   41 s           pass
+                                                  synthesis             clusters, 61 bytes read,  12 MB
+                                                                        0 mismatches
+aa_rx, aa_cal, aa_seed, aa_clus, aa_exp  241,687  ``make     random_s1  8,927 slots, 480          5.16 GB, 20 MB  1,436 s, 37 s  pass
+                                                  synth``               clusters, 61 bytes read,
+                                                                        0 mismatches
+aa_rx, aa_cal, aa_seed, aa_clus, aa_exp  241,687  ``make     pm127      8,927 slots, 839          (same build),   38 s           pass
+                                                  synth``               clusters, 61 bytes read,  20 MB
+                                                                        0 mismatches
+=======================================  =======  =========  =========  ========================  ==============  =============  ======
+
+The ``make synth`` netlist came from commit 04ee3da, whose RTL of the
+data-path units is that of the final tree, and was passed to the build with
+``GATE_RESULTS``. Its logic of aa_top predates the vote of three synchronizer
+chains for every reset tree, and aa_ctl, aa_out, aa_wts, aa_feat, aa_l1 and
+aa_l23 ran as RTL of the final tree. Every run read back all 1,681 constants of
+each bank with none wrong, sent 8,928 crossings on the grid (300 of them with
+traffic) and checked 8,927 slots. The cells of the five-unit build include
+the 1,726 cells of the logic of aa_top (reset synchronizers and glue), which
+ran as gates with them. That build spent 994 s converting the design and 388 s compiling it, and
+its peak was that of Verilator itself.
+
+aa_feat (133,380 cells in ``make synth``), aa_l1 (198,947) and aa_l23
+(143,706) have not run as gates on the final testbench. Their runs were not
+started within the time of this work. From the five-unit build (about 21 kB per
+cell in Verilator) aa_feat with aa_l23 should need about 6 GB to build and
+aa_l1 alone about 4.3 GB. These are estimates, not measurements.
+
+With the time-unit override taken out of the aa_rx build
+(``GATE_VL_TIME=``), both banks were loaded in cycle 12, 3,207 of the 3,362
+constants read back wrong and ``gate_random`` mismatched 297 of 8,927 slots,
+as before the fix.
+
+The runs below were made on commit d19bfe5 with netlists of the flow's
+synthesis step of each unit alone (``make gate-syn``).
 
 ========  ======  ============  ==========  =================================  ================  ==============  ======
 Unit      Cells   Check         Weights     Checked                            Peak memory       Wall time       Result
@@ -716,10 +787,7 @@ These runs were made on commit d19bfe5, whose aa_exp predates the move of the
 CORDIC gain into the energy multiply, and whose testbench predates its move to
 two time points per cycle. The aa_exp of the final RTL (20,177 cells in its own
 synthesis) passed ``gate_random`` with both weight sets and 0 mismatches in the
-testbench of d19bfe5. In the final testbench the netlist build fails: with
-aa_exp as gates, ``gate_random`` mismatches 297 of 8,927 slots, header words
-included, so the netlist build of the testbench still has to follow the new
-time points.
+testbench of d19bfe5.
 
 The cell counts are those of the synthesis step (``synth_stat.txt``, whole
 hierarchy). The build peak is that of the largest process of the build, and
