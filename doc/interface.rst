@@ -111,17 +111,16 @@ there for every tree. No copy is ever reset or released on its own, and a strobe
 the first cycle after reset is taken by every copy. You can therefore release
 ``rst`` at any time.
 
-The shortest legal reset has ``rst`` sampled high by at least two chains at
-two consecutive edges, A0 and A1, so that B0 is A2. The block is then in reset
-in the cycles after A1 and A2, and its registers take their reset values at A2
-and A3. This holds at power-up as well, from any state of the registers. A
-pulse that fewer than two synchronizers sample high is outvoted and resets
-nothing. A single high sample taken by two or three synchronizers is not a
-legal reset. It
-asserts all three trees for one cycle, so every copy is treated alike, but
-the block need not reach its reset state. Inputs sampled at A0 act normally.
-Inputs sampled at A1 are taken as well, but what they change is cleared at A2
-and never reaches the ports.
+The shortest legal reset has ``rst`` sampled high by at least two
+synchronizers at two consecutive edges, A0 and A1, so that B0 is A2. The
+block is then in reset in the cycles after A1 and A2, and its registers take
+their reset values at A2 and A3. This holds at power-up as well, from any
+state of the registers. A pulse that fewer than two synchronizers sample high
+is outvoted and resets nothing. A single high sample taken by two or three
+synchronizers is not a legal reset. It asserts all three trees for one cycle,
+so every copy is treated alike, but the block need not reach its reset state.
+Inputs sampled at A0 act normally. Inputs sampled at A1 are taken as well, but
+what they change is cleared at A2 and never reaches the ports.
 
 After reset ``m_valid`` stays low and ``m_data`` zero until the first output
 after the phase locks (see Phase lock and Fill). ``i2c_sda_oe`` stays low until
@@ -942,10 +941,10 @@ Reset is triplicated as well: reset tree *k* resets copy *k* of every protected
 register. The copy comparisons and the OR-tree stages are held once and are
 reset by tree 0 directly, never by a vote of the trees, so every reset empties
 them together with the counters. Every tree is the majority of the same three
-synchronizer chains, through a kept voter of its own, so a single upset in a
+synchronizers, through a kept voter of its own, so a single upset in a
 chain stage is outvoted in every tree. It resets nothing, releases nothing and
-is not counted (see Reset). A vote per tree, and not one chain per tree, is
-needed because a pulse that reached only tree *k* would reset copy *k* two
+is not counted (see Reset). A vote per tree, and not one synchronizer per tree,
+is needed because a pulse that reached only tree *k* would reset copy *k* two
 cycles later, possibly in the next crossing, where an allowed upset of another
 copy of the same bit would leave two copies wrong. The synchronizer chains are
 not compared with each other.
@@ -981,8 +980,9 @@ compared.
        misalignment state is left alone, because a word with a parity error
        never updates it.
    * - reset synchronizer chains
-     - Three chains, voted by a kept voter per reset tree, as described
-       above. An upset there is outvoted and not counted.
+     - Three synchronizers of two chains each, voted by a kept voter per
+       reset tree, as described above. An upset there is outvoted and not
+       counted.
 
 Concurrent requests
 -------------------
