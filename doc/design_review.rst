@@ -8,8 +8,10 @@ in the RTL, its checkers and tests, and the upset campaign, and case 50 in a
 review of the change that folded the CORDIC gain into the energy multiply.
 Cases 51 and 52 were weaknesses in the known-issues list that a later change
 of the specification and RTL removed, and case 53 was found by working cases
-through that change. A case that failed on the RTL names the
-module, register or signal that it failed on. Cases 37, 38 and 41 were faults
+through that change. Cases 54 and 55 were found by working cases through the
+merged tree after slow control before the lock, the voted reset trees and the
+size checks had landed. A case that failed on the RTL names the module,
+register or signal that it failed on. Cases 37, 38 and 41 were faults
 of the campaign and of two checkers, and they name the test or checker
 instead. Case 43 was a behaviour of the reset synchronizers that the
 specification stated until case 52 removed it, and cases 45 and 49 were gaps
@@ -527,3 +529,49 @@ are named by their make target.
        and the reset goes on, as the reset section states.
      - top_reset_release* (two chains of different synchronizers and of one
        synchronizer set in one cycle)
+   * - 54
+     - The top-level testbench on the merged tree: the reset tests, the
+       bench's model of reset (``tb_reset`` in aa_tb) and the chain list of
+       top_reset_release_upset were written for the three single chains of
+       the first form of case 52 (``dut.u_reset_sync.g_chain[k]`` and
+       ``dut.u_reset_sync.rst_tree``), which case 53 replaced by
+       ``g_reset[k].u_reset_sync.g_chain[j]`` in aa_top, six chains in three
+       synchronizers. The paths do not resolve (slang on aa_tb reports
+       ``could not resolve hierarchical path name 'u_reset_sync'`` at eight
+       places in the reset tests), so the top-level bench does not build and
+       no top-level test runs. Past that, ``tb_reset`` votes three single
+       chains instead of three ANDs of two, so it moves on a late chain where
+       the RTL does not (a chain that takes the release late leaves its
+       synchronizer on time), and the scan check expects three chain
+       registers where aa_top has six.
+     - serious
+     - None yet. The reset tests must force and watch the chains of
+       ``g_reset[k].u_reset_sync`` (both chains of a synchronizer to make it
+       late) and ``rst_tree`` of aa_top, the bench's ``tb_reset`` must AND
+       the two chains of each synchronizer before the vote, and the scan
+       check must expect six chains.
+     - none (the top-level build fails)
+   * - 55
+     - ``rst`` falls close to an edge, and synchronizer 0 takes the release
+       at edge *e* while synchronizers 1 and 2 take it at *e* + 1, which is
+       B0. In the cycle after B0 synchronizer 0 is already low, so the trees
+       hang on the other two alone. One upset that clears ``stage_reg[1]`` of
+       ``g_reset[1].u_reset_sync.g_chain[0].u_chain`` in that cycle releases
+       every tree a cycle before B1, and a strobe sampled at B1 locks the
+       phase. The Reset section ignores inputs sampled at B1 and says that a
+       single chain upset never releases a tree during reset. The same holds
+       at the start of reset: with synchronizer 2 taking the rise an edge
+       late, one upset in the cycle after A1 leaves the trees asserted in the
+       cycle after A2 only, so the shortest legal reset becomes the one-cycle
+       reset that the specification does not call legal. All trees move
+       together, so no copy disagrees and nothing is counted. Shown by a
+       scratch Icarus run of aa_top with the late synchronizers forced and
+       the upset deposited (phase 1 and locked after B1 with the upset, strobe
+       ignored without it).
+     - minor
+     - None yet. The specification must state that in the cycle in which one
+       synchronizer has already taken a change of ``rst`` a single chain
+       upset can move the assertion or the release of every tree by one
+       edge, and the shortest legal reset must allow for it (one more high
+       sample), unless the RTL is changed so that one upset cannot do this.
+     - none
