@@ -538,8 +538,9 @@ are named by their make target.
        ``g_reset[k].u_reset_sync.g_chain[j]`` in aa_top, six chains in three
        synchronizers. The paths do not resolve (slang on aa_tb reports
        ``could not resolve hierarchical path name 'u_reset_sync'`` at eight
-       places in the reset tests, and Verilator stops on the same paths with
-       ``Can't find definition of 'u_reset_sync'``), so the top-level bench
+       places in the reset tests, and ``make top-build`` stops with 28
+       Verilator errors of the form ``Can't find definition of
+       'u_reset_sync'``, all in the reset tests), so the top-level bench
        does not build and no top-level test runs. Past that, ``tb_reset`` votes three single
        chains instead of three ANDs of two, so it moves on a late chain where
        the RTL does not (a chain that takes the release late leaves its
