@@ -317,8 +317,9 @@ are named by their make target.
      - serious
      - Each synchronizer samples ``rst`` in two kept chains and asserts its
        tree only while both are set, so one stage upset resets nothing. The
-       reset latency is unchanged. Case 52 replaces the two chains per tree by
-       a vote of three chains per tree, which outvotes one stage upset as well.
+       reset latency is unchanged. Case 52 keeps these synchronizers and
+       drives every tree from the vote of all three, which outvotes one stage
+       upset as well.
      - top_upset_flops (every synchronizer stage flipped, no event owed)
    * - 36
      - A glitch on one ``m_valid`` decode followed by an upset of another
@@ -571,9 +572,10 @@ are named by their make target.
        the upset deposited (phase 1 and locked after B1 with the upset, strobe
        ignored without it).
      - minor
-     - None yet. The specification must state that in the cycle in which one
-       synchronizer has already taken a change of ``rst`` a single chain
-       upset can move the assertion or the release of every tree by one
-       edge, and the shortest legal reset must allow for it (one more high
-       sample), unless the RTL is changed so that one upset cannot do this.
-     - none
+     - The Reset section states the exception: in the cycle in which the
+       synchronizers disagree on a change of ``rst``, one chain upset can move
+       every tree by one edge, and a reset that must survive it holds ``rst``
+       high for at least three edges. The RTL is unchanged, because the event
+       needs an upset in the one cycle of a metastable release, all copies
+       still move together and nothing is corrupted or counted.
+     - none (scratch Icarus run only)

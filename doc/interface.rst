@@ -146,6 +146,16 @@ During reset two upsets in chains of different synchronizers whose wrong
 outputs fall in the same cycle release every tree for that cycle, and the
 reset goes on from the next cycle.
 
+One exception follows from a change of ``rst`` close to an edge. In the one
+cycle in which one synchronizer has taken the change and the other two have
+not, or two have and the third has not, the trees rest on the two
+synchronizers that agree. A single chain upset in one of those two in that
+cycle moves every tree by one edge, as if ``rst`` had changed one edge
+earlier (on release) or later (on assertion). All trees still move together,
+so no copy disagrees and nothing is counted, but inputs sampled at B1 can be
+taken, and a reset of two high samples can shrink to one cycle. To keep the
+reset state safe in this case, hold ``rst`` high for at least three edges.
+
 Phase lock
 ^^^^^^^^^^
 
