@@ -86,15 +86,24 @@ module aa_tb;
 
 `ifndef AA_TB_GATE
   // Give the bound checkers the reset of the trees as this bench drives it.
-  // Three chains of two flops sample rst, and every tree is their majority, so
-  // the trees follow rst two edges late. A chain whose bit of chain_late is set
-  // at an edge keeps its first stage there, as a first stage that resolves a
-  // cycle late does, which the reset tests force in the design at that edge.
-  logic [1:0] chain_samples[3];
-  logic [2:0] chain_late;
+  // Each of three synchronizers samples rst in two chains of two flops and is
+  // set only while both chains are, and every tree is the majority of the
+  // three, so the trees follow rst two edges late. Chain 2s+c is chain c of
+  // synchronizer s. A chain whose bit of chain_late is set at an edge keeps its
+  // first stage there, as a first stage that resolves a cycle late does, which
+  // the reset tests force in the design at that edge. A chain whose bit of
+  // chain_flipped is set has its output inverted, which the reset tests set
+  // while an upset they flipped into the design holds that output wrong.
+  localparam int RESET_SYNCS = 3;
+  localparam int RESET_CHAINS = 2 * RESET_SYNCS;
+  logic [1:0] chain_samples[RESET_CHAINS];
+  logic [RESET_CHAINS-1:0] chain_late;
+  logic [RESET_CHAINS-1:0] chain_flipped;
+  logic [RESET_SYNCS-1:0] sync_samples;
   initial begin
     foreach (chain_samples[chain]) chain_samples[chain] = 2'b00;
-    chain_late = 3'b000;
+    chain_late = '0;
+    chain_flipped = '0;
   end
   always @(posedge clk) begin
     foreach (chain_samples[chain]) begin
@@ -102,8 +111,12 @@ module aa_tb;
     end
   end
   always_comb begin
-    aa_chk_pkg::tb_reset = (chain_samples[0][1] & chain_samples[1][1]) | (chain_samples[1][1] & chain_samples[2][1]) |
-                           (chain_samples[0][1] & chain_samples[2][1]);
+    for (int sync = 0; sync < RESET_SYNCS; sync++) begin
+      sync_samples[sync] = (chain_samples[2*sync][1] ^ chain_flipped[2*sync]) &
+                           (chain_samples[2*sync+1][1] ^ chain_flipped[2*sync+1]);
+    end
+    aa_chk_pkg::tb_reset = (sync_samples[0] & sync_samples[1]) | (sync_samples[1] & sync_samples[2]) |
+                           (sync_samples[0] & sync_samples[2]);
   end
 `endif
 

@@ -823,8 +823,8 @@ function automatic void owe_events(flip_t flip);
       owed_high[group]++;
     end
     FLIP_EVENT: owed_high[group]++;
-    // Every tree is the majority of the three synchronizer chains, so one
-    // flipped stage resets nothing and owes no event.
+    // Every tree is the majority of three synchronizers, each set only while
+    // both its chains are, so one flipped stage resets nothing and owes no event.
     FLIP_SYNC: ;
     default: ;
   endcase
