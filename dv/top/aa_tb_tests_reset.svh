@@ -15,7 +15,7 @@ localparam bit [7:0] STATUS_LOCKED_FILLED = 8'h05;
 
 function automatic bit known_reset_test(string name);
   case (name)
-    "reset_counters", "reset_ports", "reset_release_late", "reset_release_upset": return 1'b1;
+    "reset_counters", "reset_ports", "reset_release_late", "reset_release_upset", "reset_release_pair": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -217,10 +217,12 @@ endtask
 // Port watch across one reset. Up to the cycle after A0 the ports follow the
 // old grid, in reset they are quiet, and after it they stay quiet until the
 // output slots of the new lock, whose first ten carry the fill and the words
-// of the locking crossing.
+// of the locking crossing. A0 ends the cycle in which rst rises unless a test
+// makes it late.
 bit watch_on;
 int watch_case;
 longint watch_rise;
+longint watch_after_a0;
 longint watch_grid;
 longint watch_sda_end;
 int watch_sda_before;
@@ -234,6 +236,7 @@ longint watch_wrong;
 function automatic void watch_start(int case_number, int sda_before);
   watch_case = case_number;
   watch_rise = cyc;
+  watch_after_a0 = cyc + 1;
   watch_grid = grid_origin;
   watch_sda_end = 64'h7FFF_FFFF_FFFF_FFFF;
   watch_sda_before = sda_before;
@@ -252,8 +255,8 @@ function automatic void watch_cycle();
   bit last = 0;
   string stage;
 
-  if (now < watch_rise + 2) begin
-    stage = (now == watch_rise) ? "before A0" : "after A0";
+  if (now <= watch_after_a0) begin
+    stage = (now < watch_after_a0) ? "before A0" : "after A0";
     expect_valid = (now - watch_grid) % XC == 0;
     if (expect_valid) begin
       // The scoreboard retires a slot that it checked before the test raised rst
@@ -411,76 +414,129 @@ task automatic test_reset_ports();
   reset_case(6, $urandom_range(XC - 1), RESET_SHORTEST, 0, 0, 0, 20000);
 endtask
 
-// Synchronizer chains, as the upset scan names them
-localparam int CHAINS = 3;
+
+// Synchronizer chains. Chain 2s+c is chain c of synchronizer s, as in the
+// bench's view of reset.
+`define AA_TB_CHAIN(SYNC, CHAIN) dut.g_reset[SYNC].u_reset_sync.g_chain[CHAIN].u_chain.stage_reg
 
 function automatic string chain_path(int chain);
-  return $sformatf("u_reset_sync.g_chain[%0d].u_chain.stage_reg", chain);
+  return $sformatf("g_reset[%0d].u_reset_sync.g_chain[%0d].u_chain.stage_reg", chain / 2, chain % 2);
 endfunction
+
+function automatic string chain_name(int chain);
+  return $sformatf("chain %0d of synchronizer %0d", chain % 2, chain / 2);
+endfunction
+
+// Scanned register of each chain
+int chain_targets[RESET_CHAINS];
 
 // Find the scanned register of each chain, and fail unless the scan holds the
 // two stages of every chain and no other synchronizer register
-function automatic void find_chains(output int index[CHAINS]);
+function automatic void find_chains();
   int found = 0;
-  for (int chain = 0; chain < CHAINS; chain++) index[chain] = -1;
+  for (int chain = 0; chain < RESET_CHAINS; chain++) chain_targets[chain] = -1;
   for (int target = 0; target < upset_targets; target++) begin
     if (!target_is_sync[target]) continue;
     found++;
-    for (int chain = 0; chain < CHAINS; chain++) begin
-      if (aa_tb_upset_path(target) == chain_path(chain)) index[chain] = target;
+    for (int chain = 0; chain < RESET_CHAINS; chain++) begin
+      if (aa_tb_upset_path(target) == chain_path(chain)) chain_targets[chain] = target;
     end
   end
-  for (int chain = 0; chain < CHAINS; chain++) begin
-    if (index[chain] < 0) begin
+  for (int chain = 0; chain < RESET_CHAINS; chain++) begin
+    if (chain_targets[chain] < 0) begin
       tb_error($sformatf("no upset target %s in the scan", chain_path(chain)));
-    end else if (aa_tb_upset_width(index[chain]) != 2 || aa_tb_upset_depth(index[chain]) != 1) begin
+    end else if (aa_tb_upset_width(chain_targets[chain]) != 2 || aa_tb_upset_depth(chain_targets[chain]) != 1) begin
       tb_error($sformatf("upset target %s has %0d bits in %0d elements, expected 2 in 1", chain_path(chain),
-                         aa_tb_upset_width(index[chain]), aa_tb_upset_depth(index[chain])));
+                         aa_tb_upset_width(chain_targets[chain]), aa_tb_upset_depth(chain_targets[chain])));
     end
   end
   $display("[%0d] %0d synchronizer registers in the upset scan", cyc, found);
-  if (found != CHAINS) tb_error($sformatf("%0d synchronizer registers in the upset scan, expected %0d", found, CHAINS));
+  if (found != RESET_CHAINS) begin
+    tb_error($sformatf("%0d synchronizer registers in the upset scan, expected %0d", found, RESET_CHAINS));
+  end
 endfunction
 
-// Outputs of the three chains, the second stage of each
-function automatic bit [2:0] chain_outputs();
-  return {dut.u_reset_sync.g_chain[2].u_chain.stage_reg[1], dut.u_reset_sync.g_chain[1].u_chain.stage_reg[1],
-          dut.u_reset_sync.g_chain[0].u_chain.stage_reg[1]};
+// Chain outputs, the second stage of each chain
+function automatic bit [RESET_CHAINS-1:0] chain_outputs();
+  return {`AA_TB_CHAIN(2, 1)[1], `AA_TB_CHAIN(2, 0)[1], `AA_TB_CHAIN(1, 1)[1], `AA_TB_CHAIN(1, 0)[1],
+          `AA_TB_CHAIN(0, 1)[1], `AA_TB_CHAIN(0, 0)[1]};
 endfunction
 
-// Hold both stages of the chains in late set. Called in the cycle after B0,
-// when the second stage is still set, it holds the first stage set as one that
-// resolves a cycle late.
-task automatic force_chains(bit [2:0] late);
-  if (late[0]) force dut.u_reset_sync.g_chain[0].u_chain.stage_reg = 2'b11;
-  if (late[1]) force dut.u_reset_sync.g_chain[1].u_chain.stage_reg = 2'b11;
-  if (late[2]) force dut.u_reset_sync.g_chain[2].u_chain.stage_reg = 2'b11;
+// Hold both stages of a chain, set or clear. Called in the cycle after an edge
+// at which the first stage took a new level and the second stage still holds
+// the old one, it gives the first stage the old level for that cycle, as a
+// first stage that resolves the edge a cycle late does.
+task automatic force_chain(int chain, bit set);
+  if (set) begin
+    case (chain)
+      0: force `AA_TB_CHAIN(0, 0) = 2'b11;
+      1: force `AA_TB_CHAIN(0, 1) = 2'b11;
+      2: force `AA_TB_CHAIN(1, 0) = 2'b11;
+      3: force `AA_TB_CHAIN(1, 1) = 2'b11;
+      4: force `AA_TB_CHAIN(2, 0) = 2'b11;
+      default: force `AA_TB_CHAIN(2, 1) = 2'b11;
+    endcase
+  end else begin
+    case (chain)
+      0: force `AA_TB_CHAIN(0, 0) = 2'b00;
+      1: force `AA_TB_CHAIN(0, 1) = 2'b00;
+      2: force `AA_TB_CHAIN(1, 0) = 2'b00;
+      3: force `AA_TB_CHAIN(1, 1) = 2'b00;
+      4: force `AA_TB_CHAIN(2, 0) = 2'b00;
+      default: force `AA_TB_CHAIN(2, 1) = 2'b00;
+    endcase
+  end
 endtask
 
-task automatic release_chains(bit [2:0] late);
-  if (late[0]) release dut.u_reset_sync.g_chain[0].u_chain.stage_reg;
-  if (late[1]) release dut.u_reset_sync.g_chain[1].u_chain.stage_reg;
-  if (late[2]) release dut.u_reset_sync.g_chain[2].u_chain.stage_reg;
+task automatic release_chain(int chain);
+  case (chain)
+    0: release `AA_TB_CHAIN(0, 0);
+    1: release `AA_TB_CHAIN(0, 1);
+    2: release `AA_TB_CHAIN(1, 0);
+    3: release `AA_TB_CHAIN(1, 1);
+    4: release `AA_TB_CHAIN(2, 0);
+    default: release `AA_TB_CHAIN(2, 1);
+  endcase
 endtask
+
+// Edges by which A0 (on assertion) or B0 (on release) comes late when the
+// chains of the mask resolve the edge late. The Reset section defines them:
+// a synchronizer samples rst high when both its chains do and low when either
+// does, and A0 and B0 are the first edges at which at least two synchronizers
+// sample the new level.
+function automatic int late_edges(bit [RESET_CHAINS-1:0] late, bit assertion);
+  int syncs_late = 0;
+  for (int sync = 0; sync < RESET_SYNCS; sync++) begin
+    bit [1:0] pair = late[2*sync+:2];
+    if (assertion ? (pair != 2'b00) : (pair == 2'b11)) syncs_late++;
+  end
+  return (syncs_late >= 2) ? 1 : 0;
+endfunction
 
 // Tree watch. All three trees must be asserted in the cycles from tree_from
 // through tree_to and clear in every other cycle, 3 ps after each edge and
-// 2 ps before the next one, until TREE_WATCH_AFTER cycles after reset. The
-// watch ends there, after the lock and the last upset, because its two time
-// points per cycle double the cost of a cycle.
+// 2 ps before the next one. In cycle tree_gap they must be clear before the
+// next edge, and from the edge on as well when tree_gap_whole is set. The
+// watch of a reset case ends TREE_WATCH_AFTER cycles after reset, after the
+// lock and the last upset, because its two time points per cycle double the
+// cost of a cycle.
 localparam int TREE_WATCH_AFTER = 20;
 bit tree_watch_on;
-longint tree_from;
-longint tree_to;
+longint tree_from = -1;
+longint tree_to = -1;
+longint tree_gap = -1;
+bit tree_gap_whole;
 longint tree_cycles;
 longint tree_wrong;
 
-function automatic void tree_check(string when);
+function automatic void tree_check(bit late_in_cycle);
   bit [2:0] expected = (cyc >= tree_from && cyc <= tree_to) ? 3'b111 : 3'b000;
-  bit [2:0] trees = dut.u_reset_sync.rst_tree;
+  bit [2:0] trees = dut.rst_tree;
+  if (cyc == tree_gap && (late_in_cycle || tree_gap_whole)) expected = 3'b000;
   if (trees !== expected) begin
     tree_wrong++;
-    tb_error($sformatf("reset trees %03b %s cycle %0d, expected %03b", trees, when, cyc, expected));
+    tb_error($sformatf("reset trees %03b %s cycle %0d, expected %03b", trees, late_in_cycle ? "late in" : "early in",
+                       cyc, expected));
   end
 endfunction
 
@@ -490,13 +546,27 @@ initial begin
     wait (tree_watch_on);
     wait_edge_offset(3);
     if (tree_watch_on) begin
-      tree_check("early in");
+      tree_check(0);
       #(2 * HALF_PERIOD - 5);
-      tree_check("late in");
+      tree_check(1);
       tree_cycles++;
     end
   end
 end
+
+function automatic void tree_watch_start(longint from, longint to);
+  tree_from = from;
+  tree_to = to;
+  tree_gap = -1;
+  tree_gap_whole = 0;
+  tree_cycles = 0;
+  tree_wrong = 0;
+  tree_watch_on = 1;
+endfunction
+
+function automatic void tree_watch_report(string what);
+  $display("[%0d] %s: reset trees checked in %0d cycles, %0d wrong", cyc, what, tree_cycles, tree_wrong);
+endfunction
 
 // First strobe of the current grid at or after a cycle
 function automatic longint grid_strobe_from(longint from);
@@ -506,8 +576,9 @@ endfunction
 // Start a reset of the given length in shower traffic at the given phase,
 // with the port watch and the tree watch. The next strobe of the old grid
 // that the block can take locks the phase again, unless lock_first asks for
-// a strobe in the first cycle after reset.
-task automatic release_reset(int case_number, int phase, int samples, int extra, bit lock_first,
+// a strobe in the first cycle after reset. A0 or B0 comes a_late or b_late
+// edges after the edge next to the change of rst.
+task automatic release_reset(int case_number, int phase, int samples, int a_late, int b_late, bit lock_first,
                              output longint rise, output longint first);
   longint lock;
   step_to_phase((phase + XC - 1) % XC);
@@ -517,14 +588,19 @@ task automatic release_reset(int case_number, int phase, int samples, int extra,
   start_reset(samples);
   watch_start(case_number, 0);
   rise = cyc;
-  first = rise + samples + 2 + extra;
+  first = rise + samples + 2 + b_late;
   lock = lock_first ? first : grid_strobe_from(first);
-  tree_from = rise + 2;
-  tree_to = first - 1;
-  tree_wrong = 0;
-  tree_watch_on = 1;
-  $display("[%0d] reset case %0d: %0d edges from phase %0d, first cycle after reset %0d, lock at %0d", cyc,
-           case_number, samples, phase, first - rise, lock - rise);
+
+  // Move the bench's reset one cycle later with a late A0, so that the model
+  // is reset and the strobes held back when the block enters reset
+  if (a_late > 0) begin
+    reset_rise = rise + a_late;
+    reset_length = samples - a_late;
+    watch_after_a0 = rise + 1 + a_late;
+  end
+  tree_watch_start(rise + 2 + a_late, first - 1);
+  $display("[%0d] reset case %0d: %0d edges from phase %0d, trees asserted %0d to %0d, first cycle after reset %0d, lock at %0d",
+           cyc, case_number, samples, phase, tree_from - rise, tree_to - rise, first - rise, lock - rise);
   fork
     lock_at(lock);
     begin
@@ -541,46 +617,62 @@ task automatic release_reads(int case_number, longint first);
   watch_sda_end = first + I2C_ADDRESS_CYCLES;
   check_upset_zero($sformatf("reset case %0d, read from the first cycle after reset", case_number));
   wait (!watch_on && !tree_watch_on);
-  $display("[%0d] reset case %0d: reset trees checked in %0d cycles, %0d wrong", cyc, case_number, tree_cycles,
-           tree_wrong);
-  tree_cycles = 0;
+  tree_watch_report($sformatf("reset case %0d", case_number));
 endtask
 
-// Release with the chains of late resolving their first stage a cycle late.
-// One late chain is outvoted and the trees leave reset at B1. Two late chains
-// make B0 the next edge, so the trees leave reset one edge later, all together,
-// and a strobe sampled at the nominal B2 falls in reset and is ignored.
-task automatic release_case(int case_number, bit [2:0] late, int phase, bit lock_first);
+// One reset with the chains of late resolving the assertion or the release of
+// rst a cycle late, by their first stage forced for the cycle after the edge.
+// A reset whose assertion is late lasts three edges, so that it is still of
+// legal length when A0 comes late.
+task automatic release_case(int case_number, bit [RESET_CHAINS-1:0] late, bit assertion, int phase,
+                            bit lock_first);
   longint rise;
   longint first;
   longint fall;
-  bit two_late = $countones(late) >= 2;
-  $display("[%0d] reset case %0d: chains %03b resolve the release a cycle late", cyc, case_number, late);
-  release_reset(case_number, phase, RESET_SHORTEST, two_late, lock_first, rise, first);
-  fall = rise + RESET_SHORTEST;
+  longint edge_cycle;
+  int shift = late_edges(late, assertion);
+  int samples = assertion ? RESET_SHORTEST + 1 : RESET_SHORTEST;
+  string change = "release";
+  string edge_name = "B0";
+  if (assertion) begin
+    change = "assertion";
+    edge_name = "A0";
+  end
+  $display("[%0d] reset case %0d: chains %06b resolve the %s a cycle late, so %s comes %0d edges late", cyc,
+           case_number, late, change, edge_name, shift);
+  release_reset(case_number, phase, samples, assertion ? shift : 0, assertion ? 0 : shift, lock_first, rise, first);
+  fall = rise + samples;
+  edge_cycle = assertion ? rise : fall;
 
-  // Hold the late first stages over the edge after B0
+  // Hold the late first stages over the edge next to the change
   fork
     begin
-      at_cycle(fall);
+      bit [RESET_CHAINS-1:0] old_level = assertion ? '0 : '1;
+      bit [RESET_CHAINS-1:0] expected;
+      at_cycle(edge_cycle);
       chain_late = late;
-      if (two_late) reset_fall = fall + 1;
+      if (!assertion && shift > 0) reset_fall = fall + shift;
       @(posedge clk);
       #3;
-      chain_late = 3'b000;
-      force_chains(late);
+      chain_late = '0;
+      if (chain_outputs() !== old_level) begin
+        tb_error($sformatf("chain outputs %06b after the edge next to the change, expected %06b", chain_outputs(),
+                           old_level));
+      end
+      for (int chain = 0; chain < RESET_CHAINS; chain++) if (late[chain]) force_chain(chain, !assertion);
       #(2 * HALF_PERIOD - 5);
-      release_chains(late);
+      for (int chain = 0; chain < RESET_CHAINS; chain++) if (late[chain]) release_chain(chain);
       @(posedge clk);
       #3;
-      if (chain_outputs() !== late) begin
-        tb_error($sformatf("chain outputs %03b after B1, expected the late chains %03b", chain_outputs(), late));
+      expected = assertion ? ~late : late;
+      if (chain_outputs() !== expected) begin
+        tb_error($sformatf("chain outputs %06b one edge later, expected %06b", chain_outputs(), expected));
       end
     end
   join_none
 
-  // A strobe with BC0 sampled at the nominal B2 while two chains are late
-  if (two_late) begin
+  // A strobe with BC0 sampled at the nominal B2 while B0 is late must be ignored
+  if (!assertion && shift > 0) begin
     at_cycle(fall + 2);
     s_strobe = 1'b1;
     s_fcmd = fcmd_word(1, 0, 0, 0);
@@ -594,12 +686,22 @@ task automatic test_reset_release_late();
   shower_count = 3;
   wait_locked();
   run_crossings(12);
-  release_case(1, 3'b001, XC - RESET_SHORTEST - 2, 1);
-  release_case(2, 3'b010, $urandom_range(XC - 1), 0);
-  release_case(3, 3'b100, $urandom_range(XC - 1), 1);
-  release_case(4, 3'b011, XC - RESET_SHORTEST - 3, 1);
-  release_case(5, 3'b110, $urandom_range(XC - 1), 0);
-  release_case(6, 3'b101, $urandom_range(XC - 1), 1);
+
+  // Release: one chain, both chains of one synchronizer, one chain of each of
+  // two synchronizers, both chains of two synchronizers, one chain of each of
+  // the three
+  release_case(1, 6'b000100, 0, XC - RESET_SHORTEST - 2, 1);
+  release_case(2, 6'b110000, 0, $urandom_range(XC - 1), 0);
+  release_case(3, 6'b001001, 0, $urandom_range(XC - 1), 1);
+  release_case(4, 6'b001111, 0, $urandom_range(XC - 1), 0);
+  release_case(5, 6'b100110, 0, $urandom_range(XC - 1), 1);
+
+  // Assertion, the same kinds of chain sets
+  release_case(6, 6'b100000, 1, $urandom_range(XC - 1), 1);
+  release_case(7, 6'b000011, 1, $urandom_range(XC - 1), 0);
+  release_case(8, 6'b010010, 1, $urandom_range(XC - 1), 1);
+  release_case(9, 6'b111100, 1, $urandom_range(XC - 1), 0);
+  release_case(10, 6'b011001, 1, $urandom_range(XC - 1), 1);
 endtask
 
 // Flip one stage of one chain in reset and just after it: with both stages set
@@ -608,12 +710,12 @@ endtask
 localparam int UPSET_RESET_SAMPLES = 4;
 localparam int UPSET_FLIPS = 4;
 
-task automatic upset_case(int case_number, int chain_index, int chain, int stage, int phase);
+task automatic upset_case(int case_number, int chain, int stage, int phase);
   longint rise;
   longint first;
   longint fall;
-  $display("[%0d] reset case %0d: upsets of chain %0d stage %0d", cyc, case_number, chain, stage);
-  release_reset(case_number, phase, UPSET_RESET_SAMPLES, 0, 0, rise, first);
+  $display("[%0d] reset case %0d: upsets of %s stage %0d", cyc, case_number, chain_name(chain), stage);
+  release_reset(case_number, phase, UPSET_RESET_SAMPLES, 0, 0, 0, rise, first);
   fall = rise + UPSET_RESET_SAMPLES;
   fork
     begin
@@ -621,7 +723,7 @@ task automatic upset_case(int case_number, int chain_index, int chain, int stage
       foreach (flip_cycles[k]) begin
         at_cycle(flip_cycles[k]);
         #898;
-        flip_target(chain_index, 0, stage);
+        flip_target(chain_targets[chain], 0, stage);
         $display("[%0d] upset %s bit %0d, %0d cycles after the rise of rst", cyc, upset_last_path, stage,
                  cyc - rise);
       end
@@ -632,27 +734,210 @@ task automatic upset_case(int case_number, int chain_index, int chain, int stage
 endtask
 
 task automatic test_reset_release_upset();
-  int chains[CHAINS];
   int case_number = 0;
   payload_mode = PAY_SHOWER;
   shower_count = 3;
   wait_locked();
   if (!upset_load()) return;
-  find_chains(chains);
+  find_chains();
   run_crossings(12);
-  for (int chain = 0; chain < CHAINS; chain++) begin
+  for (int chain = 0; chain < RESET_CHAINS; chain++) begin
     for (int stage = 0; stage < 2; stage++) begin
       case_number++;
-      if (chains[chain] >= 0) upset_case(case_number, chains[chain], chain, stage, $urandom_range(XC - 1));
+      if (chain_targets[chain] >= 0) upset_case(case_number, chain, stage, $urandom_range(XC - 1));
     end
   end
   $display("[%0d] %0d synchronizer upsets", cyc, upsets_sync);
-  if (upsets_sync != UPSET_FLIPS * 2 * CHAINS) begin
-    tb_error($sformatf("%0d synchronizer upsets, expected %0d", upsets_sync, UPSET_FLIPS * 2 * CHAINS));
+  if (upsets_sync != UPSET_FLIPS * 2 * RESET_CHAINS) begin
+    tb_error($sformatf("%0d synchronizer upsets, expected %0d", upsets_sync, UPSET_FLIPS * 2 * RESET_CHAINS));
   end
 endtask
+
+// Two chain upsets whose wrong outputs meet in one cycle. A first-stage upset
+// makes its chain's output wrong in the whole of the next cycle, and a
+// second-stage upset for the rest of its own cycle, so the second flip comes
+// one cycle after the first when only the first is in a first stage.
+function automatic int pair_gap(int stage_a, int stage_b);
+  return (stage_a == 0 && stage_b == 1) ? 1 : 0;
+endfunction
+
+// Flip the pair, the first at 900 ps of the current cycle, and return in the
+// cycle in which both outputs are wrong, 100 ps after the last flip or 1000 ps
+// after the edge
+task automatic flip_pair(int chain_a, int stage_a, int chain_b, int stage_b);
+  flip_target(chain_targets[chain_a], 0, stage_a);
+  $display("[%0d] upset %s bit %0d", cyc, upset_last_path, stage_a);
+  if (pair_gap(stage_a, stage_b) > 0) begin
+    @(posedge clk);
+    #900;
+  end
+  flip_target(chain_targets[chain_b], 0, stage_b);
+  $display("[%0d] upset %s bit %0d", cyc, upset_last_path, stage_b);
+  if (stage_b == 0) begin
+    @(posedge clk);
+    #1000;
+  end else begin
+    #100;
+  end
+endtask
+
+// Tell the bench's view of reset that the two chains are wrong until the next
+// edge, from the meeting cycle on
+task automatic view_pair(int chain_a, int chain_b);
+  chain_flipped = (RESET_CHAINS'(1) << chain_a) | (RESET_CHAINS'(1) << chain_b);
+  @(posedge clk);
+  #3;
+  chain_flipped = '0;
+endtask
+
+// Outside reset: the two chains must both be set in the meeting cycle, their
+// synchronizer set when they share one, and no tree asserted
+task automatic pair_outside(int case_number, int chain_a, int stage_a, int chain_b, int stage_b, int phase);
+  bit [RESET_CHAINS-1:0] expected_chains = (RESET_CHAINS'(1) << chain_a) | (RESET_CHAINS'(1) << chain_b);
+  bit [2:0] expected_syncs = (chain_a / 2 == chain_b / 2) ? 3'(1 << (chain_a / 2)) : 3'b000;
+  $display("[%0d] pair case %0d outside reset: %s stage %0d at phase %0d, then %s stage %0d %0d cycles later", cyc,
+           case_number, chain_name(chain_a), stage_a, phase, chain_name(chain_b), stage_b,
+           pair_gap(stage_a, stage_b));
+  step_to_phase(phase);
+  flip_pair(chain_a, stage_a, chain_b, stage_b);
+  if (chain_outputs() !== expected_chains || dut.rst_sync !== expected_syncs || dut.rst_tree !== 3'b000) begin
+    tb_error($sformatf("pair case %0d: chain outputs %06b, synchronizers %03b, trees %03b in the meeting cycle, expected %06b, %03b, 000",
+                       case_number, chain_outputs(), dut.rst_sync, dut.rst_tree, expected_chains, expected_syncs));
+  end else begin
+    $display("[%0d] pair case %0d: chain outputs %06b and synchronizers %03b in the meeting cycle, trees clear", cyc,
+             case_number, chain_outputs(), dut.rst_sync);
+  end
+  view_pair(chain_a, chain_b);
+  run_crossings(2);
+endtask
+
+// In reset: both chains must be clear in the gap cycle, their synchronizers
+// clear and every tree released, and the reset goes on from the next cycle.
+// A BC0 strobe is sampled at the edge that ends the gap.
+localparam int PAIR_RESET_SAMPLES = 8;
+localparam int PAIR_GAP = 5;
+
+task automatic pair_in_reset(int case_number, int chain_a, int stage_a, int chain_b, int stage_b, int phase,
+                             bit all_counters);
+  longint rise;
+  longint first;
+  longint gap;
+  bit [RESET_CHAINS-1:0] expected_chains = ~((RESET_CHAINS'(1) << chain_a) | (RESET_CHAINS'(1) << chain_b));
+  bit [2:0] expected_syncs = ~(3'(1 << (chain_a / 2)) | 3'(1 << (chain_b / 2)));
+  bit [7:0] data[$];
+
+  // Move registers and counters off their reset values
+  $display("[%0d] pair case %0d: link delays, BC0_PRESET and a bad fast command before the reset", cyc,
+           case_number);
+  for (int link = 0; link < 4; link++) data.push_back(8'(link + 2));
+  i2c_write(`AA_ADDR_LINK_DELAY, data);
+  data.delete();
+  push_bytes(data, 2, 12'h2A5);
+  i2c_write(`AA_ADDR_BC0_PRESET, data);
+  queue_crossing(0, '0, fcmd_word(1, 0, 0, 0) ^ 8'h80, '0);
+  drain_directed();
+
+  $display("[%0d] pair case %0d in reset: %s stage %0d and %s stage %0d, wrong together in cycle %0d of reset",
+           cyc, case_number, chain_name(chain_a), stage_a, chain_name(chain_b), stage_b, PAIR_GAP);
+
+  // Send empty crossings from the reset on, so that no saturation counter
+  // moves while the counters are read
+  payload_mode = PAY_EMPTY;
+  release_reset(case_number, phase, PAIR_RESET_SAMPLES, 0, 0, 0, rise, first);
+  gap = rise + PAIR_GAP;
+  tree_gap = gap;
+  tree_gap_whole = (stage_a == 0 && stage_b == 0);
+  fork
+    begin
+      at_cycle((stage_a == 0) ? gap - 1 : gap);
+      #898;
+      flip_pair(chain_a, stage_a, chain_b, stage_b);
+      if (cyc != gap) tb_error($sformatf("pair case %0d: the outputs met in cycle %0d, expected %0d", case_number, cyc, gap));
+      if (chain_outputs() !== expected_chains || dut.rst_sync !== expected_syncs || dut.rst_tree !== 3'b000) begin
+        tb_error($sformatf("pair case %0d: chain outputs %06b, synchronizers %03b, trees %03b in the gap, expected %06b, %03b, 000",
+                           case_number, chain_outputs(), dut.rst_sync, dut.rst_tree, expected_chains, expected_syncs));
+      end else begin
+        $display("[%0d] pair case %0d: chain outputs %06b and synchronizers %03b in the gap, trees released",
+                 cyc, case_number, chain_outputs(), dut.rst_sync);
+      end
+      view_pair(chain_a, chain_b);
+    end
+    begin
+      at_cycle(gap);
+      s_strobe = 1'b1;
+      s_fcmd = fcmd_word(1, 0, 0, 0);
+    end
+  join_none
+  release_reads(case_number, first);
+
+  // The block must be in its reset state and run against the model
+  if (all_counters) $display("[%0d] pair case %0d: STATUS, every counter, the link delays and BC0_PRESET", cyc, case_number);
+  else $display("[%0d] pair case %0d: STATUS, CNT_FCMD, the link delays and BC0_PRESET", cyc, case_number);
+  i2c_read(`AA_ADDR_STATUS, 1, data);
+  if (data.size() != 1 || data[0] !== STATUS_LOCKED_FILLED) begin
+    tb_error($sformatf("pair case %0d: STATUS reads %0d bytes, the first %02h, expected %02h", case_number,
+                       data.size(), (data.size() > 0) ? data[0] : 8'h00, STATUS_LOCKED_FILLED));
+  end
+  if (all_counters) begin
+    i2c_read(`AA_ADDR_COUNTERS, 2 * `AA_NUM_COUNTERS, data);
+  end else begin
+    i2c_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_FCMD, 2, data);
+  end
+  foreach (data[k]) begin
+    int addr = all_counters ? `AA_ADDR_COUNTERS + k : `AA_ADDR_COUNTERS + 2 * `AA_CNT_FCMD + k;
+    if (data[k] !== 8'h00) tb_error($sformatf("pair case %0d: %s reads %02h, expected 00", case_number,
+                                              register_name(addr), data[k]));
+  end
+  i2c_read(`AA_ADDR_LINK_DELAY, 4, data);
+  foreach (data[k]) begin
+    if (data[k] !== 8'h00) tb_error($sformatf("pair case %0d: link delay %0d reads %02h, reset value 00",
+                                              case_number, k, data[k]));
+  end
+  i2c_read(`AA_ADDR_BC0_PRESET, 2, data);
+  foreach (data[k]) begin
+    if (data[k] !== 8'h00) tb_error($sformatf("pair case %0d: BC0_PRESET byte %0d reads %02h, reset value 00",
+                                              case_number, k, data[k]));
+  end
+  payload_mode = PAY_SHOWER;
+  run_crossings(12);
+endtask
+
+task automatic test_reset_release_pair();
+  payload_mode = PAY_SHOWER;
+  shower_count = 3;
+  wait_locked();
+  if (!upset_load()) return;
+  find_chains();
+  run_crossings(12);
+
+  // Outside reset: the two chains of each synchronizer, and chains of
+  // different synchronizers, the first pair as the design review found it
+  tree_watch_start(-1, -1);
+  pair_outside(1, 0, 0, 1, 1, XC - 1);
+  pair_outside(2, 3, 0, 2, 1, XC - 1);
+  pair_outside(3, 4, 0, 5, 0, 6);
+  pair_outside(4, 2, 1, 3, 1, 9);
+  pair_outside(5, 0, 0, 3, 1, XC - 1);
+  pair_outside(6, 2, 0, 4, 0, 3);
+  pair_outside(7, 5, 1, 1, 1, 11);
+  pair_outside(8, 1, 0, 4, 1, 0);
+  tree_watch_on = 0;
+  tree_watch_report("pairs outside reset");
+  check_upset_zero("after the pairs outside reset");
+  run_crossings(4);
+
+  // In reset: chains of different synchronizers
+  pair_in_reset(9, 0, 0, 5, 0, $urandom_range(XC - 1), 1);
+  pair_in_reset(10, 3, 1, 4, 1, $urandom_range(XC - 1), 0);
+  pair_in_reset(11, 1, 0, 2, 1, $urandom_range(XC - 1), 0);
+  $display("[%0d] %0d synchronizer upsets", cyc, upsets_sync);
+  if (upsets_sync != 22) tb_error($sformatf("%0d synchronizer upsets, expected 22", upsets_sync));
+endtask
+
+`undef AA_TB_CHAIN
 
 `AA_TB_TEST(reset_counters, 3000000)
 `AA_TB_TEST(reset_ports, 2000000)
 `AA_TB_TEST(reset_release_late, 2000000)
 `AA_TB_TEST(reset_release_upset, 2000000)
+`AA_TB_TEST(reset_release_pair, 2000000)

@@ -18,11 +18,12 @@ run-top_reset_counters: $(TOP_BIN)
 run-top_reset_ports: $(TOP_BIN)
 	$(TOP_RUN) +test=reset_ports
 
-# Releases with one or two synchronizer chains resolving a cycle late, and
-# upsets of every chain stage in reset and just after it
-TOP_TESTS += top_reset_release_late top_reset_release_upset
+# Releases and assertions with synchronizer chains resolving a cycle late,
+# upsets of every chain stage in reset and just after it, and pairs of chain
+# upsets that meet in one cycle outside reset and in reset
+TOP_TESTS += top_reset_release_late top_reset_release_upset top_reset_release_pair
 
-.PHONY: run-top_reset_release_late run-top_reset_release_upset
+.PHONY: run-top_reset_release_late run-top_reset_release_upset run-top_reset_release_pair
 
-run-top_reset_release_late run-top_reset_release_upset: run-top_%: $(TOP_BIN)
+run-top_reset_release_late run-top_reset_release_upset run-top_reset_release_pair: run-top_%: $(TOP_BIN)
 	$(TOP_RUN) +test=$*
