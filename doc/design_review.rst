@@ -525,5 +525,6 @@ are named by their make target.
        release one. During reset two upsets in chains of different
        synchronizers in one cycle still release every tree for that cycle,
        and the reset goes on, as the reset section states.
-     - top_reset_release* (two chains of different synchronizers and of one
-       synchronizer set in one cycle)
+     - top_reset_release_pair (two chains of one synchronizer and of
+       different synchronizers set in one cycle outside reset, two chains of
+       different synchronizers clear in one cycle during reset)

@@ -222,20 +222,36 @@ top_reset_ports     six resets in shower traffic, five of the shortest length   
                     ``m_valid``, ``m_data`` and ``i2c_sda_oe`` compared with
                     the Reset section in every cycle from the rise of ``rst``
                     to the output of the locking crossing
-top_reset_release\_ six shortest resets in shower traffic, each released with   every tree asserted and released on
-late                the first stage of one chain (each in turn) or of two       one edge, a strobe in the first
-                    chains (each pair) forced set for the cycle after B0, then  cycle after reset taken, a strobe
-                    a read of the three upset counters starting in the first    at the nominal B2 ignored while two
-                    cycle after reset and the next strobe of the old grid       chains are late, no correction
-                    locking (in the first cycle after reset in four cases),     counted
-                    with the port watch of ``top_reset_ports``, the reset
-                    trees checked twice in every cycle, and the counters read
-                    zero
-top_reset_release\_ six resets of four edges in shower traffic, one per chain   a single chain upset neither
-upset               stage, each stage flipped through the upset injector in     asserting nor releasing a tree and
-                    the middle of reset, between B0 and B1, and in the first    not counted
-                    and third cycles after reset, with the read, the watches
-                    and the checks of ``top_reset_release_late``
+top_reset\_         ten resets in shower traffic. Five shortest resets are      every tree asserted and released on
+release_late        released with the first stage of one chain, both chains     one edge, A0 or B0 one edge late
+                    of one synchronizer, one chain of each of two or of three   exactly when two synchronizers
+                    synchronizers, or both chains of two synchronizers forced   sample ``rst`` late, a strobe at
+                    set for the cycle after the edge next to the fall of        the nominal B2 ignored when B0 is
+                    ``rst``. Five resets of three edges are asserted with the   late, a strobe in the first cycle
+                    same kinds of chain sets forced clear for the cycle after   after reset taken, no correction
+                    the edge next to the rise. Each is followed by a read of    counted
+                    the three upset counters starting in the first cycle
+                    after reset and by the next strobe of the old grid
+                    locking (in the first cycle after reset in five cases),
+                    with the port watch of ``top_reset_ports`` and the reset
+                    trees and chain outputs checked
+top_reset\_         twelve resets of four edges in shower traffic, one per      a single chain upset neither
+release_upset       chain stage, each stage flipped through the upset           asserting nor releasing a tree and
+                    injector in the middle of reset, between B0 and B1, and     not counted
+                    in the first and third cycles after reset, with the
+                    read, the watches and the checks of
+                    ``top_reset_release_late``
+top_reset\_         eight pairs of chain upsets outside reset whose wrong       no tree asserted outside reset, a
+release_pair        outputs meet in one cycle, four in the two chains of one    synchronizer set only when both its
+                    synchronizer and four in chains of different                chains are, every tree released for
+                    synchronizers, then three resets of eight edges in          the one cycle in reset and the
+                    traffic with one chain of each of two synchronizers         reset going on, the reset state
+                    wrong in the same cycle, a BC0 strobe sampled at the        after it, nothing counted
+                    edge that ends that cycle, and ``LINK_DELAY``,
+                    ``BC0_PRESET`` and ``CNT_FCMD`` moved off their reset
+                    values before the reset. After it ``STATUS``, the
+                    counters and those registers are read, with the watches
+                    of ``top_reset_release_late``
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
                     phase 5
 top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC
@@ -398,8 +414,10 @@ registers named in ``dv/top/aa_tb_data_regs.txt``. The scan writes the list and
 a Verilator configuration that makes those registers writable into
 ``build/top/scan``, and ``dv/top/aa_tb_upset.cpp`` flips the chosen bit in the
 simulator's storage, so the register holds the wrong bit until its next edge.
-The six stages of the three reset synchronizer chains are in the list as well,
-and ``top_reset_release_upset`` fails unless the scan holds exactly these.
+The twelve stages of the six reset synchronizer chains, two in each of the
+three synchronizers, are in the list as well, as six registers of two bits,
+and ``top_reset_release_upset`` and ``top_reset_release_pair`` fail unless the
+scan holds exactly these.
 ``top_upset_flops`` flips every scanned flop that is not a protected copy once
 in a busy crossing, one bit of each protected register and a sample of the
 bank bits, and names every flop whose upset corrupts an output word.
@@ -1497,11 +1515,12 @@ passed without it firing.
 
 The aa_ctl and aa_out checkers and the control and output cover points take the
 reset from the bench and not from the reset trees, whose synchronizers start at
-random values. The top-level bench samples its own ``rst`` at every edge and
-passes it on two edges later, as the two-flop chains of the reset synchronizers
-do when at least two of them sample ``rst`` at the same edges as the bench.
-A test that makes two chains sample a release one edge late must delay its
-own view by that edge as well. The aa_ctl bench passes ``rst`` on as it is,
+random values. The top-level bench models the six two-flop chains of the reset
+synchronizers from its own ``rst``, sets a synchronizer while both its chains
+are set and takes the majority of the three, so its reset follows ``rst`` two
+edges late, as the trees do. A test that makes a chain resolve an edge late,
+or that flips chain stages so that the trees change, tells that model as well.
+The aa_ctl bench passes ``rst`` on as it is,
 because it drives the trees directly. The checkers start after the first two cycles of that reset,
 the shortest legal reset, and are never turned off by a reset after that. Each
 fails the run at its end if it saw no such reset. From then on the aa_ctl
