@@ -249,9 +249,12 @@ release_pair        outputs meet in one cycle, four in the two chains of one    
                     wrong in the same cycle, a BC0 strobe sampled at the        after it, nothing counted
                     edge that ends that cycle, and ``LINK_DELAY``,
                     ``BC0_PRESET`` and ``CNT_FCMD`` moved off their reset
-                    values before the reset. After it ``STATUS``, the
-                    counters and those registers are read, with the watches
-                    of ``top_reset_release_late``
+                    values before the reset. The crossings are empty from
+                    the reset on, and ``STATUS``, the counters (every one
+                    after the first reset, ``CNT_FCMD`` after the others)
+                    and those registers are read after it, with the watches
+                    of ``top_reset_release_late``, before shower traffic
+                    resumes
 top_strobe          a strobe at each wrong phase, missing strobes, relock at    ``CNT_STROBE``, fill after relock
                     phase 5
 top_lost_bc0        BC0 with bad parity and with a reserved bit                 ``CNT_FCMD``, free-running BC
