@@ -528,8 +528,9 @@ are named by their make target.
        release one. During reset two upsets in chains of different
        synchronizers in one cycle still release every tree for that cycle,
        and the reset goes on, as the reset section states.
-     - top_reset_release* (two chains of different synchronizers and of one
-       synchronizer set in one cycle)
+     - top_reset_release_pair (two chains of one synchronizer and of
+       different synchronizers set in one cycle outside reset, two chains of
+       different synchronizers clear in one cycle during reset)
    * - 54
      - The top-level testbench on the merged tree: the reset tests, the
        bench's model of reset (``tb_reset`` in aa_tb) and the chain list of
@@ -548,12 +549,12 @@ are named by their make target.
        synchronizer on time), and the scan check expects three chain
        registers where aa_top has six.
      - serious
-     - None yet. The reset tests must force and watch the chains of
-       ``g_reset[k].u_reset_sync`` (both chains of a synchronizer to make it
-       late) and ``rst_tree`` of aa_top, the bench's ``tb_reset`` must AND
-       the two chains of each synchronizer before the vote, and the scan
-       check must expect six chains.
-     - none (the top-level build fails)
+     - The reset tests force and watch the chains of
+       ``g_reset[k].u_reset_sync`` and ``rst_tree`` of aa_top, the bench's
+       view of reset ANDs the two chains of each synchronizer before the
+       vote, and the scan check expects six chains of two stages.
+     - top_reset_release_late, top_reset_release_upset,
+       top_reset_release_pair (the top-level build)
    * - 55
      - ``rst`` falls close to an edge, and synchronizer 0 takes the release
        at edge *e* while synchronizers 1 and 2 take it at *e* + 1, which is
