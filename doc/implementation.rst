@@ -39,12 +39,11 @@ therefore optimized across unit boundaries, and what this costs in cells or
 slack was not measured. The failure cases of the copy count were tried on a
 small design only, not on the full netlist.
 
-The synthesis step of the full design takes about 85 minutes and 5.3 GB. It
-could not run beside the layouts, so it was not rerun after the CORDIC gain of
-aa_exp moved into the energy multiply and the operand selects of the MAC
-arrays were registered. Its cell, flop and clock figures predate those
-changes, and its clock figures also predate the last change of aa_out (the
-reset gate of ``m_data`` after the data vote and one more kept voter).
+The synthesis step of the full design took 57 minutes and 5.8 GB on commit
+50d63d5, whose RTL is that of the release, and the timing step 25 minutes and
+6.6 GB beside one layout. The timing step ran with the script of commit
+3dea4a7, which corrects the expected number of reset tree nets after the
+reset trees moved behind their voters.
 
 Timing
 ^^^^^^
@@ -139,14 +138,23 @@ clock tree synthesis.
 Runs
 ^^^^
 
-The layouts of the final RTL ran through ``make pnr`` two at a time, with three
-cores each, beside other work. Each took 6 to 48 minutes, and its detailed
-routing peaked at 2.6 to 9.4 GB. Six units started from commit bf309da and
-five from commit acd8d5d, after the changes of aa_exp and of the MAC arrays.
-The two commits hold the same RTL, config and SDC for the first six units, and
-acd8d5d is the RTL of the release for every unit. The run time and peak of
-each unit are listed in the verification plan (Aachen-MLP verification,
-Layout).
+The layouts ran through ``make pnr`` one or two at a time, with three cores
+each, beside other work. Each took 6 to 48 minutes, and its detailed routing
+peaked at 2.6 to 9.4 GB. Six units first started from commit bf309da and five
+from commit acd8d5d, after the changes of aa_exp and of the MAC arrays. The
+two commits hold the same RTL, config and SDC for the first six units.
+
+Two later changes touched unit RTL. The I2C target of aa_ctl lost its lock
+input, so aa_ctl was laid out again from commit 6d9525b (45 minutes, routing
+peak 8.0 GB). The size checks added generate branches that a supported build
+does not take to aa_rx, aa_cal, aa_seed, aa_clus, aa_feat, aa_l1, aa_l23 and
+aa_wts. aa_rx, aa_cal, aa_clus and aa_l23 were laid out again from commit
+030e862, which holds them, and each gave the figures of its earlier run to the
+last digit (27 to 42 minutes, routing peaks 5.7 to 8.3 GB). The run of aa_seed
+from 030e862 was killed in detailed routing when the machine ran out of
+memory, and aa_feat, aa_l1 and aa_wts were not laid out again for lack of
+time, so their rows are those of bf309da and acd8d5d. aa_exp and aa_out have
+not changed since acd8d5d.
 
 Gate level
 ----------
@@ -163,24 +171,24 @@ Netlists
 
 Neither simulator here can hold the whole netlist of ``make synth``. From the
 memory per cell measured on unit netlists it needs about 23 GB in Icarus and
-60 GB in Verilator. The checks therefore run part of the design as gates and
+60 GB in Verilator, and the Verilator build of aa_feat with aa_l23 as gates
+took 5.8 GB and 25 minutes for about 280,000 cells. The checks therefore run part of the design as gates and
 the rest as RTL, in one of two ways:
 
 * ``GATE_FROM=synth`` takes the ``make synth`` netlist and swaps units for their
-  RTL. Its runs kept aa_ctl, aa_out, the reset synchronizers and the logic of
-  aa_top as gates, 41,207 of 2,121,499 cells.
+  RTL. Without ``GATE_UNIT`` it keeps aa_ctl, aa_out and the logic of aa_top
+  (reset synchronizers and tree voters included) as gates, and
+  ``GATE_UNIT`` names the units to keep as gates instead.
 * ``GATE_FROM=unit`` takes the netlist of each unit of ``GATE_UNIT`` from the
   flow's synthesis of that unit alone at full size (``make gate-syn``) and
-  splices it into the RTL top level. Because ``make synth`` was not rerun,
-  the gate runs of the final RTL use this way.
+  splices it into the RTL top level.
 
-aa_l1, aa_l23 and aa_feat have not run as gates, because the machine had no
-memory to spare beside the layouts. The synthesis of aa_l1 alone reached
-3.5 GB and was stopped, that of aa_l23 took 2.28 GB, so its gate build was not
-started, and aa_feat was not synthesized at full size. aa_wts runs as RTL in
-every gate run. Its netlist is estimated, not measured, at about 15 GB to
-compile in Icarus, and the weight sets need it as RTL anyway, because they are
-loaded through the backdoor bound into its RTL store.
+Every data-path unit has run as gates from the ``make synth`` netlist of
+50d63d5, in groups that fit in memory, with the random and the
+plus-or-minus-127 weight sets. aa_wts (1,395,776 cells) runs as RTL in every
+gate run. Its netlist is estimated, not measured, at about 15 GB to compile in
+Icarus and about 29 GB in Verilator, and the weight sets need it as RTL anyway,
+because they are loaded through the backdoor bound into its RTL store.
 
 Cell models
 ^^^^^^^^^^^
@@ -189,9 +197,7 @@ The Verilator build takes its flops from ``dv/gate/aa_gate_flops.v`` instead
 of the flow's models, because the sequential primitive of those models runs as
 blocking logic in Verilator, so a flop can take the new value of the flop
 before it on the same edge. A netlist with any other sequential cell stops
-that build. Icarus keeps the flow's models. The earlier Verilator run of the
-``make synth`` netlist with aa_ctl and aa_out as gates used the flow's models,
-so its pass does not count until it is rerun with ``dv/gate/aa_gate_flops.v``.
+that build. Icarus keeps the flow's models.
 
 Testbench
 ^^^^^^^^^
@@ -204,8 +210,9 @@ expected values of that bench (register defaults, ``STATUS`` after lock and
 fill, the header of an empty crossing) are typed from the interface
 specification.
 
-The netlist build was not adapted when the RTL build of the testbench moved to
-two time points per cycle. On the final testbench ``gate_random`` with aa_exp
-as gates mismatches 297 of 8,927 slots, header words included, while the same
-netlist passes on the testbench of commit d19bfe5. The passing runs of the
-unit netlists were made on that testbench.
+The ASAP7 cell models set a time unit of 1 ns, and in the netlist build they
+came before the testbench files, so the bank backdoor's waits for the middle
+of a cycle shrank to zero and the banks kept their reset values (297 of 8,927
+slots mismatched). The netlist build now runs every file in the testbench's
+time unit (``--timescale-override``), and ``gate_random`` reads every constant
+of both banks back from the RTL store after loading and fails on a difference.

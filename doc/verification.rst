@@ -887,22 +887,33 @@ aa_rx, aa_cal, aa_seed, aa_clus, aa_exp  241,687  ``make     pm127      8,927 sl
                                                                         0 mismatches
 =======================================  =======  =========  =========  ========================  ==============  =============  ======
 
-The ``make synth`` netlist came from commit 04ee3da, whose RTL of the
-data-path units is that of the final tree, and was passed to the build with
-``GATE_RESULTS``. Its logic of aa_top predates the vote of three synchronizer
-chains for every reset tree, and aa_ctl, aa_out, aa_wts, aa_feat, aa_l1 and
-aa_l23 ran as RTL of the final tree. Every run read back all 1,681 constants of
-each bank with none wrong, sent 8,928 crossings on the grid (300 of them with
-traffic) and checked 8,927 slots. The cells of the five-unit build include
-the 1,726 cells of the logic of aa_top (reset synchronizers and glue), which
-ran as gates with them. That build spent 994 s converting the design and 388 s compiling it, and
-its peak was that of Verilator itself.
+The ``make synth`` netlist came from commit 50d63d5, whose RTL is that of the
+release, and was passed to the build with ``GATE_RESULTS``. aa_ctl, aa_out and
+aa_wts ran as RTL of the testbench's tree. Every run read back all 1,681
+constants of each bank with none wrong, sent 8,928 crossings on the grid (300
+of them with traffic) and checked 8,927 slots. The cells of the five-unit
+build include the 1,726 cells of the logic of aa_top (reset synchronizers,
+tree voters and glue), which ran as gates with them. That build spent 994 s
+converting the design and 388 s compiling it, and its peak was that of
+Verilator itself.
 
-aa_feat (133,380 cells in ``make synth``), aa_l1 (198,947) and aa_l23
-(143,706) have not run as gates on the final testbench. Their runs were not
-started within the time of this work. From the five-unit build (about 21 kB per
-cell in Verilator) aa_feat with aa_l23 should need about 6 GB to build and
-aa_l1 alone about 4.3 GB. These are estimates, not measurements.
+The other data-path units and the default set ran later from the same netlist,
+each with both weight sets, 300 crossings and 8,927 slots per run:
+
+======================================  =======  =========================  ==============  =========================  ======
+Units as gates                          Cells    Checked                    Build peak      Wall time (build, runs)    Result
+======================================  =======  =========================  ==============  =========================  ======
+aa_feat, aa_l23                         277,086  0 mismatches in each run   5.81 GB         1,483 s, 49 s and 47 s     pass
+aa_l1                                   198,947  0 mismatches in each run   4.36 GB         678 s, 39 s and 37 s       pass
+aa_ctl, aa_out, logic of aa_top         41,184   0 mismatches in each run   1.86 GB         539 s, 33 s and 29 s       pass
+======================================  =======  =========================  ==============  =========================  ======
+
+``make gate-reset`` on the same netlist, with aa_rx, aa_ctl, aa_out and the
+logic of aa_top as gates, passed in Icarus: from X through the shortest reset,
+ID, REVISION, CTRL and ``STATUS`` read before and after the lock, all 30
+counters read back zero, and 9,629 ``m_valid`` pulses checked, in 150,364
+cycles, 1,854 s and 0.37 GB. The builds ran with three or four compile jobs
+beside the layouts, the CI run and the campaign.
 
 With the time-unit override taken out of the aa_rx build
 (``GATE_VL_TIME=``), both banks were loaded in cycle 12, 3,207 of the 3,362
@@ -1952,19 +1963,20 @@ Neither check uses cell timing.
 =====================  ===============================================================  ===================
 Check                  Result                                                           Make target
 =====================  ===============================================================  ===================
-``gate_random``        passed on the release netlist: 300 crossings of random, shower   ``make gate-top``
-against the C model    and full-occupancy traffic with link errors, BC0, resync and
-in Verilator           link reset, then ``STATUS`` and all 30 counters read over I2C
-                       and checked by the model while traffic went on, 8,929 output
-                       slots in all with 0 mismatches
-Reset from X in        passed on the release netlist: from X through the shortest       ``make gate-reset``
-Icarus                 reset (two high samples), ``m_valid``, ``i2c_sda_oe`` and
-                       ``m_data`` known and zero from the first cycle of reset, no
-                       acknowledge before the lock, lock at the first strobe, ID,
-                       REVISION, CTRL and ``STATUS`` (0x05, locked and fill done) read
-                       over I2C, all 30 counters read back zero, 9,629 ``m_valid``
-                       pulses checked after the lock; 137,114 cycles in 41 minutes on
-                       a loaded machine
+``gate_random``        passed on the ``make synth`` netlist of 50d63d5 with every       ``make gate-top``
+against the C model    data-path unit as gates in three groups and with aa_ctl, aa_out
+in Verilator           and the logic of aa_top as gates: 300 crossings of random,
+                       shower and full-occupancy traffic with link errors, BC0,
+                       resync and link reset, then ``STATUS`` and all 30 counters
+                       read over I2C, 8,927 output slots per run with 0 mismatches
+                       (see Gate-level results)
+Reset from X in        passed on the same netlist: from X through the shortest reset    ``make gate-reset``
+Icarus                 (two high samples), ``m_valid``, ``i2c_sda_oe`` and
+                       ``m_data`` known and zero from the first cycle of reset, ID,
+                       REVISION, CTRL and ``STATUS`` read before the lock (0x00)
+                       and after it (0x05), all 30 counters read back zero, 9,629
+                       ``m_valid`` pulses checked after the lock; 150,364 cycles in
+                       31 minutes on a loaded machine
 =====================  ===============================================================  ===================
 
 Limits of the tests and checkers
