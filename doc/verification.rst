@@ -1444,8 +1444,8 @@ The following points are known weak:
   grid, and ``top_reset_counters`` and ``top_reset_ports`` start theirs at
   phases 12 and 13 and at phases drawn from the fixed seed,
 * ``top_campaign`` runs 3,000 crossings in CI. ``make campaign`` ran all
-  200,000 crossings on the RTL before the reset changes, with the results
-  given in the README, and has not run on the current RTL,
+  200,000 crossings and ``make upset-sweep`` every bank bit on the release
+  RTL (commit af5a293), with the results given in the README,
 * the blocked window after a swap is placed to the cycle by the window tests,
   whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
   the swap strobe, and by ``top_swap_window_relock`` at both ends of two
