@@ -767,7 +767,7 @@ Control space
 Addr    Name                   Acc   Width   Reset    Description
 ======  =====================  ====  ======  =======  ==================================================
 0x0000  ID                     RO    8       0xA7     block identifier
-0x0001  REVISION               RO    8       0x01     register map revision
+0x0001  REVISION               RO    8       0x02     register map revision
 0x0002  CTRL                   RW    2       0        bit 0 ARM (write 1 arms, 0 disarms, reads armed),
                                                       bit 1 TP_EN
 0x0003  STATUS                 RO    8       -        see below
@@ -782,6 +782,9 @@ Addr    Name                   Acc   Width   Reset    Description
 0x0030  MISALIGN0 to 11        RO    8       0        bit 7 misaligned, bits 2:0 offset, 0x0030 to 0x003B
 0x003C  LINK_ERR_STICKY        RO    12      0        links with a parity or BC error since resync or clear
 0x0040  counters               RO    16      0        see below, two bytes each
+0x0080  CRC_A                  RO    40      0        CRC of bank A in bytes 0 to 3, FRESH_A in bit 0 of
+                                                      byte 4, at 0x0080 to 0x0084 (see CRC readback)
+0x0088  CRC_B                  RO    40      0        the same for bank B, at 0x0088 to 0x008C
 ======  =====================  ====  ======  =======  ==================================================
 
 STATUS bits: 0 LOCKED, 1 BC_SYNCED, 2 FILL_DONE, 3 ACTIVE_BANK, 4 ARMED,
@@ -881,6 +884,122 @@ byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
 ``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
 bank are always allowed.
 
+CRC readback
+^^^^^^^^^^^^
+
+aa_wts computes a CRC of each bank in the background, so that you can confirm
+a loaded bank without reading every byte back, and a monitor can see a bank
+that no longer holds what was loaded. ``REVISION`` 0x02 identifies a block
+with this feature.
+
+The image of a bank is the sequence of 2,483 bytes that I2C reads from its
+offsets 0x0000 to 0x09B2, in increasing order. Unused offsets read as zero and
+every constant reads back masked to its width, so the image is formed from
+the written values with the byte masks below. A signed 10-bit ``QTHR``
+written as 0xFFFB, for example, reads back as 0xFB 0x03. The CRC is the
+CRC-32 of IEEE 802.3 over the image, with the reflected polynomial
+0xEDB88320, an initial value of all ones and a final complement, which is the
+value that zlib's ``crc32`` returns. The register header gives the image
+length and the mask of every byte.
+
+=====================  ===============================
+Constant               Byte masks, lowest byte first
+=====================  ===============================
+GAIN, M1, M2, MH       0xFF 0x0F
+SCALE                  0xFF 0x0F
+THR, SEED_THR          0xFF 0xFF 0x03
+NBR                    0xFF in all six bytes
+OFFSET, B1, B2, BH     0xFF 0xFF
+SHIFT, S1, S2, SH      0x1F
+W1, W2, WH             0xFF
+QTHR                   0xFF 0x03
+ESHIFT                 0x0F
+unused offset          0x00
+=====================  ===============================
+
+Walker
+""""""
+
+A walker in aa_wts reads bank A from offset 0 to offset 0x09B2, then bank B
+over the same offsets, then bank A again, without end. It reads through the
+request, read and response registers that serve I2C bank bytes, so every byte
+it folds is the voted value of the three copies. The store's request register
+holds at most one request per cycle. An I2C bank byte takes the cycle given
+below, and the walker takes every other cycle, one offset per cycle. I2C
+timing is therefore the same as without the walker, and every I2C bank byte,
+read or written, to either bank, delays the walker by one cycle. Control-space
+accesses, the CRC registers among them, do not use the store and never delay
+the walker.
+
+The cycle that a request takes is named by the edge that ends it:
+
+=============================  ===============================================
+Request                        Store cycle ends at
+=============================  ===============================================
+bank byte written              its commit edge *E* + 41, taken or refused
+bank byte read                 *E*\ :sub:`a` + 35
+walker read                    the next edge not taken by an I2C bank byte
+first walker read after reset  B3, offset 0 of bank A
+=============================  ===============================================
+
+Here *E* is as defined under I2C target and *E*\ :sub:`a` is the first edge at
+which ``i2c_scl`` is sampled high for the acknowledge bit before the read byte
+(for the first byte of a read, the acknowledge of the device address). A
+walker read samples the bank at the edge that ends its cycle, so it sees every
+byte committed at that edge or earlier.
+
+A pass over bank *X* is the 2,483 walker reads of offsets 0x0000 to 0x09B2 of
+*X*, from the read that ends at edge *F* to the read that ends at edge *L*.
+Without I2C bank traffic *L* = *F* + 2,482, a pass pair takes 4,966 cycles
+(8.9 us) and the next pass over the other bank begins at edge *L* + 1.
+
+Publication
+"""""""""""
+
+At edge *L* + 3 the result of the pass over *X* loads ``CRC_X`` and sets
+``FRESH_X``, unless the pass is spoiled. A byte taken into *X* (a bank write
+that is not refused, whether it completes a constant, fills a holding lane or
+addresses an unused offset) spoils the pass when its commit edge lies from
+*F* - 1 through *L* + 3. A spoiled pass leaves ``CRC_X`` unchanged and does
+not set ``FRESH_X``. Every byte taken into *X* clears ``FRESH_X`` at its commit
+edge, and at edge *L* + 3 that clear wins over the set. A refused byte changes
+nothing here. Bytes taken into the other bank do not affect the pass over *X*.
+
+``FRESH_X`` set therefore means that ``CRC_X`` is the CRC of the image that
+bank *X* has held since before the pass that published it began, and that no
+byte has been taken into *X* since. A swap, a resync, a relock, a link reset,
+BC0, the lock and the loss of the strobe change neither the walker, nor a
+CRC, nor a FRESH bit. Hardware reset clears ``CRC_A``, ``CRC_B``,
+``FRESH_A``, ``FRESH_B`` and both snapshots and restarts the walker at
+offset 0 of bank A, so a pass cut by reset is never published. Without I2C
+bank traffic the first pass over bank A publishes at edge B2488 and the first
+over bank B at edge B4971.
+
+The worst case from a taken byte into *X* to its CRC is a byte that commits
+at edge *F* - 1 of a pass over *X*. That pass is spoiled, the walker passes
+over the other bank and then over *X* again, so ``CRC_X`` includes the byte,
+with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest, where *C* is
+the commit edge of the last byte taken into *X* and *R* is the number of I2C
+bank bytes whose store cycles end after *C* up to that edge. Without I2C bank
+traffic after the last byte the bound is 7,452 cycles (13.3 us).
+
+Reading the CRC registers
+"""""""""""""""""""""""""
+
+``CRC_A`` and ``CRC_B`` are read-only and five bytes long. Bytes 0 to 3 hold
+the CRC, least significant byte first, and byte 4 holds ``FRESH_X`` in bit 0
+and zero in bits 7 to 1. A control-space byte is fetched in the cycle that
+ends at edge *E*\ :sub:`a` + 34. A read of byte 0 returns bits 7 to 0 of the
+CRC as held in its fetch cycle and loads the register's own snapshot with
+bits 31 to 8 and ``FRESH_X`` of that same cycle. A read of byte 1, 2, 3 or 4
+returns the snapshot of that register, which the other register never
+changes. A register read low byte first in one transfer therefore returns one
+published result with its own FRESH bit, whatever the walker publishes
+meanwhile. A read of byte 0 whose fetch cycle ends at the publishing edge
+returns the old result, and one fetched a cycle later returns the new. A
+snapshot resets to zero, so a read of bytes 1 to 4 before any read of byte 0
+returns zero. Writes to the CRC registers are acknowledged and dropped.
+
 Redundancy and upsets
 ---------------------
 
@@ -933,8 +1052,10 @@ reach aa_ctl adds those levels.
 Group     Contents
 ========  ===============================================================================
 WTS       both banks, the bank-write holding register, swap and bank-history state,
-          and the request, decision, read and response registers of bank access
-REG       control-space registers, counters, the counter snapshot register and the
+          the request, decision, read and response registers of bank access, and
+          the CRC walker (offset, bank, accumulator, tags of reads in flight,
+          spoiled flags, results and FRESH bits)
+REG       control-space registers, counters, the counter and CRC snapshot registers and the
           I2C pointer, shift and read registers and holding register
 CTL       phase copies, strobe and command decisions, BC and fill counters, lock, I2C
           pin synchronizers, filters and FSM, the crossing fields, error flags and
@@ -1018,6 +1139,19 @@ Write to a read-only register                      acknowledged and dropped
 I2C transfer and the locking strobe or a relock    the transfer goes on as if no strobe had arrived
 Swap armed before the first lock                   executed by the first bank-swap command taken,
                                                    which can be that of the locking strobe
+I2C bank byte and walker read in one cycle         the I2C byte takes the store and the walker
+                                                   slips by one cycle
+Byte taken into bank *X* at edge *F* - 1 of a      the pass is spoiled and not published
+pass over *X*
+Byte taken into bank *X* at the publishing edge    the pass is spoiled, ``FRESH_X`` is clear and
+*L* + 3                                            ``CRC_X`` keeps its old value
+Byte taken into the other bank during a pass       no effect on the pass
+Read of ``CRC_X`` byte 0 fetched in the cycle      the old result, bytes 1 to 4 from the snapshot
+that ends at the publishing edge of *X*            taken in that cycle
+Read of ``CRC_X`` while ``CRC_Y`` publishes        ``CRC_X`` and its snapshot are not affected
+Hardware reset in mid-pass                         the pass is dropped, both CRCs and FRESH bits
+                                                   clear, the walker restarts at bank A offset 0
+Swap, resync, relock or link reset in mid-pass     no effect on the walker, the CRCs or FRESH
 =================================================  ===================================================
 
 Internal schedule

@@ -19,9 +19,12 @@
 #define AA_MLP_MISALIGN(link)     (0x0030u + (link))
 #define AA_MLP_LINK_ERR_STICKY    0x003Cu
 #define AA_MLP_COUNTER(index)     (0x0040u + 2u * (index))
+#define AA_MLP_CRC_A              0x0080u
+#define AA_MLP_CRC_B              0x0088u
+#define AA_MLP_CRC(bank)          (0x0080u + 8u * (bank))
 
 #define AA_MLP_ID_VALUE           0xA7u
-#define AA_MLP_REVISION_VALUE     0x01u
+#define AA_MLP_REVISION_VALUE     0x02u
 #define AA_MLP_NUM_LINKS          12u
 #define AA_MLP_ORBIT_LAST_RESET   3563u
 
@@ -38,6 +41,10 @@
 #define AA_MLP_STATUS_WRITE_BLOCKED 0x20u
 #define AA_MLP_STATUS_WRITE_REFUSED 0x40u
 #define AA_MLP_STATUS_UNARMED_SWAP  0x80u
+
+/* CRC registers: CRC in bytes 0 to 3, FRESH in bit 0 of byte 4 */
+#define AA_MLP_CRC_BYTES          5u
+#define AA_MLP_CRC_FRESH          0x01u
 
 /* CLEAR bits */
 #define AA_MLP_CLEAR_COUNTERS     0x01u
@@ -95,6 +102,47 @@ enum aa_mlp_counter {
 #define AA_MLP_QTHR               0x09B0u
 #define AA_MLP_ESHIFT             0x09B2u
 #define AA_MLP_BANK_SIZE          0x09B3u
+
+/* CRC image: AA_MLP_BANK_IMAGE_BYTES bytes from offset 0, each masked as read back */
+#define AA_MLP_BANK_IMAGE_BYTES   0x09B3u
+#define AA_MLP_CRC_POLY           0xEDB88320u
+
+/* Mask of the bank byte at an offset, zero at unused offsets */
+static inline unsigned char aa_mlp_bank_mask(unsigned offset)
+{
+  unsigned k;
+
+  if (offset < 0x0060u) return (offset % 2u) ? 0x0Fu : 0xFFu;
+  if (offset < 0x00F3u) return (offset % 3u == 2u) ? 0x03u : 0xFFu;
+  if (offset < 0x0100u) return 0x00u;
+  if (offset < 0x0220u) return 0xFFu;
+  if (offset < 0x0298u) {
+    k = (offset - 0x0220u) % 5u;
+    return (k == 3u) ? 0x0Fu : (k == 4u) ? 0x1Fu : 0xFFu;
+  }
+  if (offset < 0x0300u) return 0x00u;
+  if (offset < 0x0600u) return 0xFFu;
+  if (offset < 0x06A0u) {
+    k = (offset - 0x0600u) % 5u;
+    return (k == 3u) ? 0x0Fu : (k == 4u) ? 0x1Fu : 0xFFu;
+  }
+  if (offset < 0x0700u) return 0x00u;
+  if (offset < 0x0900u) return 0xFFu;
+  if (offset < 0x0950u) {
+    k = (offset - 0x0900u) % 5u;
+    return (k == 3u) ? 0x0Fu : (k == 4u) ? 0x1Fu : 0xFFu;
+  }
+  if (offset < 0x0980u) return 0x00u;
+  if (offset < 0x09A0u) return 0xFFu;
+  if (offset < 0x09AAu) {
+    k = (offset - 0x09A0u) % 5u;
+    return (k == 3u) ? 0x0Fu : (k == 4u) ? 0x1Fu : 0xFFu;
+  }
+  if (offset == 0x09B0u) return 0xFFu;
+  if (offset == 0x09B1u) return 0x03u;
+  if (offset == 0x09B2u) return 0x0Fu;
+  return 0x00u;
+}
 
 /* Fast-command bits */
 #define AA_MLP_FCMD_BC0           0x01u

@@ -234,8 +234,11 @@
 `define AA_ADDR_MISALIGN        16'h0030
 `define AA_ADDR_LINK_ERR_STICKY 16'h003C
 `define AA_ADDR_COUNTERS        16'h0040
+`define AA_ADDR_CRC_A           16'h0080
+`define AA_ADDR_CRC_B           16'h0088
+`define AA_CRC_BYTES            5
 `define AA_ID_VALUE             8'hA7
-`define AA_REVISION_VALUE       8'h01
+`define AA_REVISION_VALUE       8'h02
 `define AA_NUM_COUNTERS         30
 `define AA_CNT_W                16
 
@@ -277,6 +280,12 @@
 `define AA_OFS_QTHR         13'h09B0
 `define AA_OFS_ESHIFT       13'h09B2
 `define AA_OFS_END          13'h09B3
+
+// Bank CRC
+`define AA_CRC_W            32
+`define AA_CRC_INIT         32'hFFFFFFFF
+`define AA_CRC_POLY         32'hEDB88320
+`define AA_OFS_LAST         13'h09B2
 `define AA_REQ_STRIDE       5
 
 // Data-path units reporting copy disagreement to the CTL group
