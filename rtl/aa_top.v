@@ -66,6 +66,10 @@ module aa_top #(
   wire                                      wts_refused;
   wire                                      wts_swapped;
   wire                                      wts_upset;
+  wire [                     `AA_CRC_W-1:0] wts_crc_a;
+  wire [                     `AA_CRC_W-1:0] wts_crc_b;
+  wire                                      wts_fresh_a;
+  wire                                      wts_fresh_b;
 
   // Section buses
   wire [      `AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain;
@@ -252,6 +256,10 @@ module aa_top #(
       .wts_refused      (wts_refused),
       .wts_swapped      (wts_swapped),
       .wts_upset        (wts_upset),
+      .wts_crc_a        (wts_crc_a),
+      .wts_crc_b        (wts_crc_b),
+      .wts_fresh_a      (wts_fresh_a),
+      .wts_fresh_b      (wts_fresh_b),
       .out_evt_valid    (out_evt_valid),
       .out_evt_crossing (out_evt_crossing),
       .out_evt_clusters (out_evt_clusters),
@@ -295,6 +303,10 @@ module aa_top #(
       .wts_refused     (wts_refused),
       .wts_swapped     (wts_swapped),
       .wts_upset       (wts_upset),
+      .wts_crc_a       (wts_crc_a),
+      .wts_crc_b       (wts_crc_b),
+      .wts_fresh_a     (wts_fresh_a),
+      .wts_fresh_b     (wts_fresh_b),
       .cal_gain        (cal_gain),
       .cal_thr         (cal_thr),
       .seed_thr        (seed_thr),

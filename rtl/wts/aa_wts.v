@@ -33,6 +33,10 @@ module aa_wts #(
     output wire wts_refused,
     output wire wts_swapped,
     output wire wts_upset,
+    output wire [`AA_CRC_W-1:0] wts_crc_a,
+    output wire [`AA_CRC_W-1:0] wts_crc_b,
+    output wire wts_fresh_a,
+    output wire wts_fresh_b,
     output wire [CAL_CELLS*`AA_GAIN_W-1:0] cal_gain,
     output wire [CAL_CELLS*`AA_THR_W-1:0] cal_thr,
     output wire [`AA_THR_W-1:0] seed_thr,
@@ -251,6 +255,12 @@ module aa_wts #(
   );
 
   assign out_bank = reader_bank[`AA_RD_OUT_Q];
+
+  // Bank CRC results, driven by the walker
+  assign wts_crc_a = {`AA_CRC_W{1'b0}};
+  assign wts_crc_b = {`AA_CRC_W{1'b0}};
+  assign wts_fresh_a = 1'b0;
+  assign wts_fresh_b = 1'b0;
 
   // Register the decision and the array read bytes
   assign decide_next = {
