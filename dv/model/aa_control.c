@@ -23,6 +23,7 @@ void aa_ref_reset(aa_ref *m) {
   aa_bank_reset(m->bank[0]);
   aa_bank_reset(m->bank[1]);
   m->orbit_last = AA_ORBIT_LAST_RESET;
+  aa_walker_reset(&m->walker);
 }
 
 int aa_ref_status(const aa_ref *m) {

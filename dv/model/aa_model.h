@@ -78,8 +78,11 @@ extern "C" {
 #define AA_ADDR_MISALIGN 0x0030
 #define AA_ADDR_LINK_ERR_STICKY 0x003C
 #define AA_ADDR_COUNTERS 0x0040
+#define AA_ADDR_CRC_A 0x0080
+#define AA_ADDR_CRC_B 0x0088
+#define AA_CRC_BYTES 5
 #define AA_ID_VALUE 0xA7
-#define AA_REVISION_VALUE 0x01
+#define AA_REVISION_VALUE 0x02
 #define AA_ORBIT_LAST_RESET 3563
 
 /* STATUS bits */
@@ -136,6 +139,7 @@ extern "C" {
 #define AA_OFS_QTHR 0x09B0
 #define AA_OFS_ESHIFT 0x09B2
 #define AA_OFS_END 0x09B3
+#define AA_IMAGE_BYTES AA_OFS_END
 #define AA_REQ_STRIDE 5
 #define AA_BANK_HOLD_BYTES 5
 #define AA_REG_HOLD_BYTES 3
@@ -202,6 +206,37 @@ typedef struct {
   uint32_t words[4];
 } aa_crossing;
 
+/* Bank CRC walker, its results and the CRC snapshots */
+#define AA_EDGE_NONE INT64_MIN
+#define AA_CRC_INIT 0xFFFFFFFFu
+#define AA_CRC_POLY 0xEDB88320u
+#define AA_WALK_PAIR (2 * AA_IMAGE_BYTES)
+#define AA_PUBLISH_DELAY 3
+#define AA_WALK_START 2
+
+typedef struct {
+  int64_t edge;       /* current edge, every event before it has been applied */
+  int armed;          /* the next I2C call is the byte of the current edge */
+  int late_calls;     /* calls whose edge lay before the current edge */
+  int running;        /* released from reset */
+  int64_t next_read;  /* edge that ends the walker's next read */
+  int64_t taken_last; /* last store cycle taken by an I2C bank byte */
+  int bank;           /* bank and offset of the next read */
+  int offset;
+  uint32_t acc;
+  int64_t first;                /* F of the pass in progress */
+  int64_t commit_last[2];       /* last commit edge of a byte taken into each bank */
+  int publish_pending;          /* a pass has ended and waits for L + 3 */
+  int publish_bank;
+  int64_t publish_first;
+  int64_t publish_edge;
+  uint32_t publish_crc;
+  uint32_t crc[2];              /* CRC_A, CRC_B */
+  int fresh[2];                 /* FRESH_A, FRESH_B */
+  int64_t published[2];         /* edge of the last publication, AA_EDGE_NONE before it */
+  uint32_t snapshot[2];         /* bits 31 to 8 of the CRC and FRESH in bit 24 */
+} aa_walker;
+
 /* Counter increments waiting for their output to be sent */
 typedef struct {
   uint16_t increment[AA_NUM_SENT_COUNTERS];
@@ -246,6 +281,8 @@ typedef struct aa_ref {
   /* Crossings in flight, oldest first */
   aa_pending pending[AA_LATENCY_CROSSINGS];
   int pending_count;
+
+  aa_walker walker;
 
   aa_crossing last;
 } aa_ref;
@@ -309,6 +346,20 @@ int aa_ref_strobe_at_phase(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_
 int aa_ref_i2c_write(aa_ref *m, int addr, int data);
 int aa_ref_i2c_read(aa_ref *m, int addr);
 void aa_ref_backdoor_write(aa_ref *m, int addr, int data);
+int aa_ref_edge(aa_ref *m, int64_t edge);
+void aa_ref_reset_release(aa_ref *m, int64_t b1);
+void aa_ref_crc_result(aa_ref *m, int bank, uint32_t *crc, int *fresh, int64_t *published);
+void aa_ref_crc_next_pass(aa_ref *m, int bank, int64_t after, int64_t *first, int64_t *last);
+
+/* Bank CRC */
+uint32_t aa_crc32(uint32_t crc, const uint8_t *data, int length);
+uint32_t aa_bank_crc(const uint8_t *bank);
+int aa_bank_byte_mask(int offset);
+void aa_walker_reset(aa_walker *w);
+int aa_walker_take_call(aa_ref *m);
+void aa_walker_store_taken(aa_ref *m);
+void aa_walker_commit(aa_ref *m, int bank);
+int aa_walker_read(aa_ref *m, int addr, int armed);
 void aa_ref_upset_event(aa_ref *m, int group);
 int aa_ref_status(const aa_ref *m);
 

@@ -67,6 +67,33 @@ void aa_model_backdoor_write(void *model, int addr, int data) {
   aa_ref_backdoor_write((aa_ref *)model, addr, data);
 }
 
+int aa_model_edge(void *model, long long edge) { return aa_ref_edge((aa_ref *)model, (int64_t)edge); }
+
+void aa_model_reset_release(void *model, long long b1) { aa_ref_reset_release((aa_ref *)model, (int64_t)b1); }
+
+int aa_model_crc_image(void *model, int bank) {
+  if (bank < 0 || bank > 1) return 0;
+  return (int)aa_bank_crc(((aa_ref *)model)->bank[bank]);
+}
+
+void aa_model_crc_result(void *model, int bank, int *crc, svBit *fresh, long long *published) {
+  uint32_t value = 0;
+  int flag = 0;
+  int64_t edge = -1;
+  if (bank >= 0 && bank <= 1) aa_ref_crc_result((aa_ref *)model, bank, &value, &flag, &edge);
+  *crc = (int)value;
+  *fresh = (svBit)(flag != 0);
+  *published = (long long)edge;
+}
+
+void aa_model_crc_next_pass(void *model, int bank, long long after, long long *first, long long *last) {
+  int64_t f = -1;
+  int64_t l = -1;
+  if (bank >= 0 && bank <= 1) aa_ref_crc_next_pass((aa_ref *)model, bank, (int64_t)after, &f, &l);
+  *first = (long long)f;
+  *last = (long long)l;
+}
+
 void aa_model_slot_info(void *model, int slot, svBitVecVal *features, int *raw_energy, int *corr,
                         int *quality, int *valid, int *word_index) {
   const aa_slot *s;

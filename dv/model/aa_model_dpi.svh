@@ -38,12 +38,48 @@ import "DPI-C" function bit aa_model_strobe_at_phase(
   output bit [127:0] words
 );
 
-// Register access as seen at the commit of each I2C data byte
+// Register access as seen at the commit of each I2C data byte. The first call
+// after aa_model_edge is the I2C byte of that edge: a bank byte takes the store
+// cycle that ends there, and a read of CRC byte 0 loads the snapshot. Later
+// calls only look at or change the model's state, so reads are peeks.
 import "DPI-C" function bit aa_model_i2c_write(input chandle model, input int addr, input int data);
 import "DPI-C" function int aa_model_i2c_read(input chandle model, input int addr);
 
-// Bank byte written by the testbench behind the I2C rules (bank space address)
+// One byte of the voted content of a bank changed outside I2C at the current
+// edge (bank space address). It clears no FRESH bit and spoils no pass.
 import "DPI-C" function void aa_model_backdoor_write(input chandle model, input int addr, input int data);
+
+// Current edge, counted by the testbench one per rising edge of clk. The model
+// first applies every walker read and publication before it. Returns 1 when the
+// edge lies before one the model has already reached, and the calls then act at
+// that later edge.
+import "DPI-C" function int aa_model_edge(input chandle model, input longint edge);
+
+// Edge B1 of the reset begun by aa_model_reset. The walker's first read ends at B1 + 2.
+import "DPI-C" function void aa_model_reset_release(input chandle model, input longint b1);
+
+// CRC-32 of the current image of a bank (0 for A, 1 for B)
+import "DPI-C" function int aa_model_crc_image(input chandle model, input int bank);
+
+// CRC_X and FRESH_X in the cycle that ends at the current edge, and the edge of
+// the publication that loaded them (-1 before the first)
+import "DPI-C" function void aa_model_crc_result(
+  input chandle model,
+  input int bank,
+  output int crc,
+  output bit fresh,
+  output longint published
+);
+
+// First and last read edges F and L of the first pass over a bank with F after
+// the given edge, if no further I2C bank byte takes a store cycle (-1 in reset)
+import "DPI-C" function void aa_model_crc_next_pass(
+  input chandle model,
+  input int bank,
+  input longint after,
+  output longint first,
+  output longint last
+);
 
 // Standardized features (24 x 10 bits, feature i in bits 10i+9:10i), raw
 // energy, log correction, quality and output word (1 to 3, or 0 when not

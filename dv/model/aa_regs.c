@@ -117,10 +117,12 @@ static void control_write(aa_ref *m, int addr, int data) {
 
 /* One committed data byte; returns the acknowledge */
 int aa_ref_i2c_write(aa_ref *m, int addr, int data) {
+  int armed = aa_walker_take_call(m);
   addr &= 0xFFFF;
   data &= 0xFF;
   if (addr >= AA_BANK_A_BASE && addr < AA_BANK_SPACE_END) {
     int bank = addr >= AA_BANK_B_BASE;
+    if (armed) aa_walker_store_taken(m);
     if (bank_write_refused(m, bank)) {
       m->counter[AA_CNT_REFUSED] = (uint16_t)(m->counter[AA_CNT_REFUSED] == 0xFFFF
                                                   ? 0xFFFF
@@ -129,23 +131,32 @@ int aa_ref_i2c_write(aa_ref *m, int addr, int data) {
       return 0;
     }
     bank_byte(m, bank, addr & (AA_BANK_SIZE - 1), data);
+    aa_walker_commit(m, bank);
     return 1;
   }
   if (addr < 0x0100) control_write(m, addr, data);
   return 1;
 }
 
+/* The voted byte changes in place and the holding register is left alone */
 void aa_ref_backdoor_write(aa_ref *m, int addr, int data) {
+  int offset;
+  m->walker.armed = 0;
   addr &= 0xFFFF;
   if (addr < AA_BANK_A_BASE || addr >= AA_BANK_SPACE_END) return;
-  bank_byte(m, addr >= AA_BANK_B_BASE, addr & (AA_BANK_SIZE - 1), data & 0xFF);
+  offset = addr & (AA_BANK_SIZE - 1);
+  m->bank[addr >= AA_BANK_B_BASE][offset] = (uint8_t)(data & aa_bank_byte_mask(offset));
 }
 
 /* One read byte */
 int aa_ref_i2c_read(aa_ref *m, int addr) {
+  int armed = aa_walker_take_call(m);
   addr &= 0xFFFF;
-  if (addr >= AA_BANK_A_BASE && addr < AA_BANK_SPACE_END)
+  if (addr >= AA_BANK_A_BASE && addr < AA_BANK_SPACE_END) {
+    if (armed) aa_walker_store_taken(m);
     return m->bank[addr >= AA_BANK_B_BASE][addr & (AA_BANK_SIZE - 1)];
+  }
+  if (addr >= AA_ADDR_CRC_A && addr < AA_ADDR_CRC_B + 8) return aa_walker_read(m, addr, armed);
 
   if (addr >= AA_ADDR_COUNTERS && addr < AA_ADDR_COUNTERS + 2 * AA_NUM_COUNTERS) {
     int index = (addr - AA_ADDR_COUNTERS) / 2;

@@ -3,7 +3,7 @@ UNIT_TESTS += model
 
 MODEL_TEST_DIR  := $(BUILD)/model
 MODEL_TEST_SRCS := dv/unit/model/aa_model_selftest.c $(addprefix dv/model/,aa_common.c \
-                   aa_cluster.c aa_network.c aa_exp.c aa_control.c aa_regs.c aa_model_dpi.c aa_shower.c)
+                   aa_cluster.c aa_network.c aa_exp.c aa_control.c aa_regs.c aa_crc.c aa_model_dpi.c aa_shower.c)
 MODEL_TEST_INC   = -Idv/model -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
 .PHONY: run-model
