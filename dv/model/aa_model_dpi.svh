@@ -53,7 +53,7 @@ import "DPI-C" function void aa_model_backdoor_write(input chandle model, input 
 // first applies every walker read and publication before it. Returns 1 when the
 // edge lies before one the model has already reached, and the calls then act at
 // that later edge.
-import "DPI-C" function int aa_model_edge(input chandle model, input longint edge);
+import "DPI-C" function int aa_model_edge(input chandle model, input longint at_edge);
 
 // Edge B1 of the reset begun by aa_model_reset. The walker's first read ends at B1 + 2.
 import "DPI-C" function void aa_model_reset_release(input chandle model, input longint b1);

@@ -99,6 +99,9 @@ task automatic load_bank_backdoor(bit bank);
   if (bank_constants.first(offset)) begin
     do begin
       `AA_TB_WTS.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
+
+      // The store took the forced write at the edge that started this cycle
+      model_edge(cyc);
       for (int k = 0; k < constant_bytes(offset); k++) begin
         aa_model_backdoor_write(model, base + offset + k, int'(bank_image[offset+k]));
       end

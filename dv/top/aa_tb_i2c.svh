@@ -36,8 +36,8 @@ longint i2c_last_commit = -100;
 bit i2c_irregular = 0;
 
 // A read byte is fetched while SCL is high for the acknowledge bit before it,
-// so the model is read at that SCL rise and again after the SCL fall, and the
-// byte must match one of the two. Counters count up within a few cycles of
+// so the model is read at that SCL rise and peeked again after the SCL fall, and
+// the byte must match one of the two. Counters count up within a few cycles of
 // their event, so a counter's low byte may also lie between the two values.
 int i2c_early_addr = -1;
 bit i2c_early_on_ack_in;
@@ -78,6 +78,18 @@ function automatic bit i2c_bank_space(int addr);
   return addr >= int'(`AA_BANK_A_BASE) && addr < 2 * int'(`AA_BANK_B_BASE) - int'(`AA_BANK_A_BASE);
 endfunction
 
+// Give the model the edge of its next call
+function automatic void model_edge(longint at_edge);
+  if (aa_model_edge(model, at_edge) != 0) begin
+    tb_error($sformatf("model called for edge %0d after a later edge", at_edge));
+  end
+endfunction
+
+// Check whether an address lies in CRC_A or CRC_B
+function automatic bit i2c_crc_space(int addr);
+  return addr >= int'(`AA_ADDR_CRC_A) && addr < int'(`AA_ADDR_CRC_B) + 8;
+endfunction
+
 // Tell the model of every byte judged by this cycle. With hold_bank set, a
 // bank byte judged in this very cycle stays queued for a later call, so that
 // the crossing starting in this cycle can close the blocked window first.
@@ -87,6 +99,9 @@ function automatic void i2c_flush(longint now, bit hold_bank = 1'b0);
     bit ack;
     if (hold_bank && entry.commit == now && i2c_bank_space(entry.addr)) break;
     void'(i2c_pending.pop_front());
+
+    // Pass a bank byte at its commit edge E + 41, which ends its store cycle
+    model_edge(entry.commit + (i2c_bank_space(entry.addr) ? 2 : 1));
     ack = aa_model_i2c_write(model, entry.addr, entry.data);
     i2c_last_commit = entry.commit;
     if (ack) shadow_write(entry.addr, entry.data);
@@ -159,10 +174,13 @@ task automatic i2c_stop();
   i2c_wait(i2c_bus_free());
 endtask
 
-// Read the model for the next read byte at the SCL rise of the acknowledge before it
+// Read the model for the next read byte at the SCL rise of the acknowledge
+// before it. The rise is first sampled at the next edge, E_a, and the byte is
+// fetched in the cycle that ends at E_a + 34, or E_a + 35 in bank space.
 function automatic void i2c_take_early();
   if (i2c_early_addr < 0) return;
   i2c_flush(cyc);
+  model_edge(cyc + 1 + (i2c_bank_space(i2c_early_addr) ? 35 : 34));
   i2c_early_value = aa_model_i2c_read(model, i2c_early_addr);
   i2c_early_addr = -1;
 endfunction
@@ -174,6 +192,9 @@ function automatic bit i2c_read_fits(int addr, bit [7:0] value, bit [7:0] early,
   bit counter = addr >= int'(`AA_ADDR_COUNTERS) && addr < int'(`AA_ADDR_COUNTERS) + 2 * `AA_NUM_COUNTERS;
   bit lag = i2c_snapshot_lag;
   i2c_snapshot_lag = 1'b0;
+
+  // The CRC registers are timed to the fetch edge, so only that value fits
+  if (i2c_crc_space(addr)) return value == early;
   if (value == late) return 1'b1;
   if (counter && addr[0] && lag && value == 8'(late - 1)) return 1'b1;
   if (value != early && !(counter && !addr[0] && 8'(value - early) <= 8'(late - early))) return 1'b0;

@@ -299,6 +299,22 @@ function automatic void model_crossing(bit offphase, int phase, bit has_strobe,
   end
 endfunction
 
+// Give the model edge B1 once the trees have stayed released for one more
+// edge, so that a single released cycle in mid-reset starts no walker
+longint tree_release = -100;
+bit tree_reset_last;
+
+function automatic void model_release();
+`ifndef AA_TB_GATE
+  bit tree = aa_chk_pkg::tb_reset;
+  if (tree_reset_last && !tree) tree_release = cyc;
+  else if (!tree && cyc == tree_release + 1) aa_model_reset_release(model, tree_release);
+  tree_reset_last = tree;
+`else
+  if (!rst && cyc == reset_fall + 3) aa_model_reset_release(model, reset_fall + 2);
+`endif
+endfunction
+
 // Drive the inputs of the current cycle
 task automatic drive_cycle();
   bit [`AA_LINKS_W-1:0] links = garbage_enable ? garbage_words() : '0;
@@ -332,6 +348,7 @@ task automatic drive_cycle();
     reader_reset();
     tb_locked = 0;
   end
+  model_release();
 
   if (rst || cyc <= reset_fall + 1) begin
     // Strobes in reset must be ignored

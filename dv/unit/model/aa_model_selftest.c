@@ -780,6 +780,252 @@ static void test_weight_sets(void) {
 
 /* Model clusters as the accuracy test writes them, to check the model
    against the independent float64 reference */
+/* Edge Bk of a reset whose edge B1 is b1 */
+#define EDGE_B(k) (b1 + (k) - 1)
+
+/* CRC register as read over I2C, low byte first, in one transfer at an edge */
+static uint64_t read_crc_register(aa_ref *m, int bank, int64_t edge) {
+  int base = bank ? AA_ADDR_CRC_B : AA_ADDR_CRC_A;
+  uint64_t value = 0;
+  int k;
+  for (k = 0; k < AA_CRC_BYTES; k++) {
+    aa_ref_edge(m, edge + 200 * k);
+    value |= (uint64_t)aa_ref_i2c_read(m, base + k) << (8 * k);
+  }
+  return value;
+}
+
+/* CRC and FRESH as the five bytes return them */
+static uint64_t crc_bytes(uint32_t crc, int fresh) { return (uint64_t)crc | ((uint64_t)fresh << 32); }
+
+static void test_crc_image(void) {
+  static const uint8_t check[] = "123456789";
+  uint8_t bank[AA_BANK_SIZE];
+  int offset;
+  printf("test: bank CRC and byte masks\n");
+  expect_eq("CRC-32 check value", aa_crc32(0, check, 9), 0xCBF43926u);
+  expect_eq("CRC-32 continued", aa_crc32(aa_crc32(0, check, 4), check + 4, 5), 0xCBF43926u);
+  expect_eq("mask GAIN high", aa_bank_byte_mask(AA_OFS_GAIN + 1), 0x0F);
+  expect_eq("mask THR byte 2", aa_bank_byte_mask(AA_OFS_THR + 2), 0x03);
+  expect_eq("mask NBR byte 5", aa_bank_byte_mask(AA_OFS_NBR + 5), 0xFF);
+  expect_eq("mask shift of FEAT", aa_bank_byte_mask(AA_OFS_FEAT + 4), 0x1F);
+  expect_eq("mask QTHR high", aa_bank_byte_mask(AA_OFS_QTHR + 1), 0x03);
+  expect_eq("mask ESHIFT", aa_bank_byte_mask(AA_OFS_ESHIFT), 0x0F);
+  expect_eq("mask unused after SEED_THR", aa_bank_byte_mask(AA_OFS_SEED_THR + 3), 0x00);
+  expect_eq("mask past the image", aa_bank_byte_mask(AA_OFS_END), 0x00);
+
+  /* Every bit above a width dropped, so an all-ones bank reads back as its masks */
+  memset(bank, 0, sizeof(bank));
+  for (offset = 0; offset < AA_BANK_SIZE; offset++) {
+    aa_field f;
+    if (aa_bank_field(offset, &f) && f.start == offset) aa_bank_put(bank, &f, ~(uint64_t)0);
+  }
+  for (offset = 0; offset < AA_IMAGE_BYTES; offset++)
+    if (bank[offset] != aa_bank_byte_mask(offset)) break;
+  expect_eq("all-ones bank equals its masks", offset, AA_IMAGE_BYTES);
+  for (offset = AA_IMAGE_BYTES; offset < AA_BANK_SIZE; offset++)
+    if (bank[offset]) break;
+  expect_eq("nothing stored past the image", offset, AA_BANK_SIZE);
+}
+
+static void test_crc_walker(void) {
+  const int64_t b1 = 1000;
+  const int64_t image = AA_IMAGE_BYTES;
+  aa_ref *m = aa_ref_new();
+  aa_ref *copy;
+  uint32_t crc_a, crc_b, crc;
+  int fresh;
+  int64_t first, last, published;
+  int k;
+  printf("test: CRC walker, publication and snapshots\n");
+
+  /* Reset values and REVISION */
+  aa_ref_edge(m, b1 - 50);
+  aa_ref_reset_release(m, b1);
+  expect_eq("REVISION", aa_ref_i2c_read(m, AA_ADDR_REVISION), 0x02);
+  for (k = 0; k < 16; k++) {
+    aa_ref_edge(m, b1 + 40 + k);
+    expect_eq("CRC byte after reset", aa_ref_i2c_read(m, AA_ADDR_CRC_A + k), 0);
+  }
+  expect_eq("CRC write acknowledged", aa_ref_i2c_write(m, AA_ADDR_CRC_A, 0x55), 1);
+  expect_eq("CRC write dropped", aa_ref_i2c_read(m, AA_ADDR_CRC_A), 0);
+  aa_ref_crc_next_pass(m, 0, b1, &first, &last);
+  expect_eq("first pass over A begins at B3", first, b1 + 2);
+  expect_eq("first pass over A ends at B2485", last, b1 + 2 + image - 1);
+  aa_ref_crc_next_pass(m, 1, b1, &first, &last);
+  expect_eq("first pass over B begins at B2486", first, b1 + 2 + image);
+  expect_eq("first pass over B ends at B4968", last, b1 + 1 + 2 * image);
+
+  /* First publications at B2488 and B4971 */
+  crc_a = aa_bank_crc(m->bank[0]);
+  crc_b = aa_bank_crc(m->bank[1]);
+  expect_eq("CRC_A fetched at B2488 is the old one", read_crc_register(m, 0, EDGE_B(2488)), 0);
+  expect_eq("CRC_A fetched at B2489 is the new one", read_crc_register(m, 0, EDGE_B(2489)), crc_bytes(crc_a, 1));
+  aa_ref_crc_result(m, 0, &crc, &fresh, &published);
+  expect_eq("CRC_A published at B2488", published, EDGE_B(2488));
+  aa_ref_edge(m, EDGE_B(4971));
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("CRC_B not yet loaded at B4971", crc_bytes(crc, fresh), 0);
+  aa_ref_edge(m, EDGE_B(4972));
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("CRC_B loaded at B4971", crc_bytes(crc, fresh), crc_bytes(crc_b, 1));
+  expect_eq("CRC_B published at B4971", published, EDGE_B(4971));
+
+  /* Snapshot: byte 0 of A captures A, and B's byte 0 never touches it */
+  copy = aa_ref_new();
+  *copy = *m;
+  aa_ref_edge(copy, b1 + 5000);
+  aa_ref_i2c_write(copy, AA_BANK_B_BASE + AA_OFS_ESHIFT, 0x07);
+  expect_eq("taken byte clears FRESH_B", read_crc_register(copy, 1, b1 + 5100), crc_bytes(crc_b, 0));
+  aa_ref_edge(copy, b1 + 6000);
+  expect_eq("CRC_A byte 0", aa_ref_i2c_read(copy, AA_ADDR_CRC_A), crc_a & 0xFF);
+  aa_ref_edge(copy, b1 + 6200);
+  expect_eq("CRC_B byte 0", aa_ref_i2c_read(copy, AA_ADDR_CRC_B), crc_b & 0xFF);
+  aa_ref_edge(copy, b1 + 6400);
+  expect_eq("CRC_A byte 3 from its own snapshot", aa_ref_i2c_read(copy, AA_ADDR_CRC_A + 3), crc_a >> 24);
+  expect_eq("CRC_A byte 4 from its own snapshot", aa_ref_i2c_read(copy, AA_ADDR_CRC_A + 4), 1);
+  expect_eq("CRC_B byte 4 from its own snapshot", aa_ref_i2c_read(copy, AA_ADDR_CRC_B + 4), 0);
+  expect_eq("bytes 5 to 7 read zero", aa_ref_i2c_read(copy, AA_ADDR_CRC_A + 5), 0);
+  aa_ref_free(copy);
+
+  /* A peek of byte 0 loads no snapshot */
+  copy = aa_ref_new();
+  *copy = *m;
+  aa_ref_reset(copy);
+  aa_ref_edge(copy, b1 - 10);
+  aa_ref_reset_release(copy, b1);
+  aa_ref_edge(copy, b1 + 2600);
+  expect_eq("CRC_B byte 0 before its publication", aa_ref_i2c_read(copy, AA_ADDR_CRC_B), 0);
+  expect_eq("peek of CRC_A byte 0 after publication", aa_ref_i2c_read(copy, AA_ADDR_CRC_A), crc_a & 0xFF);
+  expect_eq("peek of CRC_A byte 0 again", aa_ref_i2c_read(copy, AA_ADDR_CRC_A), crc_a & 0xFF);
+  expect_eq("snapshot still zero after peeks", aa_ref_i2c_read(copy, AA_ADDR_CRC_A + 1), 0);
+  aa_ref_free(copy);
+
+  /* Reset in mid-pass clears everything and restarts at bank A */
+  aa_ref_edge(m, b1 + 6000);
+  aa_ref_reset(m);
+  aa_ref_edge(m, b1 + 6010);
+  aa_ref_reset_release(m, b1 + 6010);
+  expect_eq("CRC_A after a second reset", read_crc_register(m, 0, b1 + 6100), 0);
+  expect_eq("CRC_A published after the second reset", read_crc_register(m, 0, b1 + 6010 + 2488),
+            crc_bytes(crc_a, 1));
+  aa_ref_free(m);
+}
+
+/* Run a fresh model to the first pass over B with one byte committed into B at an edge */
+static aa_ref *crc_write_case(int64_t b1, int64_t commit, int offset, int data) {
+  aa_ref *m = aa_ref_new();
+  aa_ref_edge(m, b1 - 50);
+  aa_ref_reset_release(m, b1);
+  aa_ref_edge(m, commit);
+  expect_eq("write into the inactive bank taken", aa_ref_i2c_write(m, AA_BANK_B_BASE + offset, data), 1);
+  return m;
+}
+
+static void test_crc_spoil(void) {
+  const int64_t b1 = 0;
+  const int64_t image = AA_IMAGE_BYTES;
+  const int64_t b_first = b1 + 2 + image;
+  const int64_t b_last = b_first + image - 1;
+  aa_ref *m;
+  uint8_t old_bank[AA_BANK_SIZE], new_bank[AA_BANK_SIZE];
+  uint32_t crc;
+  int fresh;
+  int64_t first, last, published;
+  printf("test: CRC spoil window and slip\n");
+  aa_bank_reset(old_bank);
+  memcpy(new_bank, old_bank, sizeof(new_bank));
+  new_bank[AA_OFS_ESHIFT] = 0x05;
+
+  /* Commit at the predicted F: the walker slips, so the byte lands at F - 1 and spoils */
+  m = crc_write_case(b1, b_first, AA_OFS_ESHIFT, 0x05);
+  aa_ref_crc_next_pass(m, 1, b1, &first, &last);
+  expect_eq("pass over B slips by the store cycle", first, b_first + 1);
+  expect_eq("its last read slips too", last, b_last + 1);
+  aa_ref_edge(m, b_last + 1 + 4);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("commit at F - 1 spoils the pass", crc_bytes(crc, fresh), 0);
+  aa_ref_edge(m, b_last + 1 + 2 * image + 3);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("not yet published one pass pair later", crc_bytes(crc, fresh), 0);
+  aa_ref_edge(m, b_last + 1 + 2 * image + 4);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("next pass publishes the new image", crc_bytes(crc, fresh), crc_bytes(aa_bank_crc(new_bank), 1));
+  expect_eq("within the bound of 7,452 edges", published - b_first <= 7452, 1);
+  aa_ref_free(m);
+
+  /* Commit one edge earlier lands at F - 2: pass over A slips, pass over B is clean */
+  m = crc_write_case(b1, b_first - 1, AA_OFS_ESHIFT, 0x05);
+  aa_ref_edge(m, EDGE_B(2489));
+  aa_ref_crc_result(m, 0, &crc, &fresh, &published);
+  expect_eq("pass over A publishes one edge late", published, -1);
+  aa_ref_edge(m, EDGE_B(2490));
+  aa_ref_crc_result(m, 0, &crc, &fresh, &published);
+  expect_eq("pass over A published at B2489", published, EDGE_B(2489));
+  expect_eq("CRC_A unchanged by a byte into B", crc, aa_bank_crc(old_bank));
+  aa_ref_edge(m, b_last + 5);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("commit at F - 2 does not spoil", crc_bytes(crc, fresh), crc_bytes(aa_bank_crc(new_bank), 1));
+  expect_eq("published at L + 3", published, b_last + 1 + 3);
+  aa_ref_free(m);
+
+  /* Commit at L + 3 spoils, and at L + 4 it only clears FRESH */
+  m = crc_write_case(b1, b_last + 3, AA_OFS_ESHIFT, 0x05);
+  aa_ref_edge(m, b_last + 10);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("commit at L + 3 spoils the pass", crc_bytes(crc, fresh), 0);
+  aa_ref_free(m);
+  m = crc_write_case(b1, b_last + 4, AA_OFS_ESHIFT, 0x05);
+  aa_ref_edge(m, b_last + 10);
+  aa_ref_crc_result(m, 1, &crc, &fresh, &published);
+  expect_eq("commit at L + 4 leaves the old image with FRESH clear", crc_bytes(crc, fresh),
+            crc_bytes(aa_bank_crc(old_bank), 0));
+  aa_ref_free(m);
+
+  /* A refused byte takes its store cycle but neither spoils nor clears FRESH */
+  m = aa_ref_new();
+  aa_ref_edge(m, b1 - 50);
+  aa_ref_reset_release(m, b1);
+  aa_ref_edge(m, b1 + 100);
+  expect_eq("write into the active bank refused", aa_ref_i2c_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT, 3), 0);
+  aa_ref_edge(m, EDGE_B(2490));
+  aa_ref_crc_result(m, 0, &crc, &fresh, &published);
+  expect_eq("refused byte slips the pass over A", published, EDGE_B(2489));
+  expect_eq("and does not spoil it", crc_bytes(crc, fresh), crc_bytes(aa_bank_crc(old_bank), 1));
+
+  /* A bank read slips the walker, a peek does not */
+  aa_ref_crc_next_pass(m, 1, b1 + 2400, &first, &last);
+  expect_eq("pass over B after one slip", first, b_first + 1);
+  aa_ref_edge(m, b1 + 3000);
+  aa_ref_i2c_read(m, AA_BANK_A_BASE + 5);
+  aa_ref_i2c_read(m, AA_BANK_A_BASE + 6);
+  aa_ref_crc_next_pass(m, 0, b1 + 3000, &first, &last);
+  expect_eq("bank read slips, peek does not", first, b1 + 2 + 2 * image + 2);
+  aa_ref_edge(m, b1 + 3001);
+  aa_ref_i2c_read(m, AA_ADDR_STATUS);
+  aa_ref_crc_next_pass(m, 0, b1 + 3001, &first, &last);
+  expect_eq("control read does not slip", first, b1 + 2 + 2 * image + 2);
+  aa_ref_free(m);
+
+  /* Backdoor changes are folded where the walker reads them, with no spoil */
+  m = aa_ref_new();
+  aa_ref_edge(m, b1 - 50);
+  aa_ref_reset_release(m, b1);
+  aa_ref_edge(m, b1 + 2 + AA_OFS_ESHIFT);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT, 0xF5);
+  aa_ref_edge(m, b1 + 2 + AA_OFS_ESHIFT + 1);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT - 2, 0x7F);
+  aa_ref_edge(m, EDGE_B(2489));
+  aa_ref_crc_result(m, 0, &crc, &fresh, &published);
+  memcpy(new_bank, old_bank, sizeof(new_bank));
+  new_bank[AA_OFS_ESHIFT] = 0x05;
+  expect_eq("backdoor byte read at its own edge, later one missed", crc_bytes(crc, fresh),
+            crc_bytes(aa_bank_crc(new_bank), 1));
+  expect_eq("backdoor byte masked to its width", m->bank[0][AA_OFS_ESHIFT], 0x05);
+  expect_eq("backdoor leaves the holding register", m->bank_hold[0], 0);
+  aa_ref_free(m);
+}
+
 static int write_accuracy_csv(const char *path, const char *bank_path, int clusters) {
   static uint8_t bank[AA_BANK_SIZE];
   aa_shower *g = aa_shower_create(2026, 0);
@@ -812,9 +1058,24 @@ static int write_accuracy_csv(const char *path, const char *bank_path, int clust
   return 0;
 }
 
+/* Print the model's CRC of each bank file */
+static int print_file_crcs(int count, char **paths) {
+  static uint8_t bank[AA_BANK_SIZE];
+  int k;
+  for (k = 0; k < count; k++) {
+    if (aa_bank_load_file(bank, paths[k]) < 0) {
+      printf("model: cannot read bank file %s\n", paths[k]);
+      return 1;
+    }
+    printf("%s 0x%08x\n", paths[k], (unsigned)aa_bank_crc(bank));
+  }
+  return 0;
+}
+
 int main(int argc, char **argv) {
   if (argc == 5 && strcmp(argv[1], "--accuracy-csv") == 0)
     return write_accuracy_csv(argv[2], argv[3], atoi(argv[4]));
+  if (argc >= 3 && strcmp(argv[1], "--crc") == 0) return print_file_crcs(argc - 2, argv + 2);
   printf("model self-test\n");
   test_decode();
   test_rounding();
@@ -830,6 +1091,9 @@ int main(int argc, char **argv) {
   test_links();
   test_dpi_packing();
   test_weight_sets();
+  test_crc_image();
+  test_crc_walker();
+  test_crc_spoil();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     printf("FAIL model\n");
