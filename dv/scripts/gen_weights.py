@@ -90,13 +90,17 @@ class Bank:
         self.rh = np.zeros((HEAD_N, 3), dtype=np.int64)
         self.qthr = 0
         self.eshift = 0
+        self.fill_above = False
 
     def constants(self):
         """(offset, bytes, value) for every constant, values as stored bits."""
         out = []
 
         def put(offset, size, width, value):
-            out.append((offset, size, int(value) & ((1 << width) - 1)))
+            stored = int(value) & ((1 << width) - 1)
+            if self.fill_above:
+                stored |= ((1 << (8 * size)) - 1) & ~((1 << width) - 1)
+            out.append((offset, size, stored))
 
         def requant(base, table):
             for j, (bias, mult, shift) in enumerate(table):
@@ -358,6 +362,15 @@ def quality_alternate_set():
     return bank
 
 
+def wide_bits_set():
+    # Set random_s1 with every bit between a constant's width and its last byte
+    # set, as I2C may write them. The store drops those bits, so the bank reads
+    # back and computes exactly as random_s1.
+    bank = random_set(SEED_RANDOM_S1, 2, 16)
+    bank.fill_above = True
+    return bank
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
@@ -373,6 +386,7 @@ def main():
         ("exp_edges", exp_edges_set(), "log correction at and beyond both clamp edges"),
         ("exp_round", exp_round_set(), "log correction rounding half to even onto both clamp edges"),
         ("quality_alternate", quality_alternate_set(), "quality cut and saturation from the seed position"),
+        ("wide_bits", wide_bits_set(), "random_s1 with every bit above each constant's width set"),
     ]
     for name, bank, note in sets:
         path = os.path.join(args.out, f"{name}.bank")
