@@ -254,7 +254,7 @@ task automatic test_bringup_no_strobe();
   $display("[%0d] reset over, no strobe from here on", cyc);
 
   // Identity and status
-  expected = '{8'hA7, 8'h01, 8'h00, 8'h00};
+  expected = '{8'hA7, `AA_REVISION_VALUE, 8'h00, 8'h00};
   bringup_expect("ID, REVISION, CTRL and STATUS", `AA_ADDR_ID, expected);
 
   // Strobe, fast-command, unarmed-swap and refusal counters
@@ -520,7 +520,7 @@ task automatic bringup_first_start(string label, bit held, int count);
   bringup_at_cycle(first);
   fork
     begin
-      bit [7:0] all[4] = '{8'hA7, 8'h01, 8'h00, 8'h00};
+      bit [7:0] all[4] = '{8'hA7, `AA_REVISION_VALUE, 8'h00, 8'h00};
       for (int k = 0; k < count; k++) expected.push_back(all[k]);
       bringup_expect($sformatf("%s: control space from ID", label), `AA_ADDR_ID, expected);
     end

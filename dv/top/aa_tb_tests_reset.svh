@@ -25,7 +25,7 @@ endfunction
 function automatic int register_default(int addr);
   case (addr)
     16'h0000: return 8'hA7;
-    16'h0001: return 8'h01;
+    16'h0001: return `AA_REVISION_VALUE;
     16'h0003: return STATUS_LOCKED_FILLED;
     16'h0004: return -1;
     16'h0020: return 3563 & 8'hFF;
