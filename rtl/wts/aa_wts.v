@@ -65,10 +65,12 @@ module aa_wts #(
   localparam integer OFFSET_W = `AA_BANK_OFFSET_W;
   localparam integer SPACE_W = `AA_REG_ADDR_W - OFFSET_W - 1;
   localparam [`AA_REG_ADDR_W-1:0] BANK_BASE = `AA_BANK_A_BASE;
-  localparam integer REQUEST_W = 4 + OFFSET_W + 8;
+  localparam integer REQUEST_W = 7 + OFFSET_W + 8;
   localparam integer READ_W = 8 * `AA_WTS_ARRAYS;
   localparam integer STORE_MM_W = 2 * `AA_WTS_ARRAYS;
-  localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 3;
+  localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 3 + 1;
+  localparam integer DECIDE_W = 8;
+  localparam integer RESPONSE_W = 15;
 
   // Request fields
   localparam integer REQ_DATA = 0;
@@ -77,16 +79,27 @@ module aa_wts #(
   localparam integer REQ_SPACE = REQ_BANK + 1;
   localparam integer REQ_WRITE = REQ_SPACE + 1;
   localparam integer REQ_VALID = REQ_WRITE + 1;
+  localparam integer REQ_WALK = REQ_VALID + 1;
+  localparam integer REQ_FIRST = REQ_WALK + 1;
+  localparam integer REQ_LAST = REQ_FIRST + 1;
 
   // Decision and response fields
   localparam integer DEC_READ = 0;
   localparam integer DEC_REFUSED = 1;
   localparam integer DEC_ACK = 2;
   localparam integer DEC_VALID = 3;
+  localparam integer DEC_WALK = 4;
+  localparam integer DEC_BANK = 5;
+  localparam integer DEC_FIRST = 6;
+  localparam integer DEC_LAST = 7;
   localparam integer RSP_DATA = 0;
   localparam integer RSP_REFUSED = 8;
   localparam integer RSP_ACK = 9;
   localparam integer RSP_DONE = 10;
+  localparam integer RSP_WALK = 11;
+  localparam integer RSP_BANK = 12;
+  localparam integer RSP_FIRST = 13;
+  localparam integer RSP_LAST = 14;
 
   wire [REQUEST_W-1:0] request_next;
   wire [REQUEST_W-1:0] request_reg;
@@ -94,8 +107,15 @@ module aa_wts #(
   wire request_write;
   wire request_space;
   wire request_bank;
+  wire request_walk;
   wire request_refused;
   wire write_accept;
+
+  wire walk_issue;
+  wire walk_bank;
+  wire [OFFSET_W-1:0] walk_offset;
+  wire walk_first;
+  wire walk_last;
 
   wire [OFFSET_W-1:0] write_offset;
   wire [7:0] write_data;
@@ -105,13 +125,13 @@ module aa_wts #(
   wire [`AA_WTS_HOLD_BYTES-1:0] hold_we;
   wire [`AA_WTS_HOLD_W-1:0] hold_value;
 
-  wire [3:0] decide_next;
-  wire [3:0] decide_reg;
+  wire [DECIDE_W-1:0] decide_next;
+  wire [DECIDE_W-1:0] decide_reg;
   wire [READ_W-1:0] read_bytes;
   wire [READ_W-1:0] read_reg;
   wire [7:0] read_merged;
-  wire [10:0] response_next;
-  wire [10:0] response_reg;
+  wire [RESPONSE_W-1:0] response_next;
+  wire [RESPONSE_W-1:0] response_reg;
 
   wire [`AA_WTS_READERS-1:0] reader_bank;
   wire [STORE_MM_W-1:0] store_mismatch;
@@ -121,15 +141,25 @@ module aa_wts #(
   wire decide_mismatch;
   wire read_mismatch;
   wire response_mismatch;
+  wire crc_mismatch;
 
-  // Capture the request
-  assign request_next = {
-    wts_req,
+  // Capture the I2C request, or the walker read in a free cycle
+  assign request_next = wts_req ? {
+    3'b000,
+    1'b1,
     wts_we,
     wts_addr[`AA_REG_ADDR_W-1-:SPACE_W] == BANK_BASE[`AA_REG_ADDR_W-1-:SPACE_W],
     wts_addr[OFFSET_W],
     wts_addr[OFFSET_W-1:0],
     wts_wdata
+  } : {
+    walk_last,
+    walk_first,
+    walk_issue,
+    3'b000,
+    walk_bank,
+    walk_offset,
+    8'h00
   };
 
   aa_tmr_reg #(
@@ -147,6 +177,7 @@ module aa_wts #(
   assign request_write = request_reg[REQ_WRITE];
   assign request_space = request_reg[REQ_SPACE];
   assign request_bank = request_reg[REQ_BANK];
+  assign request_walk = request_reg[REQ_WALK];
   assign write_offset = request_reg[REQ_OFFSET+:OFFSET_W];
   assign write_data = request_reg[REQ_DATA+:8];
 
@@ -256,14 +287,12 @@ module aa_wts #(
 
   assign out_bank = reader_bank[`AA_RD_OUT_Q];
 
-  // Bank CRC results, driven by the walker
-  assign wts_crc_a = {`AA_CRC_W{1'b0}};
-  assign wts_crc_b = {`AA_CRC_W{1'b0}};
-  assign wts_fresh_a = 1'b0;
-  assign wts_fresh_b = 1'b0;
-
   // Register the decision and the array read bytes
   assign decide_next = {
+    request_reg[REQ_LAST],
+    request_reg[REQ_FIRST],
+    request_bank,
+    request_walk,
     request_valid,
     request_valid && !request_refused,
     request_refused,
@@ -271,7 +300,7 @@ module aa_wts #(
   };
 
   aa_tmr_reg #(
-      .WIDTH(4)
+      .WIDTH(DECIDE_W)
   ) u_decide_reg (
       .clk     (clk),
       .rst_tree(rst_tree),
@@ -302,14 +331,18 @@ module aa_wts #(
   );
 
   assign response_next = {
+    decide_reg[DEC_LAST],
+    decide_reg[DEC_FIRST],
+    decide_reg[DEC_BANK],
+    decide_reg[DEC_WALK],
     decide_reg[DEC_VALID],
     decide_reg[DEC_ACK],
     decide_reg[DEC_REFUSED],
-    read_merged & {8{decide_reg[DEC_READ]}}
+    read_merged & {8{decide_reg[DEC_READ] || decide_reg[DEC_WALK]}}
   };
 
   aa_tmr_reg #(
-      .WIDTH(11)
+      .WIDTH(RESPONSE_W)
   ) u_response_reg (
       .clk     (clk),
       .rst_tree(rst_tree),
@@ -322,11 +355,37 @@ module aa_wts #(
   assign wts_done = response_reg[RSP_DONE];
   assign wts_ack = response_reg[RSP_ACK];
   assign wts_refused = response_reg[RSP_REFUSED];
-  assign wts_rdata = response_reg[RSP_DATA+:8];
+  // Hide the walker bytes from the I2C read data
+  assign wts_rdata = response_reg[RSP_DATA+:8] & {8{response_reg[RSP_DONE]}};
+
+  // Bank CRC walker
+  aa_wts_crc u_crc (
+      .clk        (clk),
+      .rst_tree   (rst_tree),
+      .wts_req    (wts_req),
+      .write_a    (write_a),
+      .write_b    (write_b),
+      .fold_valid (response_reg[RSP_WALK]),
+      .fold_bank  (response_reg[RSP_BANK]),
+      .fold_first (response_reg[RSP_FIRST]),
+      .fold_last  (response_reg[RSP_LAST]),
+      .fold_byte  (response_reg[RSP_DATA+:8]),
+      .walk_issue (walk_issue),
+      .walk_bank  (walk_bank),
+      .walk_offset(walk_offset),
+      .walk_first (walk_first),
+      .walk_last  (walk_last),
+      .crc_a      (wts_crc_a),
+      .crc_b      (wts_crc_b),
+      .fresh_a    (wts_fresh_a),
+      .fresh_b    (wts_fresh_b),
+      .mismatch   (crc_mismatch)
+  );
 
   // Merge the copy comparisons of the WTS group
   // Use a fan-in of four, which gives three register levels after the two of every register, so
-  // each event leaves exactly five cycles after its cycle of disagreement.
+  // each event leaves exactly five cycles after its cycle of disagreement. Keep the inputs at 64
+  // or fewer, or a fourth level appears.
   aa_or_tree #(
       .WIDTH(UPSET_W),
       .FANIN(4)
@@ -340,7 +399,8 @@ module aa_wts #(
         hold_mismatch,
         decide_mismatch,
         read_mismatch,
-        response_mismatch
+        response_mismatch,
+        crc_mismatch
       }),
       .q(wts_upset)
   );
