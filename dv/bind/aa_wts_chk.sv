@@ -26,7 +26,17 @@ module aa_wts_chk (
     input logic                       request_refused,
     input logic                       write_accept,
     input logic [`AA_WTS_HOLD_BYTES-1:0] hold_we,
-    input logic [    `AA_WTS_HOLD_W-1:0] hold_value
+    input logic [    `AA_WTS_HOLD_W-1:0] hold_value,
+    input logic [                  7:0] wts_rdata,
+    input logic                         request_walk,
+    input logic                         request_last,
+    input logic [`AA_BANK_OFFSET_W-1:0] request_offset,
+    input logic                         write_a,
+    input logic                         write_b,
+    input logic [        `AA_CRC_W-1:0] wts_crc_a,
+    input logic [        `AA_CRC_W-1:0] wts_crc_b,
+    input logic                         wts_fresh_a,
+    input logic                         wts_fresh_b
 );
 
   localparam int REPLY_MAX = 8;
@@ -61,6 +71,10 @@ module aa_wts_chk (
   int age;
   logic swap_seen;
   int starts;
+  logic walk_bank;
+  logic [`AA_BANK_OFFSET_W-1:0] walk_offset;
+  logic last_read_a;
+  logic last_read_b;
 
   // Treat the unit as in reset when two trees are, because one tree alone is outvoted
   assign in_reset = (rst_tree[0] && rst_tree[1]) || (rst_tree[1] && rst_tree[2]) ||
@@ -112,6 +126,20 @@ module aa_wts_chk (
     end
   end
 
+  // Follow the walker order from its first read after reset
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      walk_bank <= 1'b0;
+      walk_offset <= '0;
+    end else if (request_walk) begin
+      walk_bank <= (request_offset == `AA_OFS_LAST) ? !request_bank : request_bank;
+      walk_offset <= (request_offset == `AA_OFS_LAST) ? '0 : request_offset + 1'b1;
+    end
+  end
+
+  assign last_read_a = request_walk && request_last && !request_bank;
+  assign last_read_b = request_walk && request_last && request_bank;
+
   // Access port
   a_req_single :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) wts_req |-> !outstanding || wts_done)
@@ -148,6 +176,60 @@ module aa_wts_chk (
   a_refused_hold :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) request_refused |=> $stable(hold_value))
   else $error("refused write changed the holding register");
+
+  // Walker reads take only the cycles that the I2C target leaves free
+  a_walk_alone :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) request_walk |-> !request_valid)
+  else $error("walker read shares the store cycle with an I2C request");
+
+  a_walk_free :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled) !wts_req |=> request_walk)
+  else $error("free cycle without a walker read");
+
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      request_walk |-> request_bank == walk_bank && request_offset == walk_offset)
+  else $error("walker read of bank %0d offset %04h, expected bank %0d offset %04h",
+              request_bank, request_offset, walk_bank, walk_offset);
+
+  a_walk_last :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      request_walk |-> request_last == (request_offset == `AA_OFS_LAST))
+  else $error("last-offset tag on offset %04h", request_offset);
+
+  a_walk_silent :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      request_walk |-> ##2 !wts_done && !wts_ack && !wts_refused && wts_rdata == '0)
+  else $error("I2C response after a walker read");
+
+  // CRC results move only at publication, a taken byte or reset
+  a_crc_a_publish :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      $changed(wts_crc_a) || $rose(wts_fresh_a) |-> $past(last_read_a, 4) && !$past(write_a))
+  else $error("CRC_A or FRESH_A set without a last read of bank A four edges earlier");
+
+  a_crc_b_publish :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      $changed(wts_crc_b) || $rose(wts_fresh_b) |-> $past(last_read_b, 4) && !$past(write_b))
+  else $error("CRC_B or FRESH_B set without a last read of bank B four edges earlier");
+
+  a_fresh_a_fall :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      $fell(wts_fresh_a) |-> $past(write_a))
+  else $error("FRESH_A cleared without a taken byte");
+
+  a_fresh_b_fall :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen || !settled)
+      $fell(wts_fresh_b) |-> $past(write_b))
+  else $error("FRESH_B cleared without a taken byte");
+
+  a_fresh_a_write :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) write_a |=> !wts_fresh_a)
+  else $error("FRESH_A set after a taken byte");
+
+  a_fresh_b_write :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen) write_b |=> !wts_fresh_b)
+  else $error("FRESH_B set after a taken byte");
 
   // Arm state
   a_arm_rise :
@@ -224,5 +306,15 @@ bind aa_wts aa_wts_chk u_chk (
     .request_refused (request_refused),
     .write_accept    (write_accept),
     .hold_we         (hold_we),
-    .hold_value      (hold_value)
+    .hold_value      (hold_value),
+    .wts_rdata       (wts_rdata),
+    .request_walk    (request_walk),
+    .request_last    (request_reg[REQ_LAST]),
+    .request_offset  (write_offset),
+    .write_a         (write_a),
+    .write_b         (write_b),
+    .wts_crc_a       (wts_crc_a),
+    .wts_crc_b       (wts_crc_b),
+    .wts_fresh_a     (wts_fresh_a),
+    .wts_fresh_b     (wts_fresh_b)
 );

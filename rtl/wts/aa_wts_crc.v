@@ -116,7 +116,7 @@ module aa_wts_crc (
   generate
     for (i = 0; i < CRC_W; i = i + 1) begin : g_fold
       localparam [FOLD_IN_W-1:0] MASK = fold_mask(i);
-      assign accumulator_next[i] = ^(MASK & {fold_byte, fold_state});
+      assign accumulator_next[i] = ^(MASK &{fold_byte, fold_state});
     end
   endgenerate
 

@@ -6,6 +6,19 @@ package aa_wts_ref_pkg;
   localparam int BLOCK_CROSSINGS = 10;
   localparam int NUM_CELLS = 48;
   localparam int GAIN_ONE = 2048;
+  localparam int IMAGE_LAST = 'h09B2;
+  localparam bit [31:0] CRC_POLY = 32'hEDB88320;
+
+  // CRC-32 of IEEE 802.3, one byte at a time, bit-serial as in the textbook form
+  function automatic bit [31:0] crc32_byte(bit [31:0] state, bit [7:0] data);
+    bit [31:0] value = state;
+    for (int b = 0; b < 8; b++) begin
+      bit feedback = value[0] ^ data[b];
+      value = value >> 1;
+      if (feedback) value ^= CRC_POLY;
+    end
+    return value;
+  endfunction
 
   // Constant groups of the bank space table
   typedef struct {
@@ -147,6 +160,20 @@ package aa_wts_ref_pkg;
     bit unarmed_swap;
     bit refused;
 
+    // CRC walker: next read, running CRC, results and the edges that decide a pass
+    bit walk_bank;
+    int walk_offset;
+    bit [31:0] running;
+    bit [31:0] crc[2];
+    bit fresh[2];
+    longint pass_first[2];
+    longint last_taken[2];
+    longint publish_at[2];
+    bit [31:0] publish_value[2];
+    int published;
+    int spoiled;
+    longint walker_reads;
+
     function new();
       reset();
     endfunction
@@ -172,6 +199,64 @@ package aa_wts_ref_pkg;
       swapped = 1'b0;
       unarmed_swap = 1'b0;
       refused = 1'b0;
+      walk_bank = 1'b0;
+      walk_offset = 0;
+      running = '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        crc[bank] = '0;
+        fresh[bank] = 1'b0;
+        pass_first[bank] = -1;
+        last_taken[bank] = -1_000_000;
+        publish_at[bank] = -1;
+        publish_value[bank] = '0;
+      end
+    endfunction
+
+    // A byte taken into a bank at an edge clears its FRESH bit
+    function void taken(bit bank, longint edge_number);
+      last_taken[bank] = edge_number;
+      fresh[bank] = 1'b0;
+    endfunction
+
+    // Publish a pass three edges after its last read, unless a byte was taken from F - 1 on
+    function void publish(longint edge_number);
+      for (int bank = 0; bank < 2; bank++) begin
+        if (publish_at[bank] != edge_number) continue;
+        publish_at[bank] = -1;
+        if (last_taken[bank] >= pass_first[bank] - 1) begin
+          spoiled++;
+        end else begin
+          crc[bank] = publish_value[bank];
+          fresh[bank] = 1'b1;
+          published++;
+        end
+      end
+    endfunction
+
+    // One walker read at the edge that ends its store cycle
+    function void walk(longint edge_number);
+      bit [7:0] data = read(walk_bank, walk_offset);
+      if (walk_offset == 0) begin
+        pass_first[walk_bank] = edge_number;
+        running = '1;
+      end
+      running = crc32_byte(running, data);
+      walker_reads++;
+      if (walk_offset == IMAGE_LAST) begin
+        publish_at[walk_bank] = edge_number + 3;
+        publish_value[walk_bank] = ~running;
+        walk_offset = 0;
+        walk_bank = !walk_bank;
+      end else begin
+        walk_offset++;
+      end
+    endfunction
+
+    // CRC of a whole bank image as it stands
+    function bit [31:0] image_crc(bit bank);
+      bit [31:0] value = '1;
+      for (int offset = 0; offset <= IMAGE_LAST; offset++) value = crc32_byte(value, read(bank, offset));
+      return ~value;
     endfunction
 
     // Blocked level, counting a crossing start seen in this cycle

@@ -10,6 +10,9 @@ module tb_wts;
   localparam int IMAGE_W = 6144;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam longint REPLY_MAX = 8;
+  localparam longint REPLY_CYCLES = 3;
+  localparam int OFFSET_LAST = 'h09B2;
+  localparam longint PASS_CYCLES = OFFSET_LAST + 1;
   localparam longint UPSET_LATENCY = 5;
   localparam longint BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam int BANK_END = 'h2000;
@@ -49,6 +52,10 @@ module tb_wts;
   wire wts_refused;
   wire wts_swapped;
   wire wts_upset;
+  wire [`AA_CRC_W-1:0] wts_crc_a;
+  wire [`AA_CRC_W-1:0] wts_crc_b;
+  wire wts_fresh_a;
+  wire wts_fresh_b;
   wire [`AA_NUM_CELLS*`AA_GAIN_W-1:0] cal_gain;
   wire [`AA_NUM_CELLS*`AA_THR_W-1:0] cal_thr;
   wire [`AA_THR_W-1:0] seed_thr;
@@ -94,6 +101,10 @@ module tb_wts;
       .wts_refused     (wts_refused),
       .wts_swapped     (wts_swapped),
       .wts_upset       (wts_upset),
+      .wts_crc_a       (wts_crc_a),
+      .wts_crc_b       (wts_crc_b),
+      .wts_fresh_a     (wts_fresh_a),
+      .wts_fresh_b     (wts_fresh_b),
       .cal_gain        (cal_gain),
       .cal_thr         (cal_thr),
       .seed_thr        (seed_thr),
@@ -155,6 +166,14 @@ module tb_wts;
   longint first_pulse;
   int dones;
   int bus_checks;
+
+  // Walker edges, counted from the last reset edge B1
+  longint reset_edge;
+  longint walk_from;
+  longint first_walk_edge;
+  longint fresh_rise[2];
+  bit fresh_seen[2];
+  longint crc_checks;
 
   // Report an error, stopping after many
   function automatic void fail(string text);
@@ -270,6 +289,7 @@ module tb_wts;
   // Model and checks, sampled at the end of every cycle
   always @(posedge clk) begin
     bit all_reset;
+    bit store_edge;
     bit starting;
     bit in_space;
     bit bank;
@@ -296,6 +316,21 @@ module tb_wts;
       if (cycle == relock_cycle) relock_skips++;
       else check_buses();
     end
+    // CRC results against the reference, every cycle from the first reset on
+    if (reset_seen) begin
+      bit [`AA_CRC_W-1:0] crc_seen[2] = '{wts_crc_a, wts_crc_b};
+      bit fresh_now[2] = '{wts_fresh_a, wts_fresh_b};
+      for (int x = 0; x < 2; x++) begin
+        if (crc_seen[x] !== ref_model.crc[x] || fresh_now[x] !== ref_model.fresh[x])
+          fail($sformatf("CRC_%s %08h FRESH %0d, expected %08h FRESH %0d", x ? "B" : "A",
+                         crc_seen[x], fresh_now[x], ref_model.crc[x], ref_model.fresh[x]));
+        if (fresh_now[x] === 1'b1 && !fresh_seen[x] && fresh_rise[x] < 0) fresh_rise[x] = cycle - 1;
+        fresh_seen[x] = fresh_now[x];
+      end
+      crc_checks++;
+      if (u_dut.request_walk === 1'b1 && first_walk_edge < 0) first_walk_edge = cycle;
+    end
+
     if (wts_upset === 1'b1) begin
       upset_pulses++;
       if (first_pulse < 0) first_pulse = cycle;
@@ -306,8 +341,9 @@ module tb_wts;
       dones++;
       if (!reply_due) fail("done without a request");
       else begin
-        if (cycle - reply_cycle < 1 || cycle - reply_cycle > REPLY_MAX)
-          fail($sformatf("done %0d cycles after the request", cycle - reply_cycle));
+        if (cycle - reply_cycle != REPLY_CYCLES)
+          fail($sformatf("done %0d cycles after the request, expected %0d", cycle - reply_cycle,
+                         REPLY_CYCLES));
         if (wts_ack !== reply_ack) fail($sformatf("ack %0d, expected %0d", wts_ack, reply_ack));
         if (wts_refused !== !reply_ack) fail("refused pulse wrong");
         if (wts_rdata !== reply_data)
@@ -323,7 +359,9 @@ module tb_wts;
     end
 
     // Judge the request in its commit cycle
+    store_edge = 1'b0;
     if (pending && pending_cycle == cycle) begin
+      store_edge = 1'b1;
       in_space = pending_addr[15:14] == 2'b10;
       bank = pending_addr[13];
       offset = int'(pending_addr[12:0]);
@@ -333,6 +371,7 @@ module tb_wts;
         int array;
         int index;
         reply_ack = ref_model.write(bank, offset, pending_data, starting);
+        if (reply_ack) ref_model.taken(bank, cycle);
         if (reply_ack && locate(offset, array, index)) image_valid[bank][array] = 1'b0;
       end else if (in_space) begin
         reply_data = ref_model.read(bank, offset);
@@ -340,6 +379,10 @@ module tb_wts;
       pending   = 1'b0;
       reply_due = 1'b1;
     end
+
+    // Publish passes, then the walker read of every edge that no request takes
+    ref_model.publish(cycle);
+    if (reset_seen && !store_edge && cycle >= walk_from) ref_model.walk(cycle);
 
     // Take a new request
     if (wts_req === 1'b1) begin
@@ -375,6 +418,11 @@ module tb_wts;
       reply_due = 1'b0;
       flushed_from = 0;
       reset_seen = 1'b1;
+      reset_edge = cycle;
+      walk_from = cycle + 2;
+      first_walk_edge = -1;
+      fresh_rise = '{-1, -1};
+      fresh_seen = '{1'b0, 1'b0};
     end
 
     // Advance the phase and the crossing, or relock to the start phase as the phase counter does
@@ -393,6 +441,12 @@ module tb_wts;
   task automatic access (input bit we, input int addr, input bit [7:0] data, output bit ack,
                          output bit [7:0] rdata);
     @(negedge clk);
+    access_now(we, addr, data, ack, rdata);
+  endtask
+
+  // The same access, requested in the cycle of the current negedge
+  task automatic access_now (input bit we, input int addr, input bit [7:0] data, output bit ack,
+                             output bit [7:0] rdata);
     wts_req = 1'b1;
     wts_we = we;
     wts_addr = 16'(addr);
@@ -863,6 +917,258 @@ module tb_wts;
     repeat (12 * `AA_CYCLES) @(negedge clk);
   endtask
 
+  // Wait for a negedge after which the next walker read is the given one
+  task automatic wait_walker(bit bank, int offset);
+    @(negedge clk);
+    while (ref_model.walk_bank != bank || ref_model.walk_offset != offset || pending)
+      @(negedge clk);
+  endtask
+
+  function automatic bit [`AA_CRC_W-1:0] crc_port(bit bank);
+    return bank ? wts_crc_b : wts_crc_a;
+  endfunction
+
+  function automatic bit fresh_port(bit bank);
+    return bank ? wts_fresh_b : wts_fresh_a;
+  endfunction
+
+  // Check the first walker read and both first publications against their edges after reset
+  task automatic check_first_passes(string what);
+    longint limit = reset_edge + 2 * PASS_CYCLES + 8;
+    wait_cycle(limit);
+    if (first_walk_edge != reset_edge + 2)
+      fail($sformatf("%s: first walker read ends at B%0d, expected B3", what,
+                     first_walk_edge - reset_edge + 1));
+    if (fresh_rise[0] != reset_edge + PASS_CYCLES + 4)
+      fail($sformatf("%s: bank A published at B%0d, expected B2488", what,
+                     fresh_rise[0] - reset_edge + 1));
+    if (fresh_rise[1] != reset_edge + 2 * PASS_CYCLES + 4)
+      fail($sformatf("%s: bank B published at B%0d, expected B4971", what,
+                     fresh_rise[1] - reset_edge + 1));
+    for (int x = 0; x < 2; x++) begin
+      if (crc_port(x[0]) !== ref_model.image_crc(x[0]) || fresh_port(x[0]) !== 1'b1)
+        fail($sformatf("%s: CRC_%s %08h differs from the image CRC %08h", what, x ? "B" : "A",
+                       crc_port(x[0]), ref_model.image_crc(x[0])));
+    end
+    $display("[%0d] %s: first walker read at B%0d, bank A published at B%0d, bank B at B%0d, CRC %08h %08h",
+             cycle, what, first_walk_edge - reset_edge + 1, fresh_rise[0] - reset_edge + 1,
+             fresh_rise[1] - reset_edge + 1, wts_crc_a, wts_crc_b);
+  endtask
+
+  // Reset values, then the first passes over both banks without traffic
+  task automatic test_crc_reset();
+    $display("[%0d] crc reset: reset values and the first passes", cycle);
+    if (crc32_byte(32'hFFFFFFFF, 8'h31) == '0) fail("reference CRC broken");
+    begin
+      bit [31:0] check = '1;
+      string text = "123456789";
+      for (int k = 0; k < text.len(); k++) check = crc32_byte(check, text[k]);
+      if (~check != 32'hCBF43926) fail($sformatf("reference CRC of 123456789 is %08h", ~check));
+    end
+    if (wts_crc_a !== '0 || wts_crc_b !== '0 || wts_fresh_a !== 1'b0 || wts_fresh_b !== 1'b0)
+      fail("CRC results not at their reset values");
+    check_first_passes("crc reset");
+  endtask
+
+  // Commits into the inactive bank at the edges around the start and the end of a pass
+  task automatic test_crc_commits();
+    typedef struct {
+      string name;
+      bit walk_other;
+      int walk_offset;
+      bit fresh_after;
+      bit crc_before_write;
+      bit crc_after_write;
+    } commit_case_t;
+    commit_case_t cases[7] = '{
+        '{"F - 2", 1'b1, OFFSET_LAST - 1, 1'b1, 1'b0, 1'b1},
+        '{"F - 1", 1'b1, OFFSET_LAST, 1'b0, 1'b0, 1'b0},
+        '{"F + 1", 1'b0, 0, 1'b0, 1'b0, 1'b0},
+        '{"L + 1", 1'b0, OFFSET_LAST, 1'b0, 1'b0, 1'b0},
+        '{"L + 2", 1'b1, 0, 1'b0, 1'b0, 1'b0},
+        '{"L + 3", 1'b1, 1, 1'b0, 1'b0, 1'b0},
+        '{"L + 4", 1'b1, 2, 1'b0, 1'b1, 1'b0}
+    };
+    bit target = !ref_model.active_bank;
+    $display("[%0d] crc commits: bank %0d, commit edges around F and L", cycle, target);
+    foreach (cases[k]) begin
+      bit ack;
+      bit [7:0] unused;
+      bit [7:0] value;
+      bit [`AA_CRC_W-1:0] old_crc;
+      bit [`AA_CRC_W-1:0] image_before;
+      bit [`AA_CRC_W-1:0] expected;
+      int offset = first_of(G_L1W, 20 + k);
+      bit walk_bank = cases[k].walk_other ? !target : target;
+
+      // Start from a published CRC of the target, after a whole pass since the last case
+      wait_walker(target, 8);
+      wait_walker(!target, 4);
+      if (fresh_port(target) !== 1'b1) fail($sformatf("commit at %s: no clean pass before", cases[k].name));
+
+      // Request in the cycle that puts the commit on the wanted edge
+      wait_walker(walk_bank, cases[k].walk_offset);
+      old_crc = crc_port(target);
+      image_before = ref_model.image_crc(target);
+      value = ~ref_model.read(target, offset);
+      access_now(1'b1, (target ? 'hA000 : 'h8000) + offset, value, ack, unused);
+      if (!ack) fail($sformatf("commit at %s refused", cases[k].name));
+
+      // Let the pass end and look at its result
+      if (cases[k].name.substr(0, 0) == "F") begin
+        wait_walker(!target, 8);
+      end else begin
+        repeat (2) @(negedge clk);
+      end
+      expected = cases[k].crc_before_write ? image_before :
+          cases[k].crc_after_write ? ref_model.image_crc(target) : old_crc;
+      if (fresh_port(target) !== cases[k].fresh_after || crc_port(target) !== expected)
+        fail($sformatf("commit at %s: CRC %08h FRESH %0d, expected %08h FRESH %0d", cases[k].name,
+                       crc_port(target), fresh_port(target), expected, cases[k].fresh_after));
+      else
+        $display("[%0d] crc commits: commit at %s gives CRC %08h FRESH %0d", cycle, cases[k].name,
+                 crc_port(target), fresh_port(target));
+    end
+  endtask
+
+  // Requests in every done cycle, so that the walker slips by one read each
+  task automatic test_crc_slip();
+    longint reads_before = ref_model.walker_reads;
+    longint start = cycle;
+    int requests = 0;
+    bit ack;
+    bit [7:0] data;
+    $display("[%0d] crc slip: back-to-back requests", cycle);
+    @(negedge clk);
+    for (int k = 0; k < 600; k++) begin
+      int kind = $urandom_range(9);
+      bit bank = 1'($urandom);
+      int offset = $urandom_range(OFFSET_LAST);
+      if (kind < 6) begin
+        access_now(1'b0, (bank ? 'hA000 : 'h8000) + offset, 8'h00, ack, data);
+        if (data !== ref_model.read(bank, offset)) fail("bank read during the walker wrong");
+      end else if (kind < 8) begin
+        access_now(1'b1, (!ref_model.active_bank ? 'hA000 : 'h8000) + offset, 8'($urandom), ack, data);
+      end else begin
+        access_now(1'($urandom), 16'h0080 + $urandom_range(15), 8'($urandom), ack, data);
+      end
+      requests++;
+    end
+    if (ref_model.walker_reads - reads_before != cycle - start - requests - 1)
+      fail($sformatf("%0d walker reads in %0d cycles with %0d requests",
+                     ref_model.walker_reads - reads_before, cycle - start, requests));
+    $display("[%0d] crc slip: %0d requests, %0d walker reads in %0d cycles", cycle, requests,
+             ref_model.walker_reads - reads_before, cycle - start);
+
+    // Both CRCs catch up within three passes of quiet, the bound without bank traffic
+    repeat (3 * PASS_CYCLES + 8) @(negedge clk);
+    for (int x = 0; x < 2; x++) begin
+      if (crc_port(x[0]) !== ref_model.image_crc(x[0]) || fresh_port(x[0]) !== 1'b1)
+        fail($sformatf("crc slip: CRC_%s %08h FRESH %0d after quiet, image CRC %08h", x ? "B" : "A",
+                       crc_port(x[0]), fresh_port(x[0]), ref_model.image_crc(x[0])));
+    end
+  endtask
+
+  // Swap in mid-pass leaves the walker and both results alone
+  task automatic test_crc_swap();
+    longint at;
+    bit fresh_before[2];
+    $display("[%0d] crc swap: swap in mid-pass", cycle);
+    arm(1'b1);
+    wait_walker(1'b0, 700);
+    fresh_before = '{wts_fresh_a, wts_fresh_b};
+    swap(at);
+    if (wts_fresh_a !== fresh_before[0] || wts_fresh_b !== fresh_before[1])
+      fail("swap changed a FRESH bit");
+    wait_walker(1'b0, 4);
+    if (wts_crc_a !== ref_model.image_crc(0) || wts_fresh_a !== 1'b1)
+      fail("pass over A across a swap not published");
+    $display("[%0d] crc swap: active bank %0d, CRC %08h %08h FRESH %0d %0d", cycle,
+             ref_model.active_bank, wts_crc_a, wts_crc_b, wts_fresh_a, wts_fresh_b);
+  endtask
+
+  // Reset in mid-pass drops the pass and restarts at bank A offset 0
+  task automatic test_crc_reset_mid();
+    $display("[%0d] crc reset: full reset in mid-pass over bank B", cycle);
+    wait_walker(1'b1, 1200);
+    rst_tree = 3'b111;
+    repeat (3) @(negedge clk);
+    rst_tree = 3'b000;
+    @(negedge clk);
+    if (wts_crc_a !== '0 || wts_crc_b !== '0 || wts_fresh_a !== 1'b0 || wts_fresh_b !== 1'b0)
+      fail("CRC results not cleared by reset");
+    check_first_passes("crc reset in mid-pass");
+  endtask
+
+  // One copy of each walker register flipped, outvoted without touching a result
+  task automatic test_crc_upsets();
+    $display("[%0d] crc upsets: single walker copies flipped", cycle);
+    upset_allowed = 1'b1;
+    @(negedge clk);
+    force u_dut.u_crc.u_walk_reg.u_copy1.value_reg = ~u_dut.u_crc.u_walk_reg.u_copy1.value_reg;
+    release u_dut.u_crc.u_walk_reg.u_copy1.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "walker offset copy");
+
+    force u_dut.u_crc.u_accumulator_reg.u_copy0.value_reg =
+        ~u_dut.u_crc.u_accumulator_reg.u_copy0.value_reg;
+    release u_dut.u_crc.u_accumulator_reg.u_copy0.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "accumulator copy");
+
+    force u_dut.u_crc.u_flag_reg.u_copy2.value_reg = ~u_dut.u_crc.u_flag_reg.u_copy2.value_reg;
+    release u_dut.u_crc.u_flag_reg.u_copy2.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "spoiled, pending and FRESH copy");
+
+    force u_dut.u_crc.u_crc_a_reg.u_copy1.value_reg = ~u_dut.u_crc.u_crc_a_reg.u_copy1.value_reg;
+    release u_dut.u_crc.u_crc_a_reg.u_copy1.value_reg;
+    force u_dut.u_crc.u_crc_b_reg.u_copy0.value_reg = ~u_dut.u_crc.u_crc_b_reg.u_copy0.value_reg;
+    release u_dut.u_crc.u_crc_b_reg.u_copy0.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "CRC result copies");
+
+    force u_dut.u_response_reg.u_copy2.value_reg = ~u_dut.u_response_reg.u_copy2.value_reg;
+    release u_dut.u_response_reg.u_copy2.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "response copy with walker tags");
+    upset_allowed = 1'b0;
+  endtask
+
+  // Random traffic with quiet stretches, so that some passes publish
+  task automatic test_crc_random();
+    int published = ref_model.published;
+    int spoiled = ref_model.spoiled;
+    bit ack;
+    bit [7:0] data;
+    longint at;
+    $display("[%0d] crc random: mixed traffic and quiet stretches", cycle);
+    for (int k = 0; k < 600; k++) begin
+      int kind = $urandom_range(99);
+      bit bank = 1'($urandom);
+      int offset = ($urandom_range(7) == 0) ? $urandom_range(BANK_END - 1) : $urandom_range(OFFSET_LAST);
+      if (kind < 40) begin
+        bank_read(bank, offset, data);
+      end else if (kind < 75) begin
+        bank_write(($urandom_range(3) == 0) ? bank : !ref_model.active_bank, offset, 8'($urandom), ack);
+      end else if (kind < 85) begin
+        access (1'($urandom), 16'h0080 + $urandom_range(15), 8'($urandom), ack, data);
+      end else if (kind < 88) begin
+        arm(1'($urandom));
+      end else if (kind < 90) begin
+        swap(at);
+      end else if (kind < 98) begin
+        repeat ($urandom_range(40)) @(negedge clk);
+      end else begin
+        repeat ($urandom_range(PASS_CYCLES, 3 * PASS_CYCLES)) @(negedge clk);
+      end
+    end
+    $display("[%0d] crc random: %0d passes published, %0d spoiled", cycle,
+             ref_model.published - published, ref_model.spoiled - spoiled);
+    if (ref_model.published - published < 4 || ref_model.spoiled - spoiled < 4)
+      fail("random traffic published or spoiled too few passes");
+  endtask
+
   initial begin
     cycle = 0;
     crossing = 0;
@@ -876,6 +1182,12 @@ module tb_wts;
     first_pulse = -1;
     dones = 0;
     bus_checks = 0;
+    reset_edge = -1;
+    walk_from = 0;
+    first_walk_edge = -1;
+    fresh_rise = '{-1, -1};
+    fresh_seen = '{1'b0, 1'b0};
+    crc_checks = 0;
     relock_next = 1'b0;
     relock_cycle = -1;
     relock_index = -1;
@@ -898,8 +1210,11 @@ module tb_wts;
     repeat (8) @(negedge clk);
     checking = 1'b1;
 
+    test_crc_reset();
     test_defaults();
     test_port_load();
+    test_crc_commits();
+    test_crc_slip();
     test_readback();
     test_refusals();
     test_swaps();
@@ -907,11 +1222,17 @@ module tb_wts;
     test_relocks();
     test_upsets();
     test_resets();
+    test_crc_swap();
+    test_crc_upsets();
+    test_crc_reset_mid();
+    test_crc_random();
 
     repeat (4) @(negedge clk);
     $display(
         "[%0d] wts bench: %0d answers, %0d bus checks, %0d relock cycles skipped, %0d bus checks of flushed crossings skipped, %0d upset pulses",
         cycle, dones, bus_checks, relock_skips, flushed_skips, upset_pulses);
+    $display("[%0d] wts bench: %0d CRC checks, %0d walker reads, %0d passes published, %0d spoiled",
+             cycle, crc_checks, ref_model.walker_reads, ref_model.published, ref_model.spoiled);
     if (errors != 0) $fatal(1, "FAIL: wts bench, %0d errors", errors);
     $display("PASS: wts bench");
     $finish;
