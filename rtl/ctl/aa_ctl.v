@@ -57,7 +57,7 @@ module aa_ctl #(
     input wire [`AA_PIPE_UNITS-1:0] pipe_upset
 );
 
-  localparam integer REG_UPSETS = 12 + `AA_NUM_COUNTERS + 3;
+  localparam integer REG_UPSETS = 14 + `AA_NUM_COUNTERS + 3;
   localparam integer CTL_UPSETS = 6 + 13 + 1 + `AA_PIPE_UNITS;
   localparam integer UPSET_FANIN = 4;
 
@@ -86,7 +86,7 @@ module aa_ctl #(
   wire [                           5:0] upset_phase;
   wire [                          12:0] upset_i2c_ctl;
   wire [                           2:0] upset_i2c_reg;
-  wire [                          11:0] upset_regs;
+  wire [                          13:0] upset_regs;
   wire [          `AA_NUM_COUNTERS-1:0] upset_counters;
   wire                                  upset_reg_group;
   wire                                  upset_ctl_group;
@@ -159,6 +159,10 @@ module aa_ctl #(
       .wts_blocked     (wts_blocked),
       .wts_unarmed_swap(wts_unarmed_swap),
       .wts_refused     (wts_refused),
+      .wts_crc_a       (wts_crc_a),
+      .wts_crc_b       (wts_crc_b),
+      .wts_fresh_a     (wts_fresh_a),
+      .wts_fresh_b     (wts_fresh_b),
       .rx_link_err     (rx_link_err),
       .rx_misaligned   (rx_misaligned),
       .rx_offset       (rx_offset),

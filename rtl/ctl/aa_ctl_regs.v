@@ -19,6 +19,10 @@ module aa_ctl_regs (
     input  wire                                  wts_blocked,
     input  wire                                  wts_unarmed_swap,
     input  wire                                  wts_refused,
+    input  wire [                 `AA_CRC_W-1:0] wts_crc_a,
+    input  wire [                 `AA_CRC_W-1:0] wts_crc_b,
+    input  wire                                  wts_fresh_a,
+    input  wire                                  wts_fresh_b,
     input  wire [             `AA_NUM_LINKS-1:0] rx_link_err,
     input  wire [             `AA_NUM_LINKS-1:0] rx_misaligned,
     input  wire [              `AA_DELAYS_W-1:0] rx_offset,
@@ -32,7 +36,7 @@ module aa_ctl_regs (
     output wire                                  ctl_arm_set,
     output wire                                  ctl_arm_clr,
     output wire                                  clear_counters,
-    output wire [                          11:0] upset
+    output wire [                          13:0] upset
 );
 
   localparam integer HOLD_W = 24;
@@ -40,6 +44,9 @@ module aa_ctl_regs (
   localparam [`AA_REG_ADDR_W-1:0] DELAY_END = `AA_ADDR_LINK_DELAY + 16'd12;
   localparam [`AA_REG_ADDR_W-1:0] MISALIGN_END = `AA_ADDR_MISALIGN + 16'd12;
   localparam [`AA_REG_ADDR_W-1:0] COUNTERS_END = `AA_ADDR_COUNTERS + 16'd60;
+  localparam [`AA_REG_ADDR_W-1:0] CRC_A_END = `AA_ADDR_CRC_A + `AA_CRC_BYTES;
+  localparam [`AA_REG_ADDR_W-1:0] CRC_B_END = `AA_ADDR_CRC_B + `AA_CRC_BYTES;
+  localparam integer CRC_SNAP_W = `AA_CRC_W - 8 + 1;
 
   // Address decode
   wire                      wr_ctrl;
@@ -75,6 +82,10 @@ module aa_ctl_regs (
   wire [       INDEX_W-1:0] snap_index_reg;
   wire                      snap_valid_reg;
   wire                      snap_load;
+  wire                      crc_a_load;
+  wire                      crc_b_load;
+  wire [    CRC_SNAP_W-1:0] crc_snap_a_reg;
+  wire [    CRC_SNAP_W-1:0] crc_snap_b_reg;
 
   // Read path
   wire [               7:0] status;
@@ -82,6 +93,12 @@ module aa_ctl_regs (
   wire [               7:0] counter_high;
   wire [               3:0] link_index;
   wire [   `AA_DELAY_W-1:0] misalign_offset;
+  wire                      in_crc_a;
+  wire                      in_crc_b;
+  wire [               2:0] crc_byte_index;
+  wire [               7:0] crc_live;
+  wire [    CRC_SNAP_W-1:0] crc_snap;
+  reg  [               7:0] crc_byte;
 
   // Decode the byte address
   assign wr_ctrl = reg_wr && (reg_addr == `AA_ADDR_CTRL);
@@ -267,6 +284,49 @@ module aa_ctl_regs (
   assign counter_high = (snap_valid_reg && (snap_index_reg == counter_index)) ?
                         snap_value_reg : counter_value[15:8];
 
+  // Capture bytes 1 to 4 of a CRC register when its byte 0 is read
+  assign in_crc_a = (reg_addr >= `AA_ADDR_CRC_A) && (reg_addr < CRC_A_END);
+  assign in_crc_b = (reg_addr >= `AA_ADDR_CRC_B) && (reg_addr < CRC_B_END);
+  assign crc_a_load = reg_rd && (reg_addr == `AA_ADDR_CRC_A);
+  assign crc_b_load = reg_rd && (reg_addr == `AA_ADDR_CRC_B);
+
+  aa_tmr_reg #(
+      .WIDTH(CRC_SNAP_W)
+  ) u_crc_snap_a (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (crc_a_load),
+      .d       ({wts_fresh_a, wts_crc_a[`AA_CRC_W-1:8]}),
+      .q       (crc_snap_a_reg),
+      .mismatch(upset[12])
+  );
+
+  aa_tmr_reg #(
+      .WIDTH(CRC_SNAP_W)
+  ) u_crc_snap_b (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (crc_b_load),
+      .d       ({wts_fresh_b, wts_crc_b[`AA_CRC_W-1:8]}),
+      .q       (crc_snap_b_reg),
+      .mismatch(upset[13])
+  );
+
+  // Select the CRC byte, live for byte 0 and from the snapshot above it
+  assign crc_byte_index = reg_addr[2:0];
+  assign crc_live       = in_crc_b ? wts_crc_b[7:0] : wts_crc_a[7:0];
+  assign crc_snap       = in_crc_b ? crc_snap_b_reg : crc_snap_a_reg;
+
+  always @(*) begin
+    case (crc_byte_index)
+      3'd0:    crc_byte = crc_live;
+      3'd1:    crc_byte = crc_snap[7:0];
+      3'd2:    crc_byte = crc_snap[15:8];
+      3'd3:    crc_byte = crc_snap[23:16];
+      default: crc_byte = {7'd0, crc_snap[CRC_SNAP_W-1]};
+    endcase
+  end
+
   // Show the offset of a misaligned link only, so an aligned link reads zero
   // whatever the receiver holds
   assign misalign_offset = rx_misaligned[link_index] ?
@@ -285,6 +345,8 @@ module aa_ctl_regs (
       reg_rdata = {5'd0, link_delay_reg[`AA_DELAY_W*link_index+:`AA_DELAY_W]};
     end else if ((reg_addr >= `AA_ADDR_MISALIGN) && (reg_addr < MISALIGN_END)) begin
       reg_rdata = {rx_misaligned[link_index], 4'd0, misalign_offset};
+    end else if (in_crc_a || in_crc_b) begin
+      reg_rdata = crc_byte;
     end else begin
       case (reg_addr)
         `AA_ADDR_ID:                      reg_rdata = `AA_ID_VALUE;
