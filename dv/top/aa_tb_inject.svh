@@ -69,6 +69,9 @@ import "DPI-C" function int aa_tb_upset_units();
 import "DPI-C" function string aa_tb_upset_unit_name(input int index);
 import "DPI-C" function int aa_tb_upset_unit_data(input int index);
 import "DPI-C" function int aa_tb_upset_unit_control(input int index);
+import "DPI-C" function int aa_tb_upset_reaches();
+import "DPI-C" function string aa_tb_upset_reach_prefix(input int index);
+import "DPI-C" function int aa_tb_upset_reach_registers(input int index);
 import "DPI-C" function int aa_tb_upset_width(input int index);
 import "DPI-C" function int aa_tb_upset_depth(input int index);
 import "DPI-C" function string aa_tb_upset_path(input int index);
@@ -119,6 +122,31 @@ function automatic bit upset_load();
     target_is_phase[index] = path_has(path, "u_ctl.u_phase.u_phase.");
   end
   return 1;
+endfunction
+
+// Report the instances that the campaign must reach, failing when one holds
+// fewer registers than the scan found there or, with every_one set, when one
+// of its registers never took an upset
+function automatic void reach_check(bit every_one);
+  if (aa_tb_upset_reaches() == 0) tb_error("the upset scan names no instance that the campaign must reach");
+  for (int reach = 0; reach < aa_tb_upset_reaches(); reach++) begin
+    string prefix = aa_tb_upset_reach_prefix(reach);
+    int registers = 0;
+    int hit = 0;
+    for (int index = 0; index < upset_targets; index++) begin
+      if (path_starts(aa_tb_upset_path(index), prefix) && aa_tb_upset_kind(index) == "control") begin
+        registers++;
+        if (upset_registers_hit.exists(index)) hit++;
+      end
+    end
+    $display("[%0d] reach %s*: %0d control registers, %0d took an upset", cyc, prefix, registers, hit);
+    if (registers == 0 || registers != aa_tb_upset_reach_registers(reach)) begin
+      tb_error($sformatf("%s*: %0d control registers loaded, %0d in the scan", prefix, registers,
+                         aa_tb_upset_reach_registers(reach)));
+    end
+    if (every_one && hit != registers) tb_error($sformatf("%s*: %0d of %0d registers took no upset", prefix,
+                                                          registers - hit, registers));
+  end
 endfunction
 
 // Flip one bit of one target and count it by class

@@ -1021,6 +1021,8 @@ task automatic test_upset_flops();
     asserts_seen = aa_tb_error_count();
   end
 
+  reach_check(parts == 1);
+
   // Report per unit
   $display("[%0d] flips per unit", cyc);
   $display("[%0d]   unit     control flops   flipped   failed", cyc);

@@ -28,8 +28,14 @@ struct Unit {
   int targets;
 };
 
+struct Reach {
+  std::string prefix;
+  int registers;
+};
+
 std::vector<Target> targets;
 std::vector<Unit> units;
+std::vector<Reach> reaches;
 std::string scan_status;
 std::string last_error;
 
@@ -57,6 +63,7 @@ int unit_index(const std::string& name) {
 extern "C" int aa_tb_upset_load(const char* file, const char* device) {
   targets.clear();
   units.clear();
+  reaches.clear();
   scan_status = "missing";
   last_error.clear();
 
@@ -104,6 +111,15 @@ extern "C" int aa_tb_upset_load(const char* file, const char* device) {
         return -1;
       }
       units.push_back(unit);
+      continue;
+    }
+    if (tag == "reaches") {
+      Reach reach{"", 0};
+      if (!(fields >> reach.prefix >> reach.registers)) {
+        last_error = "unparsed reaches line " + std::to_string(number);
+        return -1;
+      }
+      reaches.push_back(reach);
       continue;
     }
     std::string unit, kind, scope, var;
@@ -158,6 +174,17 @@ extern "C" int aa_tb_upset_unit_data(int index) {
 
 extern "C" int aa_tb_upset_unit_control(int index) {
   return (index >= 0 && index < static_cast<int>(units.size())) ? units[index].control_flops : 0;
+}
+
+// Instances that the campaign must reach, and the registers the scan found in each
+extern "C" int aa_tb_upset_reaches() { return static_cast<int>(reaches.size()); }
+
+extern "C" const char* aa_tb_upset_reach_prefix(int index) {
+  return (index >= 0 && index < static_cast<int>(reaches.size())) ? reaches[index].prefix.c_str() : "";
+}
+
+extern "C" int aa_tb_upset_reach_registers(int index) {
+  return (index >= 0 && index < static_cast<int>(reaches.size())) ? reaches[index].registers : 0;
 }
 
 extern "C" int aa_tb_upset_width(int index) {
