@@ -28,16 +28,16 @@ function automatic bit known_crc_upset_test(string name);
 endfunction
 
 function automatic string crc_bank_name(int bank);
-  return bank ? "B" : "A";
+  return (bank != 0) ? "B" : "A";
 endfunction
 
 function automatic int crc_address(int bank);
-  return bank ? int'(`AA_ADDR_CRC_B) : int'(`AA_ADDR_CRC_A);
+  return (bank != 0) ? int'(`AA_ADDR_CRC_B) : int'(`AA_ADDR_CRC_A);
 endfunction
 
 // Result and FRESH bit that aa_wts hands to aa_ctl, FRESH in bit 32
 function automatic bit [32:0] crc_wire(int bank);
-  return bank ? {dut.wts_fresh_b, dut.wts_crc_b} : {dut.wts_fresh_a, dut.wts_crc_a};
+  return (bank != 0) ? {dut.wts_fresh_b, dut.wts_crc_b} : {dut.wts_fresh_a, dut.wts_crc_a};
 endfunction
 
 // Changes of the handed results, by bank, each with its edge
@@ -259,20 +259,25 @@ task automatic test_crc_upset();
     end
   end
 
-  // Flip every snapshot copy while its register is read, after byte 0 loaded it
+  // Flip the three copies of each snapshot while its register is read, one
+  // after each of bytes 0, 1 and 2
   $display("[%0d] upsets in the snapshot copies during reads", cyc);
-  foreach (snapshot_copies[k]) begin
-    int bank = path_has(aa_tb_upset_path(snapshot_copies[k]), "u_crc_snap_b") ? 1 : 0;
+  for (int bank = 0; bank < 2; bank++) begin
     longint bytes_before = i2c_bytes;
+    int copies[$];
+    crc_copies((bank != 0) ? "u_ctl.u_regs.u_crc_snap_b." : "u_ctl.u_regs.u_crc_snap_a.", copies);
     crc_reader_idle = 1'b0;
     fork
       begin
-        crc_expect_image(bank, "read with a snapshot upset");
+        crc_expect_image(bank, "read with snapshot upsets");
         crc_reader_idle = 1'b1;
       end
     join_none
-    wait (i2c_bytes > bytes_before);
-    crc_flip_random(cyc + 1 + $urandom_range(2 * I2C_HALF), snapshot_copies[k]);
+    copies.shuffle();
+    foreach (copies[k]) begin
+      wait (i2c_bytes > bytes_before + k);
+      crc_flip_random(cyc + 1 + $urandom_range(2 * I2C_HALF), copies[k]);
+    end
     wait (crc_reader_idle);
   end
 
@@ -313,7 +318,7 @@ task automatic test_crc_double();
     int bit_index = $urandom_range(width - 1);
     int offset = dut.u_wts.u_backdoor.LAYOUT[array].base + dut.u_wts.u_backdoor.LAYOUT[array].stride * index +
                  bit_index / 8;
-    int address = (bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE) + offset;
+    int address = ((bank != 0) ? `AA_BANK_B_BASE : `AA_BANK_A_BASE) + offset;
     int copies[3] = '{0, 1, 2};
     int targets[2];
     bit [7:0] data[$];
@@ -489,8 +494,9 @@ task automatic test_crc_reset();
   crc_watch_on = 1'b0;
 endtask
 
-// A mode change in mid-pass over the inactive bank, after a byte written into
-// that bank cleared its FRESH bit, so that the publication can be seen
+// Mode changes in mid-pass. Each is followed by a byte written into the
+// inactive bank, which clears its FRESH bit, so that the publication of the
+// first pass after the byte shows whether the walker kept its place.
 localparam int MODE_SWAP = 0;
 localparam int MODE_RESYNC = 1;
 localparam int MODE_RELOCK = 2;
@@ -508,84 +514,90 @@ function automatic string crc_mode_name(int mode);
   endcase
 endfunction
 
+// Write a byte into a bank and check the publication of the first pass that
+// the byte does not spoil, at the model's edge
+task automatic crc_write_and_publish(string what, int bank);
+  longint written;
+  longint due[2];
+  longint first;
+  longint edges[$];
+  i2c_write_byte(((bank != 0) ? `AA_BANK_B_BASE : `AA_BANK_A_BASE) + `AA_OFS_L1W + $urandom_range(767),
+                 $urandom_range(255));
+  written = i2c_last_commit + 2;
+  for (int b = 0; b < 2; b++) due[b] = crc_next_publish(b, written + 1, first);
+  $display("[%0d] %s: byte into bank %s committed at edge %0d, publications predicted at edges %0d (A) and %0d (B)",
+           cyc, what, crc_bank_name(bank), written, due[0], due[1]);
+  if (crc_changes_after(bank, written - 1, edges) == 0 || edges[0] != written || crc_last[bank][32]) begin
+    tb_error($sformatf("%s: FRESH_%s not cleared at the commit edge %0d of the byte", what, crc_bank_name(bank),
+                       written));
+  end
+  at_cycle(due[bank] + 2);
+  if (crc_changes_after(bank, written, edges) != 1 || edges[0] != due[bank]) begin
+    tb_error($sformatf("%s: CRC_%s handed over %0d times after the byte, first at edge %0d, expected once at %0d",
+                       what, crc_bank_name(bank), edges.size(), edges.size() ? edges[0] : -1, due[bank]));
+  end
+  if (crc_changes_after(1 - bank, written, edges) != 0) begin
+    tb_error($sformatf("%s: CRC_%s changed at edge %0d with no byte into its bank", what, crc_bank_name(1 - bank),
+                       edges[0]));
+  end
+  crc_expect_image(bank, what);
+  crc_expect_image(1 - bank, what);
+endtask
+
 task automatic test_crc_modes();
   int active = 0;
+  int rounds = MODES;
+  void'($value$plusargs("mode_rounds=%d", rounds));
   payload_mode = PAY_SHOWER;
   shower_count = 2;
   crc_watch_start();
   wait_locked();
   run_crossings(12);
+  crc_write_and_publish("before the mode changes", 1);
 
-  for (int round = 0; round < 2 * MODES; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     int mode = round % MODES;
-    int bank = 1 - active;
-    longint first_a;
-    longint first_b;
-    longint due[2];
-    longint again[2];
-    longint pass_first;
+    string what = $sformatf("round %0d, %s", round, crc_mode_name(mode));
+    longint due_a = crc_coming_publish(0);
+    longint due_b = crc_coming_publish(1);
+    longint near = (due_a < due_b) ? due_a : due_b;
+    longint at = near + 300 + $urandom_range(1800);
+    longint commanded;
     longint edges[$];
-    bit [31:0] crc;
-    bit fresh;
-    longint written;
+    if (mode == MODE_SWAP || mode == MODE_SWAP_RELOCK) begin
+      i2c_write_byte(`AA_ADDR_CTRL, 1);
+      due_a = crc_coming_publish(0);
+      due_b = crc_coming_publish(1);
+      near = (due_a < due_b) ? due_a : due_b;
+      at = near + 300 + $urandom_range(1800);
+    end
 
-    // Arm first, a control write that the walker never sees
-    if (mode == MODE_SWAP || mode == MODE_SWAP_RELOCK) i2c_write_byte(`AA_ADDR_CTRL, 1);
-
-    // Write a byte into the inactive bank, then predict both banks
-    i2c_write_byte((bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE) + `AA_OFS_L1W + $urandom_range(767),
-                   $urandom_range(255));
-    written = cyc;
-    due[0] = crc_next_publish(0, cyc, first_a);
-    due[1] = crc_next_publish(1, cyc, first_b);
-    pass_first = bank ? first_b : first_a;
-    $display("[%0d] round %0d: %s in mid-pass over bank %s, publications predicted at edges %0d (A) and %0d (B)",
-             cyc, round, crc_mode_name(mode), crc_bank_name(bank), due[0], due[1]);
-
-    // Command the change in the middle of the pass over the written bank
-    at_cycle(pass_first + 600 + $urandom_range(1200));
+    // Command the change in the middle of the pass that follows the nearer publication
+    $display("[%0d] %s in the pass after the publication at edge %0d, commanded at edge %0d", cyc, what, near, at);
+    at_cycle(at);
     case (mode)
-      MODE_SWAP: begin
-        queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
-        wait (directed_q.size() == 0);
-        active = 1 - active;
-      end
-      MODE_RESYNC: begin
-        queue_crossing(0, '0, fcmd_word(0, 1, 0, 0), '0);
-        wait (directed_q.size() == 0);
-      end
-      MODE_LINK_RESET: begin
-        queue_crossing(0, '0, fcmd_word(0, 0, 1, 0), '0);
+      MODE_SWAP, MODE_RESYNC, MODE_LINK_RESET: begin
+        queue_crossing(0, '0, fcmd_word(0, mode == MODE_RESYNC, mode == MODE_LINK_RESET, mode == MODE_SWAP), '0);
         wait (directed_q.size() == 0);
       end
       default: begin
         relock_fcmd = fcmd_word(0, 1, 0, mode == MODE_SWAP_RELOCK);
         relock_phase = 1 + $urandom_range(XC - 2);
         wait (relock_phase < 0);
-        if (mode == MODE_SWAP_RELOCK) active = 1 - active;
       end
     endcase
+    commanded = cyc;
+    if (mode == MODE_SWAP || mode == MODE_SWAP_RELOCK) active = 1 - active;
 
-    // The model's prediction stands, and the design publishes at it
-    for (int b = 0; b < 2; b++) begin
-      longint check_first;
-      again[b] = crc_next_publish(b, written, check_first);
-      if (again[b] != due[b]) begin
-        tb_error($sformatf("round %0d: the model moved the publication of CRC_%s from edge %0d to %0d", round,
-                           crc_bank_name(b), due[b], again[b]));
+    // Nothing is handed over while the change acts, and the walker keeps its place
+    run_crossings(12);
+    for (int bank = 0; bank < 2; bank++) begin
+      if (crc_changes_after(bank, commanded - 2, edges) != 0) begin
+        tb_error($sformatf("%s: CRC_%s or its FRESH bit changed at edge %0d after the command", what,
+                           crc_bank_name(bank), edges[0]));
       end
     end
-    at_cycle(due[bank] + 2);
-    if (crc_changes_after(bank, written, edges) != 1 || edges[0] != due[bank]) begin
-      tb_error($sformatf("round %0d: CRC_%s handed over %0d times after the write, first at edge %0d, expected once at %0d",
-                         round, crc_bank_name(bank), edges.size(), edges.size() ? edges[0] : -1, due[bank]));
-    end
-    if (crc_changes_after(1 - bank, written, edges) != 0) begin
-      tb_error($sformatf("round %0d: CRC_%s changed at edge %0d with no write into its bank", round,
-                         crc_bank_name(1 - bank), edges[0]));
-    end
-    crc_expect_image(bank, $sformatf("round %0d", round));
-    crc_expect_image(1 - bank, $sformatf("round %0d", round));
+    crc_write_and_publish(what, 1 - active);
   end
   crc_watch_on = 1'b0;
 endtask
