@@ -453,18 +453,19 @@ task automatic crc_reset_case(int case_number, int bank, int into_pass, int acce
   fork
     crc_first_access(access);
   join_none
-  crc_predicted_first(case_number, due);
+  crc_predicted_first(case_number, first, due);
   crc_after_reset(case_number, first, due);
   wait (crc_access_done);
   run_crossings(2);
 endtask
 
-// The model must restart the walker as the specification does
-task automatic crc_predicted_first(int case_number, longint due[2]);
+// The model must restart the walker as the specification does. Its first
+// read ends at B3, so the passes begin after B1.
+task automatic crc_predicted_first(int case_number, longint first, longint due[2]);
   longint pass_first;
-  at_cycle(cyc + 4);
+  at_cycle(first + 4);
   for (int bank = 0; bank < 2; bank++) begin
-    longint predicted = crc_next_publish(bank, cyc, pass_first);
+    longint predicted = crc_next_publish(bank, first, pass_first);
     if (predicted != due[bank]) begin
       tb_error($sformatf("reset case %0d: model publishes CRC_%s first at edge %0d, the specification at %0d",
                          case_number, crc_bank_name(bank), predicted, due[bank]));
@@ -483,7 +484,7 @@ task automatic test_crc_reset();
   // The first publications after the power-on reset
   due[0] = reset_fall + 2 + CRC_FIRST_A;
   due[1] = reset_fall + 2 + CRC_FIRST_B;
-  crc_predicted_first(0, due);
+  crc_predicted_first(0, reset_fall + 2, due);
   crc_after_reset(0, reset_fall + 2, due);
   crc_read(1, crc, fresh);
 
