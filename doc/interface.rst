@@ -739,7 +739,9 @@ Writes to unused addresses are dropped, and are acknowledged unless a bank rule
 below refuses them. Bits above a register's width read as zero and are ignored
 on write. ``CLEAR`` is the only write-only register, and it reads as 0x00. A
 read has no effect beyond the pointer increment, except that a read of a
-counter's low byte loads the snapshot register described below. A read of
+counter's low byte loads the snapshot register described below, and a read of
+byte 0 of ``CRC_A`` or ``CRC_B`` loads that register's own snapshot (see CRC
+readback). A read of
 ``CLEAR``, ``STATUS``, ``LINK_ERR_STICKY`` or an unused address therefore
 clears nothing.
 
