@@ -310,7 +310,7 @@ bind aa_wts aa_wts_chk u_chk (
     .wts_rdata       (wts_rdata),
     .request_walk    (request_walk),
     .request_last    (request_reg[REQ_LAST]),
-    .request_offset  (write_offset),
+    .request_offset  (request_reg[REQ_OFFSET+:OFFSET_W]),
     .write_a         (write_a),
     .write_b         (write_b),
     .wts_crc_a       (wts_crc_a),

@@ -58,7 +58,7 @@ module aa_wts_crc (
   wire crc_a_mismatch;
   wire crc_b_mismatch;
 
-  // One byte of the reflected CRC, bit by bit over the shifts of the polynomial
+  // Reflected CRC of one byte, evaluated only at elaboration to build the masks below
   function [CRC_W-1:0] crc_byte;
     input [CRC_W-1:0] state;
     input [7:0] data;

@@ -233,9 +233,9 @@ package aa_wts_ref_pkg;
       end
     endfunction
 
-    // One walker read at the edge that ends its store cycle
-    function void walk(longint edge_number);
-      bit [7:0] data = read(walk_bank, walk_offset);
+    // One walker read at the edge that ends its store cycle, of another offset if one is forced
+    function void walk(longint edge_number, int forced_offset = -1);
+      bit [7:0] data = read(walk_bank, (forced_offset >= 0) ? forced_offset : walk_offset);
       if (walk_offset == 0) begin
         pass_first[walk_bank] = edge_number;
         running = '1;

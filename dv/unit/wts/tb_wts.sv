@@ -12,7 +12,7 @@ module tb_wts;
   localparam longint REPLY_MAX = 8;
   localparam longint REPLY_CYCLES = 3;
   localparam int OFFSET_LAST = 'h09B2;
-  localparam longint PASS_CYCLES = OFFSET_LAST + 1;
+  localparam int PASS_CYCLES = OFFSET_LAST + 1;
   localparam longint UPSET_LATENCY = 5;
   localparam longint BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam int BANK_END = 'h2000;
@@ -175,6 +175,11 @@ module tb_wts;
   bit fresh_seen[2];
   longint crc_checks;
 
+  // Backdoor commit in progress, which forces the commit nets and the store offset for one edge
+  bit backdoor_busy;
+  bit backdoor_bank;
+  int backdoor_offset;
+
   // Report an error, stopping after many
   function automatic void fail(string text);
     errors++;
@@ -290,6 +295,7 @@ module tb_wts;
   always @(posedge clk) begin
     bit all_reset;
     bit store_edge;
+    bit backdoor_edge;
     bit starting;
     bit in_space;
     bit bank;
@@ -318,8 +324,10 @@ module tb_wts;
     end
     // CRC results against the reference, every cycle from the first reset on
     if (reset_seen) begin
-      bit [`AA_CRC_W-1:0] crc_seen[2] = '{wts_crc_a, wts_crc_b};
-      bit fresh_now[2] = '{wts_fresh_a, wts_fresh_b};
+      bit [`AA_CRC_W-1:0] crc_seen[2];
+      bit fresh_now[2];
+      crc_seen = '{wts_crc_a, wts_crc_b};
+      fresh_now = '{wts_fresh_a, wts_fresh_b};
       for (int x = 0; x < 2; x++) begin
         if (crc_seen[x] !== ref_model.crc[x] || fresh_now[x] !== ref_model.fresh[x])
           fail($sformatf("CRC_%s %08h FRESH %0d, expected %08h FRESH %0d", x ? "B" : "A",
@@ -380,9 +388,15 @@ module tb_wts;
       reply_due = 1'b1;
     end
 
+    // Find the edge of a backdoor commit, at which the walker reads the forced offset and the
+    // written bank sees a taken byte
+    backdoor_edge = backdoor_busy && (u_dut.write_a === 1'b1 || u_dut.write_b === 1'b1);
+    if (backdoor_edge) ref_model.taken(backdoor_bank, cycle);
+
     // Publish passes, then the walker read of every edge that no request takes
     ref_model.publish(cycle);
-    if (reset_seen && !store_edge && cycle >= walk_from) ref_model.walk(cycle);
+    if (reset_seen && !store_edge && cycle >= walk_from)
+      ref_model.walk(cycle, backdoor_edge ? backdoor_offset : -1);
 
     // Take a new request
     if (wts_req === 1'b1) begin
@@ -703,6 +717,13 @@ module tb_wts;
     $display("[%0d] swaps: done, active bank %0d", cycle, ref_model.active_bank);
   endtask
 
+  // Note a backdoor commit of one constant, whose last byte offset the store reads at its edge
+  function automatic void backdoor_begin(bit bank, int array, int index);
+    backdoor_bank = bank;
+    backdoor_offset = first_of(array, index) + bytes_of(array) - 1;
+    backdoor_busy = 1'b1;
+  endfunction
+
   // Backdoor loads into both banks, checked on the buses and through the port
   task automatic test_backdoor();
     bit [7:0] data;
@@ -711,7 +732,9 @@ module tb_wts;
     for (int a = 0; a < ARRAYS; a++) begin
       for (int i = 0; i < count_of(a); i++) begin
         bit [47:0] value = 48'({$urandom, $urandom});
+        backdoor_begin(target, a, i);
         u_dut.u_backdoor.write_const(target, first_of(a, i), value);
+        backdoor_busy = 1'b0;
         model_set(target, a, i, value);
       end
     end
@@ -722,7 +745,9 @@ module tb_wts;
       bit [7:0] byte_value = 8'($urandom);
       bit [47:0] value = ref_model.get(ref_model.active_bank, a, i);
       value[8*b+:8] = byte_value;
+      backdoor_begin(ref_model.active_bank, a, i);
       u_dut.u_backdoor.write_byte(ref_model.active_bank, first_of(a, i) + b, byte_value);
+      backdoor_busy = 1'b0;
       model_set(ref_model.active_bank, a, i, value);
     end
     read_bank_all(target);
@@ -970,16 +995,18 @@ module tb_wts;
     check_first_passes("crc reset");
   endtask
 
+  // One commit case: the next walker read to request at, and the outcome of the pass
+  typedef struct {
+    string name;
+    bit walk_other;
+    int walk_offset;
+    bit fresh_after;
+    bit crc_before_write;
+    bit crc_after_write;
+  } commit_case_t;
+
   // Commits into the inactive bank at the edges around the start and the end of a pass
   task automatic test_crc_commits();
-    typedef struct {
-      string name;
-      bit walk_other;
-      int walk_offset;
-      bit fresh_after;
-      bit crc_before_write;
-      bit crc_after_write;
-    } commit_case_t;
     commit_case_t cases[7] = '{
         '{"F - 2", 1'b1, OFFSET_LAST - 1, 1'b1, 1'b0, 1'b1},
         '{"F - 1", 1'b1, OFFSET_LAST, 1'b0, 1'b0, 1'b0},
@@ -1054,7 +1081,7 @@ module tb_wts;
       end
       requests++;
     end
-    if (ref_model.walker_reads - reads_before != cycle - start - requests - 1)
+    if (ref_model.walker_reads - reads_before != cycle - start - requests)
       fail($sformatf("%0d walker reads in %0d cycles with %0d requests",
                      ref_model.walker_reads - reads_before, cycle - start, requests));
     $display("[%0d] crc slip: %0d requests, %0d walker reads in %0d cycles", cycle, requests,
@@ -1188,6 +1215,7 @@ module tb_wts;
     fresh_rise = '{-1, -1};
     fresh_seen = '{1'b0, 1'b0};
     crc_checks = 0;
+    backdoor_busy = 1'b0;
     relock_next = 1'b0;
     relock_cycle = -1;
     relock_index = -1;
