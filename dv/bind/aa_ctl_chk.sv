@@ -23,8 +23,15 @@ module aa_ctl_chk (
     input logic                   i2c_sda_oe,
     input logic                   wts_req,
     input logic                   wts_done,
+    input logic                   reg_rd,
     input logic [`AA_REG_ADDR_W-1:0] reg_addr,
     input logic [            7:0] reg_rdata,
+    input logic [  `AA_CRC_W-1:0] wts_crc_a,
+    input logic [  `AA_CRC_W-1:0] wts_crc_b,
+    input logic                   wts_fresh_a,
+    input logic                   wts_fresh_b,
+    input logic [  `AA_CRC_W-8:0] crc_snap_a,
+    input logic [  `AA_CRC_W-8:0] crc_snap_b,
     input logic [`AA_NUM_LINKS-1:0] rx_misaligned
 );
 
@@ -215,6 +222,63 @@ module aa_ctl_chk (
       !rx_misaligned[reg_addr[3:0]] |-> (reg_rdata == 8'h00))
   else $error("MISALIGN of aligned link %0d reads %02h", reg_addr[3:0], reg_rdata);
 
+  // CRC snapshots load only on a read of their own byte 0, and bytes 1 to 4 read them
+  logic [1:0][`AA_CRC_W-1:0] crc_live;
+  logic [1:0]                fresh_live;
+  logic [1:0][`AA_CRC_W-8:0] crc_snap;
+
+  assign crc_live   = {wts_crc_b, wts_crc_a};
+  assign fresh_live = {wts_fresh_b, wts_fresh_a};
+  assign crc_snap   = {crc_snap_b, crc_snap_a};
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_crc
+    localparam logic [`AA_REG_ADDR_W-1:0] BASE = (bank != 0) ? `AA_ADDR_CRC_B : `AA_ADDR_CRC_A;
+    logic load;
+    logic [7:0] snap_byte;
+
+    assign load = reg_rd && (reg_addr == BASE);
+    always_comb begin
+      case (reg_addr - BASE)
+        1: snap_byte = crc_snap[bank][7:0];
+        2: snap_byte = crc_snap[bank][15:8];
+        3: snap_byte = crc_snap[bank][23:16];
+        default: snap_byte = {7'd0, crc_snap[bank][`AA_CRC_W-8]};
+      endcase
+    end
+
+    // Compare with the previous cycle through explicit registers
+    logic load_last;
+    logic [`AA_CRC_W-8:0] snap_last;
+    logic [`AA_CRC_W-8:0] capture_last;
+
+    always_ff @(posedge clk) begin
+      load_last <= load;
+      snap_last <= crc_snap[bank];
+      capture_last <= {fresh_live[bank], crc_live[bank][`AA_CRC_W-1:8]};
+    end
+
+    a_crc_snap_hold :
+    assert property (@(posedge clk) disable iff (in_reset || !checking || !settled)
+        (crc_snap[bank] != snap_last) |-> load_last)
+    else $error("CRC snapshot %0d changed without a read of its byte 0", bank);
+
+    a_crc_snap_load :
+    assert property (@(posedge clk) disable iff (in_reset || !checking || !settled)
+        load_last |-> (crc_snap[bank] == capture_last))
+    else $error("CRC snapshot %0d did not take bytes 1 to 4 of its fetch cycle", bank);
+
+    a_crc_read_live :
+    assert property (@(posedge clk) disable iff (in_reset || !checking)
+        load |-> reg_rdata == crc_live[bank][7:0])
+    else $error("CRC register %0d byte 0 reads %02h, not the live result", bank, reg_rdata);
+
+    a_crc_read_snap :
+    assert property (@(posedge clk) disable iff (in_reset || !checking)
+        reg_rd && (reg_addr > BASE) && (reg_addr < BASE + `AA_CRC_BYTES) |-> reg_rdata == snap_byte)
+    else $error("CRC register %0d byte %0d reads %02h, not its snapshot", bank, reg_addr - BASE,
+                reg_rdata);
+  end
+
 endmodule
 
 bind aa_ctl aa_ctl_chk u_ctl_chk (
@@ -238,7 +302,14 @@ bind aa_ctl aa_ctl_chk u_ctl_chk (
     .i2c_sda_oe       (i2c_sda_oe),
     .wts_req          (wts_req),
     .wts_done         (wts_done),
+    .reg_rd           (reg_rd),
     .reg_addr         (reg_addr),
     .reg_rdata        (reg_rdata),
+    .wts_crc_a        (wts_crc_a),
+    .wts_crc_b        (wts_crc_b),
+    .wts_fresh_a      (wts_fresh_a),
+    .wts_fresh_b      (wts_fresh_b),
+    .crc_snap_a       (u_regs.crc_snap_a_reg),
+    .crc_snap_b       (u_regs.crc_snap_b_reg),
     .rx_misaligned    (rx_misaligned)
 );

@@ -21,12 +21,15 @@ package aa_ctl_ref_pkg;
   localparam int ADDR_MISALIGN = 'h0030;
   localparam int ADDR_LINK_ERR_STICKY = 'h003C;
   localparam int ADDR_COUNTERS = 'h0040;
+  localparam int ADDR_CRC_A = 'h0080;
+  localparam int ADDR_CRC_B = 'h0088;
+  localparam int CRC_BYTES = 5;
   localparam int CONTROL_END = 'h0100;
   localparam int BANK_FIRST = 'h8000;
   localparam int BANK_END = 'hC000;
 
   localparam bit [7:0] ID_VALUE = 8'hA7;
-  localparam bit [7:0] REVISION_VALUE = 8'h01;
+  localparam bit [7:0] REVISION_VALUE = 8'h02;
   localparam int ORBIT_LAST_RESET = 3563;
 
   // Counter indices
@@ -73,11 +76,13 @@ package aa_ctl_ref_pkg;
     bit fcmd_error;
   } decision_t;
 
-  // Status seen from the banked store
+  // Status seen from the banked store, with the CRC results of banks A and B
   typedef struct {
     bit armed;
     bit active_bank;
     bit blocked;
+    bit [31:0] crc[2];
+    bit fresh[2];
   } wts_status_t;
 
   // Odd parity over the whole word and zero reserved bits
@@ -253,6 +258,8 @@ package aa_ctl_ref_pkg;
     int counter[NUM_COUNTERS];
     bit [7:0] snapshot;
     int snapshot_owner;
+    bit [31:8] crc_snapshot[2];
+    bit crc_snapshot_fresh[2];
 
     // Arming requests from the last CTRL write
     bit arm_set;
@@ -284,7 +291,11 @@ package aa_ctl_ref_pkg;
       foreach (counter[index]) counter[index] = 0;
       snapshot = 8'h00;
       snapshot_owner = -1;
-      arm_set = 1'b0;
+      foreach (crc_snapshot[bank]) begin
+        crc_snapshot[bank] = '0;
+        crc_snapshot_fresh[bank] = 1'b0;
+      end
+      arm_set   = 1'b0;
       arm_clear = 1'b0;
     endfunction
 
@@ -502,6 +513,20 @@ package aa_ctl_ref_pkg;
           return value[7:0];
         end
         return (snapshot_owner == index) ? snapshot : value[15:8];
+      end
+
+      // Byte 0 of a CRC register is live and loads that register's snapshot of bytes 1 to 4
+      if ((addr >= ADDR_CRC_A && addr < ADDR_CRC_A + CRC_BYTES) ||
+          (addr >= ADDR_CRC_B && addr < ADDR_CRC_B + CRC_BYTES)) begin
+        int bank = (addr >= ADDR_CRC_B) ? 1 : 0;
+        int position = addr - ((bank != 0) ? ADDR_CRC_B : ADDR_CRC_A);
+        if (position == 0) begin
+          crc_snapshot[bank] = wts.crc[bank][31:8];
+          crc_snapshot_fresh[bank] = wts.fresh[bank];
+          return wts.crc[bank][7:0];
+        end
+        if (position == CRC_BYTES - 1) return {7'd0, crc_snapshot_fresh[bank]};
+        return crc_snapshot[bank][8*position+:8];
       end
 
       if (addr >= ADDR_LINK_DELAY && addr < ADDR_LINK_DELAY + NUM_LINKS)

@@ -8,9 +8,9 @@ module aa_ctl_tb;
 
   localparam int PERIOD = 10;
   localparam int HALF = 100;
-  // The stimulus takes about 1.7 million cycles, nearly all of them in I2C bytes at the
+  // The stimulus takes about 2.3 million cycles, nearly all of them in I2C bytes at the
   // shortest bus timing, and the watchdog allows half as many again
-  localparam int WATCHDOG_CYCLES = 2_600_000;
+  localparam int WATCHDOG_CYCLES = 3_400_000;
   localparam int COMMIT_CYCLES = `AA_I2C_COMMIT;
   localparam int FILL_CYCLE = 128;
   localparam bit [6:0] DEVICE = 7'h2C;
@@ -18,7 +18,11 @@ module aa_ctl_tb;
   localparam int SNAPSHOT_LOW = 'hF0;
   localparam int SNAPSHOT_STEP = 300;
   localparam int UPSET_COUNT_CYCLES = 6;
-  localparam int REGISTER_MAP_BYTES = 'h80;
+  localparam int REGISTER_MAP_BYTES = 'h90;
+
+  // Control-space read fetch, in edges after the acknowledge SCL rise is first sampled
+  localparam int FETCH_EDGE = 34;
+  localparam int CRC_CHURN_GAP = 40;
 
   // Fast-command words with odd parity, and two bad ones
   localparam bit [7:0] FCMD_BC0 = 8'h01;
@@ -77,6 +81,10 @@ module aa_ctl_tb;
   logic [1:0] out_evt_crossing_in = '0;
   logic [13:0] out_evt_clusters_in = '0;
   logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
+  logic [`AA_CRC_W-1:0] wts_crc_a = '0;
+  logic [`AA_CRC_W-1:0] wts_crc_b = '0;
+  logic wts_fresh_a = 1'b0;
+  logic wts_fresh_b = 1'b0;
 
   // Output-packing stimulus
   logic [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy = '0;
@@ -175,6 +183,10 @@ module aa_ctl_tb;
       .wts_refused      (wts_refused),
       .wts_swapped      (wts_swapped),
       .wts_upset        (wts_upset),
+      .wts_crc_a        (wts_crc_a),
+      .wts_crc_b        (wts_crc_b),
+      .wts_fresh_a      (wts_fresh_a),
+      .wts_fresh_b      (wts_fresh_b),
       .out_evt_valid    (out_evt_valid_in),
       .out_evt_crossing (out_evt_crossing_in),
       .out_evt_clusters (out_evt_clusters_in),
@@ -238,11 +250,17 @@ module aa_ctl_tb;
     if (errors > 20) $fatal(1, "FAIL: too many errors");
   endtask
 
+  // CRC results as the stand-in store drove them in the last fetch cycle
+  bit [31:0] fetched_crc[2] = '{32'd0, 32'd0};
+  bit fetched_fresh[2] = '{1'b0, 1'b0};
+
   function automatic wts_status_t wts_status();
     wts_status_t status;
     status.armed = wts_armed;
     status.active_bank = wts_active_bank;
     status.blocked = wts_blocked;
+    status.crc = fetched_crc;
+    status.fresh = fetched_fresh;
     return status;
   endfunction
 
@@ -432,6 +450,72 @@ module aa_ctl_tb;
     end
   end
 
+  // CRC results of the stand-in store. They change at random while churn is on, and once
+  // around the fetch of an armed read: a delta of -1 publishes one cycle before the fetch
+  // cycle, 0 in it and 1 in the cycle after it.
+  bit crc_churn = 1'b0;
+  bit crc_publish_pending = 1'b0;
+  int crc_publish_bank = 0;
+  int crc_publish_delta = 0;
+  int crc_publish_rise = -1;
+  int crc_publications = 0;
+  bit [31:0] crc_old[2];
+  bit [31:0] crc_new[2];
+  bit scl_sampled = 1'b1;
+  int scl_rises = 0;
+  int scl_rise_edge = -1000;
+
+  function automatic void crc_publish(int bank);
+    bit [31:0] value;
+    value = $urandom;
+    if (bank == 0) begin
+      crc_old[0] = wts_crc_a;
+      wts_crc_a = value;
+      wts_fresh_a = !wts_fresh_a;
+    end else begin
+      crc_old[1] = wts_crc_b;
+      wts_crc_b = value;
+      wts_fresh_b = !wts_fresh_b;
+    end
+    crc_new[bank] = value;
+    crc_publications++;
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+
+    // Number the edges at which SCL is first sampled high
+    if (i2c_scl && !scl_sampled) begin
+      scl_rises++;
+      scl_rise_edge = cyc;
+    end
+    scl_sampled = i2c_scl;
+
+    if (rst) begin
+      wts_crc_a = '0;
+      wts_crc_b = '0;
+      wts_fresh_a = 1'b0;
+      wts_fresh_b = 1'b0;
+      crc_publish_rise = -1;
+    end else begin
+      if (crc_publish_rise == scl_rises &&
+          cyc == scl_rise_edge + FETCH_EDGE - 1 + crc_publish_delta) begin
+        crc_publish(crc_publish_bank);
+        crc_publish_rise = -1;
+      end else if (crc_churn && $urandom_range(CRC_CHURN_GAP - 1) == 0) begin
+        crc_publish($urandom_range(1));
+      end
+    end
+  end
+
+  // Keep the store's CRC results of each fetch cycle for the reference
+  always @(negedge clk) begin
+    if (cyc == scl_rise_edge + FETCH_EDGE - 1) begin
+      fetched_crc = '{wts_crc_a, wts_crc_b};
+      fetched_fresh = '{wts_fresh_a, wts_fresh_b};
+    end
+  end
+
   // I2C controller
 
   int eighth_rise = -1;
@@ -546,6 +630,10 @@ module aa_ctl_tb;
     i2c_address(addr, ack);
     if (!ack) fail($sformatf("address phase of read from %h not acknowledged", addr));
     i2c_start();
+    if (crc_publish_pending) begin
+      crc_publish_rise = scl_rises + 9;
+      crc_publish_pending = 1'b0;
+    end
     i2c_byte_out({DEVICE, 1'b1}, -1, ack);
     if (!ack) fail("read address not acknowledged");
     for (int i = 0; i < count; i++) begin
@@ -1620,11 +1708,156 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after a short reset");
   endtask
 
+  // CRC register base of bank A or B
+  function automatic int crc_base(int bank);
+    return (bank != 0) ? `AA_ADDR_CRC_B : `AA_ADDR_CRC_A;
+  endfunction
+
+  // Read one CRC register low byte first with a publication of a chosen bank at the fetch
+  task automatic crc_read_publishing(int bank, int publish_bank, int delta, string name);
+    bit [7:0] data[$];
+    bit [7:0] expected;
+    crc_publish_bank = publish_bank;
+    crc_publish_delta = delta;
+    crc_publish_pending = 1'b1;
+    i2c_read(crc_base(bank), `AA_CRC_BYTES, data);
+    if (crc_publish_rise >= 0) fail($sformatf("%s: publication not placed at the fetch", name));
+    foreach (data[i]) begin
+      if (data[i] !== read_expected[i])
+        fail($sformatf("%s: byte %0d = %h, expected %h", name, i, data[i], read_expected[i]));
+    end
+
+    // Fetches from the publishing cycle on see the new result
+    if (bank == publish_bank) begin
+      expected = (delta <= 0) ? crc_new[bank][7:0] : crc_old[bank][7:0];
+      if (data[0] !== expected)
+        fail($sformatf("%s: byte 0 = %h, expected %s result %h", name, data[0],
+                       (delta <= 0) ? "the new" : "the old", expected));
+    end
+    $display("[%0d] %s: %h%h%h%h%h", cyc, name, data[4], data[3], data[2], data[1], data[0]);
+  endtask
+
+  task automatic test_crc_registers();
+    bit acks[$];
+    bit [7:0] data[$];
+    $display("[%0d] test: CRC registers read low byte first, publication around the fetch", cyc);
+    crc_churn = 1'b0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int delta = -1; delta <= 1; delta++) begin
+        crc_read_publishing(bank, bank, delta,
+                            $sformatf("CRC_%s publishing at fetch cycle %0d", (bank != 0) ? "B" : "A", delta));
+      end
+    end
+
+    $display("[%0d] test: CRC registers while the other one publishes", cyc);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int delta = -1; delta <= 1; delta++) begin
+        crc_read_publishing(bank, 1 - bank, delta,
+                            $sformatf("CRC_%s while CRC_%s publishes at fetch cycle %0d",
+                                      (bank != 0) ? "B" : "A", (bank != 0) ? "A" : "B", delta));
+      end
+    end
+
+    // Byte 0 of one register, the whole other one, then bytes 1 to 4 of the first
+    $display("[%0d] test: CRC_A and CRC_B reads interleaved, results changing", cyc);
+    crc_churn = 1'b1;
+    for (int bank = 0; bank < 2; bank++) begin
+      check_read(crc_base(bank), 1);
+      check_read(crc_base(1 - bank), `AA_CRC_BYTES);
+      check_read(crc_base(bank) + 1, `AA_CRC_BYTES - 1);
+    end
+
+    // Both registers and the unused bytes after each in one transfer
+    check_read(`AA_ADDR_CRC_A, 16);
+
+    $display("[%0d] test: CRC register writes dropped", cyc);
+    crc_churn = 1'b0;
+    check_read(`AA_ADDR_CRC_B, 1);
+    i2c_write(`AA_ADDR_CRC_A, '{8'h11, 8'h22, 8'h33, 8'h44, 8'h01}, acks);
+    foreach (acks[i]) if (!acks[i]) fail($sformatf("write to CRC_A byte %0d not acknowledged", i));
+    i2c_write(`AA_ADDR_CRC_B, '{8'h55, 8'h66, 8'h77, 8'h88, 8'h01}, acks);
+    foreach (acks[i]) if (!acks[i]) fail($sformatf("write to CRC_B byte %0d not acknowledged", i));
+    check_read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1);
+    check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
+    check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
+    $display("[%0d] CRC results published by the stand-in store so far: %0d", cyc,
+             crc_publications);
+  endtask
+
+  // Reset after two bytes of a CRC read, START in the first cycle after it, then bytes 1 to 4
+  // of both registers, which must come from the cleared snapshots
+  task automatic test_crc_reset_mid_read();
+    bit ack;
+    bit [7:0] value;
+    bit [7:0] expected;
+    bit [7:0] data[$];
+    $display("[%0d] test: reset in a CRC read, then a CRC read from the first cycle", cyc);
+    crc_churn = 1'b1;
+    check_read(`AA_ADDR_CRC_B, 1);
+    i2c_address(`AA_ADDR_CRC_A, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    for (int i = 0; i < 2; i++) begin
+      expected = expected_read(`AA_ADDR_CRC_A + i);
+      i2c_byte_in(1'b1, value);
+      if (value !== expected) fail($sformatf("CRC_A byte %0d = %h before the reset, expected %h", i,
+                                             value, expected));
+    end
+    i2c_bit_in(value[0]);
+    i2c_bit_in(value[0]);
+    crc_churn = 1'b0;
+    auto_strobe = 1'b0;
+    @(posedge clk);
+    #1;
+    rst = 1'b1;
+    scl_low = 1'b0;
+    sda_low = 1'b0;
+    wait_cycles(6);
+    manual_fcmd = FCMD_NOP;
+    strobe_at   = cyc + 1;
+    @(posedge clk);
+    #1;
+    rst = 1'b0;
+    sda_low = 1'b1;
+
+    // The store publishes both results at once, so a byte read here would show them
+    #1;
+    crc_publish(0);
+    crc_publish(1);
+    wait_cycles(1);
+    auto_strobe = 1'b1;
+    wait_cycles(HALF);
+    scl_low = 1'b1;
+    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    if (!ack) fail("CRC read right after reset not acknowledged");
+    i2c_byte_out(8'(`AA_ADDR_CRC_A >> 8), -1, ack);
+    i2c_byte_out(8'(`AA_ADDR_CRC_A + 1), -1, ack);
+    i2c_start();
+    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    for (int i = 1; i < `AA_CRC_BYTES; i++) begin
+      expected = expected_read(`AA_ADDR_CRC_A + i);
+      i2c_byte_in(i != `AA_CRC_BYTES - 1, value);
+      if (value !== expected || value !== 8'h00)
+        fail($sformatf("CRC_A byte %0d = %h after reset, expected %h", i, value, expected));
+    end
+    i2c_stop();
+    i2c_read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1, data);
+    foreach (data[i]) begin
+      if (data[i] !== read_expected[i] || data[i] !== 8'h00)
+        fail($sformatf("CRC_B byte %0d = %h after reset, expected %h", i + 1, data[i],
+                       read_expected[i]));
+    end
+    check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
+    check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
+    check_read(`AA_ADDR_REVISION, 1);
+  endtask
+
   initial begin
     $display("aa_ctl bench: start");
     test_before_lock();
     test_lock();
     test_registers();
+    test_crc_registers();
     test_repeated_start();
     test_commit_cycle();
     test_bank_access();
@@ -1641,6 +1874,7 @@ module aa_ctl_tb;
     test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
+    test_crc_reset_mid_read();
     test_reset_in_acknowledge();
     test_lock_in_transfer();
     test_phase_copy_boundary();
@@ -1648,6 +1882,7 @@ module aa_ctl_tb;
     test_bus_free();
     wait_cycles(200);
     $display("aa_ctl bench: %0d cycles checked, %0d crossings", checked_cycles, crossings);
+    $display("aa_ctl bench: %0d of %0d watchdog cycles used", cyc, WATCHDOG_CYCLES);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
