@@ -33,6 +33,7 @@ longint i2c_bytes;
 longint i2c_refused;
 bit i2c_check_reads = 1;
 longint i2c_last_commit = -100;
+longint i2c_model_late;
 bit i2c_irregular = 0;
 
 // A read byte is fetched while SCL is high for the acknowledge bit before it,
@@ -60,6 +61,7 @@ function automatic void i2c_init();
   i2c_early_on_ack_out = 1'b0;
   i2c_snapshot_lag = 1'b0;
   i2c_reads_between = 0;
+  i2c_model_late = 0;
 endfunction
 
 // Follow the registers that shape the link stimulus
@@ -81,6 +83,7 @@ endfunction
 // Give the model the edge of its next call
 function automatic void model_edge(longint at_edge);
   if (aa_model_edge(model, at_edge) != 0) begin
+    i2c_model_late++;
     tb_error($sformatf("model called for edge %0d after a later edge", at_edge));
   end
 endfunction
