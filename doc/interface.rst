@@ -980,10 +980,11 @@ over bank B at edge B4971.
 The worst case from a taken byte into *X* to its CRC is a byte that commits
 at edge *F* - 1 of a pass over *X*. That pass is spoiled, the walker passes
 over the other bank and then over *X* again, so ``CRC_X`` includes the byte,
-with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest, where *C* is
-the commit edge of the last byte taken into *X* and *R* is the number of I2C
-bank bytes whose store cycles end after *C* up to that edge. Without I2C bank
-traffic after the last byte the bound is 7,452 cycles (13.3 us).
+with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest. Here *C* is
+the commit edge of the last byte taken into *X*, and *R* is the smallest
+number such that exactly *R* I2C bank bytes have store cycles that end after
+*C* and no later than edge *C* + 7,452 + *R*. Without I2C bank traffic after
+the last byte the bound is 7,452 cycles (13.3 us).
 
 Reading the CRC registers
 """""""""""""""""""""""""
