@@ -45,11 +45,11 @@ budget {cfg_link_delay cfg_link_mask cfg_tp_enable cfg_tp_links cfg_tp_cells} \
 budget {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} \
   {wts_req wts_we wts_addr wts_wdata ctl_arm_set ctl_arm_clr} 800 40
 
-# Bank status and read byte, voted in aa_wts
+# Bank status, read byte and CRC results, voted in aa_wts
 budget {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_unarmed_swap \
-  wts_refused wts_swapped wts_upset} \
+  wts_refused wts_swapped wts_upset wts_crc_a wts_crc_b wts_fresh_a wts_fresh_b} \
   {wts_done wts_ack wts_rdata wts_armed wts_active_bank wts_unarmed_swap \
-  wts_refused wts_swapped wts_upset} 650 40
+  wts_refused wts_swapped wts_upset wts_crc_a wts_crc_b wts_fresh_a wts_fresh_b} 650 40
 
 # Blocked flag, voted in aa_wts and closed in the same cycle by the crossing start that
 # aa_wts decodes from the voted phase, so it follows the phase by a compare and two gates
