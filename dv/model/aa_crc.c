@@ -59,7 +59,7 @@ static void advance(aa_ref *m, int64_t edge) {
         w->first = read;
         w->acc = AA_CRC_INIT;
       }
-      w->acc = fold(w->acc, m->bank[w->bank][w->offset]);
+      w->acc = fold(w->acc, read == w->override_edge ? w->override_byte : m->bank[w->bank][w->offset]);
       w->offset++;
 
       /* Close the pass and turn to the other bank */
@@ -85,6 +85,7 @@ void aa_walker_reset(aa_walker *w) {
   w->commit_last[1] = AA_EDGE_NONE;
   w->published[0] = AA_EDGE_NONE;
   w->published[1] = AA_EDGE_NONE;
+  w->override_edge = AA_EDGE_NONE;
 }
 
 int aa_ref_edge(aa_ref *m, int64_t edge) {
@@ -124,6 +125,21 @@ void aa_walker_store_taken(aa_ref *m) {
 void aa_walker_commit(aa_ref *m, int bank) {
   m->walker.commit_last[bank] = m->walker.edge;
   m->walker.fresh[bank] = 0;
+}
+
+/* The bench's backdoor forces a commit of the last byte of a constant into the
+   store for one cycle. The walker read of that edge then takes the forced
+   offset of its own bank, with the value before the commit, and the commit
+   counts as a byte taken into the bank. */
+void aa_ref_backdoor_commit(aa_ref *m, int bank, int offset) {
+  aa_walker *w = &m->walker;
+  w->armed = 0;
+  if (w->edge == AA_EDGE_NONE) return;
+  if (w->running && w->next_read == w->edge && w->taken_last != w->edge) {
+    w->override_edge = w->edge;
+    w->override_byte = m->bank[w->bank][offset & (AA_BANK_SIZE - 1)];
+  }
+  aa_walker_commit(m, bank);
 }
 
 /* One byte of CRC_A or CRC_B */

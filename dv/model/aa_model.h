@@ -235,6 +235,8 @@ typedef struct {
   int fresh[2];                 /* FRESH_A, FRESH_B */
   int64_t published[2];         /* edge of the last publication, AA_EDGE_NONE before it */
   uint32_t snapshot[2];         /* bits 31 to 8 of the CRC and FRESH in bit 24 */
+  int64_t override_edge;        /* walker read that a forced commit redirects */
+  uint8_t override_byte;
 } aa_walker;
 
 /* Counter increments waiting for their output to be sent */
@@ -346,6 +348,7 @@ int aa_ref_strobe_at_phase(aa_ref *m, const uint32_t links[AA_NUM_LINKS], uint8_
 int aa_ref_i2c_write(aa_ref *m, int addr, int data);
 int aa_ref_i2c_read(aa_ref *m, int addr);
 void aa_ref_backdoor_write(aa_ref *m, int addr, int data);
+void aa_ref_backdoor_commit(aa_ref *m, int bank, int offset);
 int aa_ref_edge(aa_ref *m, int64_t edge);
 void aa_ref_reset_release(aa_ref *m, int64_t b1);
 void aa_ref_crc_result(aa_ref *m, int bank, uint32_t *crc, int *fresh, int64_t *published);

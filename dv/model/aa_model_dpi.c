@@ -67,6 +67,10 @@ void aa_model_backdoor_write(void *model, int addr, int data) {
   aa_ref_backdoor_write((aa_ref *)model, addr, data);
 }
 
+void aa_model_backdoor_commit(void *model, int bank, int offset) {
+  aa_ref_backdoor_commit((aa_ref *)model, bank, offset);
+}
+
 int aa_model_edge(void *model, long long edge) { return aa_ref_edge((aa_ref *)model, (int64_t)edge); }
 
 void aa_model_reset_release(void *model, long long b1) { aa_ref_reset_release((aa_ref *)model, (int64_t)b1); }

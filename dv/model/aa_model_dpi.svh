@@ -48,6 +48,7 @@ import "DPI-C" function int aa_model_i2c_read(input chandle model, input int add
 // One byte of the voted content of a bank changed outside I2C at the current
 // edge (bank space address). It clears no FRESH bit and spoils no pass.
 import "DPI-C" function void aa_model_backdoor_write(input chandle model, input int addr, input int data);
+import "DPI-C" function void aa_model_backdoor_commit(input chandle model, input int bank, input int offset);
 
 // Current edge, counted by the testbench one per rising edge of clk. The model
 // first applies every walker read and publication before it. Returns 1 when the

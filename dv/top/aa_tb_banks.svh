@@ -102,6 +102,7 @@ task automatic load_bank_backdoor(bit bank);
 
       // The store took the forced write at the edge that started this cycle
       model_edge(cyc);
+      aa_model_backdoor_commit(model, int'(bank), offset + constant_bytes(offset) - 1);
       for (int k = 0; k < constant_bytes(offset); k++) begin
         aa_model_backdoor_write(model, base + offset + k, int'(bank_image[offset+k]));
       end
