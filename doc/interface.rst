@@ -754,7 +754,8 @@ space each have their own. A byte at position *p* of a constant is kept in lane
 whichever constant wrote them. A commit does not clear the lanes, so you should
 write every byte of a constant, lowest first, as auto-increment does. A read
 returns the committed value of a register or constant and never a lane of the
-holding register.
+holding register. A write to a read-only register, a counter or a CRC
+register among them, is dropped and leaves the holding register alone.
 
 A read of a counter's low byte captures its high byte in a snapshot register,
 which remembers the counter it came from. A read of that counter's high byte
