@@ -739,7 +739,9 @@ Writes to unused addresses are dropped, and are acknowledged unless a bank rule
 below refuses them. Bits above a register's width read as zero and are ignored
 on write. ``CLEAR`` is the only write-only register, and it reads as 0x00. A
 read has no effect beyond the pointer increment, except that a read of a
-counter's low byte loads the snapshot register described below. A read of
+counter's low byte loads the snapshot register described below, and a read of
+byte 0 of ``CRC_A`` or ``CRC_B`` loads that register's own snapshot (see CRC
+readback). A read of
 ``CLEAR``, ``STATUS``, ``LINK_ERR_STICKY`` or an unused address therefore
 clears nothing.
 
@@ -752,7 +754,8 @@ space each have their own. A byte at position *p* of a constant is kept in lane
 whichever constant wrote them. A commit does not clear the lanes, so you should
 write every byte of a constant, lowest first, as auto-increment does. A read
 returns the committed value of a register or constant and never a lane of the
-holding register.
+holding register. A write to a read-only register, a counter or a CRC
+register among them, is dropped and leaves the holding register alone.
 
 A read of a counter's low byte captures its high byte in a snapshot register,
 which remembers the counter it came from. A read of that counter's high byte
@@ -978,10 +981,11 @@ over bank B at edge B4971.
 The worst case from a taken byte into *X* to its CRC is a byte that commits
 at edge *F* - 1 of a pass over *X*. That pass is spoiled, the walker passes
 over the other bank and then over *X* again, so ``CRC_X`` includes the byte,
-with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest, where *C* is
-the commit edge of the last byte taken into *X* and *R* is the number of I2C
-bank bytes whose store cycles end after *C* up to that edge. Without I2C bank
-traffic after the last byte the bound is 7,452 cycles (13.3 us).
+with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest. Here *C* is
+the commit edge of the last byte taken into *X*, and *R* is the smallest
+number such that exactly *R* I2C bank bytes have store cycles that end after
+*C* and no later than edge *C* + 7,452 + *R*. Without I2C bank traffic after
+the last byte the bound is 7,452 cycles (13.3 us).
 
 Reading the CRC registers
 """""""""""""""""""""""""
