@@ -348,10 +348,21 @@ task automatic test_crc_double();
     $display("[%0d] bank %s offset %04h bit %0d (%s[%0d] bit %0d), copies %0d and %0d flipped at edge %0d", cyc,
              crc_bank_name(bank), offset, bit_index % 8, crc_array_names[array], index, bit_index, copies[0],
              copies[1], flip_edge);
+    // Hold the store's vote properties off for the next edge. The two copies
+    // are written between edges and the simulator forms their vote again only
+    // after that edge, so the vote sampled there is the old one, which a single
+    // upset never shows.
     at_cycle(flip_edge);
     #898;
+    $assertoff(0, dut.u_wts.u_store);
     flip_target(targets[0], 0, width * index + bit_index);
     flip_target(targets[1], 0, width * index + bit_index);
+    fork
+      begin
+        at_cycle(flip_edge + 2);
+        $asserton(0, dut.u_wts.u_store);
+      end
+    join_none
 
     // The third copy disagrees for one cycle, one event
     owed_low[GROUP_WTS]++;
