@@ -78,6 +78,17 @@ function automatic bit i2c_bank_space(int addr);
   return addr >= int'(`AA_BANK_A_BASE) && addr < 2 * int'(`AA_BANK_B_BASE) - int'(`AA_BANK_A_BASE);
 endfunction
 
+// Give the model the edge of an I2C byte ahead of its call, counting calls
+// that come after a later edge
+longint i2c_model_late;
+
+function automatic void i2c_model_edge(longint edge);
+  if (aa_model_edge(model, edge) != 0) begin
+    i2c_model_late++;
+    $display("[%0d] model edge %0d given after a later one", cyc, edge);
+  end
+endfunction
+
 // Tell the model of every byte judged by this cycle. With hold_bank set, a
 // bank byte judged in this very cycle stays queued for a later call, so that
 // the crossing starting in this cycle can close the blocked window first.
@@ -87,6 +98,9 @@ function automatic void i2c_flush(longint now, bit hold_bank = 1'b0);
     bit ack;
     if (hold_bank && entry.commit == now && i2c_bank_space(entry.addr)) break;
     void'(i2c_pending.pop_front());
+
+    // A control byte commits at the end of its judge cycle and a bank byte one edge later
+    i2c_model_edge(entry.commit + (i2c_bank_space(entry.addr) ? 2 : 1));
     ack = aa_model_i2c_write(model, entry.addr, entry.data);
     i2c_last_commit = entry.commit;
     if (ack) shadow_write(entry.addr, entry.data);
@@ -163,6 +177,10 @@ endtask
 function automatic void i2c_take_early();
   if (i2c_early_addr < 0) return;
   i2c_flush(cyc);
+
+  // The pin is first sampled high at the next edge, and the byte's store or
+  // fetch cycle ends 35 or 34 edges after that
+  i2c_model_edge(cyc + 1 + (i2c_bank_space(i2c_early_addr) ? 35 : 34));
   i2c_early_value = aa_model_i2c_read(model, i2c_early_addr);
   i2c_early_addr = -1;
 endfunction

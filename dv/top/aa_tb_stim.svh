@@ -299,6 +299,17 @@ function automatic void model_crossing(bit offphase, int phase, bit has_strobe,
   end
 endfunction
 
+// Reset trees as this bench models them, or two edges after rst in a netlist run
+bit model_release_due;
+
+function automatic bit reset_trees_held();
+`ifdef AA_TB_GATE
+  return rst || cyc < reset_fall + 2;
+`else
+  return aa_chk_pkg::tb_reset;
+`endif
+endfunction
+
 // Drive the inputs of the current cycle
 task automatic drive_cycle();
   bit [`AA_LINKS_W-1:0] links = garbage_enable ? garbage_words() : '0;
@@ -327,10 +338,17 @@ task automatic drive_cycle();
   // rst has fallen by then
   if (cyc == reset_rise + 2 && (rst || cyc == reset_fall)) begin
     aa_model_reset(model);
+    model_release_due = 1'b1;
     stim_reset_shadows();
     score_reset();
     reader_reset();
     tb_locked = 0;
+  end
+
+  // Tell the model the edge B1 at which the reset trees release
+  if (model_release_due && !reset_trees_held()) begin
+    aa_model_reset_release(model, cyc);
+    model_release_due = 1'b0;
   end
 
   if (rst || cyc <= reset_fall + 1) begin
