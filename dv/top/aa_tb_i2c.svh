@@ -82,10 +82,10 @@ endfunction
 // that come after a later edge
 longint i2c_model_late;
 
-function automatic void i2c_model_edge(longint edge);
-  if (aa_model_edge(model, edge) != 0) begin
+function automatic void i2c_model_edge(longint at_edge);
+  if (aa_model_edge(model, at_edge) != 0) begin
     i2c_model_late++;
-    $display("[%0d] model edge %0d given after a later one", cyc, edge);
+    $display("[%0d] model edge %0d given after a later one", cyc, at_edge);
   end
 endfunction
 

@@ -51,10 +51,10 @@ end
 // Move the model to an edge that the bench has reached, then take the call
 // that the edge arms with a read of ID, so that no later peek of the bench is
 // taken for an I2C byte
-function automatic void crc_model_at(longint edge);
-  if (aa_model_edge(model, edge) != 0) begin
+function automatic void crc_model_at(longint at_edge);
+  if (aa_model_edge(model, at_edge) != 0) begin
     crc_model_late++;
-    tb_error($sformatf("model was already past edge %0d", edge));
+    tb_error($sformatf("model was already past edge %0d", at_edge));
   end
   void'(aa_model_i2c_read(model, `AA_ADDR_ID));
 endfunction
@@ -247,21 +247,21 @@ endtask
 // Flip one bit of a weight in two of its three copies in the middle of the
 // cycle before an edge, which changes the voted byte for every read from
 // that edge on, as two upsets of one bit would
-task automatic crc_double_upset(bit bank, int weight, int position, longint edge);
+task automatic crc_double_upset(bit bank, int weight, int position, longint at_edge);
   int addr = crc_base(bank) + int'(`AA_OFS_L1W) + weight;
   bit [7:0] value;
-  while (cyc < edge - 1) begin
+  while (cyc < at_edge - 1) begin
     @(posedge clk);
     #(HALF_PERIOD);
   end
-  if (cyc != edge - 1) tb_error($sformatf("double upset planned before edge %0d is late", edge));
+  if (cyc != at_edge - 1) tb_error($sformatf("double upset planned before edge %0d is late", at_edge));
   if (crc_weight_copy[bank].size() != 3) return;
   for (int copy = 0; copy < 2; copy++) begin
     if (aa_tb_upset_flip(crc_weight_copy[bank][copy], 0, `AA_WGT_W * weight + position) == 0) begin
       tb_error("weight copy upset was not applied");
     end
   end
-  crc_model_at(edge);
+  crc_model_at(at_edge);
   value = 8'(aa_model_i2c_read(model, addr)) ^ (8'h01 << position);
   aa_model_backdoor_write(model, addr, value);
   aa_model_upset_event(model, 0);
@@ -279,7 +279,7 @@ task automatic crc_probe(bit bank, int delta, int weight, output longint first, 
   longint publish;
   longint fetch;
   longint seen;
-  crc_result_t before[2];
+  crc_result_t prior[2];
   crc_result_t after_pass;
   bit [7:0] data[$];
   bit [7:0] image[CRC_IMAGE];
@@ -289,8 +289,8 @@ task automatic crc_probe(bit bank, int delta, int weight, output longint first, 
   aa_model_crc_next_pass(model, int'(bank), after, first, last);
   publish = last + CRC_PUBLISH;
   fetch = publish + delta;
-  before[0] = crc_model_result(0);
-  before[1] = crc_model_result(1);
+  prior[0] = crc_model_result(0);
+  prior[1] = crc_model_result(1);
   crc_probes++;
   $display("[%0d] probe %0d: double upset in bank %s before its pass from edge %0d to %0d, publication at %0d, CRC_%s byte 0 fetched at %0d",
            cyc, crc_probes, crc_bank_name(bank), first, last, publish, crc_bank_name(read_bank), fetch);
@@ -306,7 +306,7 @@ task automatic crc_probe(bit bank, int delta, int weight, output longint first, 
     tb_error($sformatf("model published bank %s at edge %0d, predicted %0d", crc_bank_name(bank),
                        after_pass.published, publish));
   end
-  if (after_pass.crc == before[bank].crc) tb_error("double upset left the CRC unchanged, so the probe proves nothing");
+  if (after_pass.crc == prior[bank].crc) tb_error("double upset left the CRC unchanged, so the probe proves nothing");
   crc_model_image(bank, image);
   if (after_pass.fresh) crc_check_image(bank, crc32(image), "after the double upset");
 
@@ -314,7 +314,7 @@ task automatic crc_probe(bit bank, int delta, int weight, output longint first, 
   for (int position = 0; position + `AA_CRC_BYTES <= count; position += 8) begin
     bit register_bank = read_bank ^ (position != 0);
     longint byte_fetch = fetch + longint'(position) * CRC_BYTE_CYCLES;
-    crc_result_t expected = before[register_bank];
+    crc_result_t expected = prior[register_bank];
     if (register_bank == bank && byte_fetch > publish) expected = after_pass;
     crc_compare(register_bank, data, position, expected,
                 $sformatf("fetched %0d edges from the publication of bank %s", byte_fetch - publish,
@@ -557,7 +557,7 @@ task automatic crc_spoil_case(bit from_last, int delta, int weight);
   bit spoiled_expected;
   bit acknowledged;
   int addr = int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1W) + weight;
-  crc_result_t before;
+  crc_result_t prior;
   crc_result_t after;
   bit [7:0] value;
   crc_model_at(cyc);
@@ -566,7 +566,7 @@ task automatic crc_spoil_case(bit from_last, int delta, int weight);
   value = 8'(aa_model_i2c_read(model, addr)) ^ 8'h3C;
   $display("[%0d] bank B pass predicted from edge %0d to %0d, byte planned to commit at %s %s %0d", cyc, first, last,
            from_last ? "L" : "F", delta < 0 ? "-" : "+", delta < 0 ? -delta : delta);
-  before = crc_model_result(1);
+  prior = crc_model_result(1);
   crc_write_at(addr, value, target, acknowledged);
   commit = i2c_last_commit + 2;
   if (!acknowledged) tb_error("byte into the inactive bank was refused");
@@ -598,7 +598,7 @@ task automatic crc_spoil_case(bit from_last, int delta, int weight);
     if (after.published == actual_last + CRC_PUBLISH || after.fresh) begin
       tb_error($sformatf("model published spoiled pass: %s at edge %0d", crc_text(after), after.published));
     end
-    if (after.crc != before.crc) tb_error("model CRC_B changed by a spoiled pass");
+    if (after.crc != prior.crc) tb_error("model CRC_B changed by a spoiled pass");
   end else if (commit < actual_first) begin
     if (after.published != actual_last + CRC_PUBLISH || !after.fresh) begin
       tb_error($sformatf("model did not publish a clean pass: %s at edge %0d", crc_text(after), after.published));
