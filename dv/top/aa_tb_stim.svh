@@ -299,14 +299,19 @@ function automatic void model_crossing(bit offphase, int phase, bit has_strobe,
   end
 endfunction
 
-// Reset trees as this bench models them, or two edges after rst in a netlist run
-bit model_release_due;
+// Give the model edge B1 once the trees have stayed released for one more
+// edge, so that a single released cycle in mid-reset starts no walker
+longint tree_release = -100;
+bit tree_reset_last;
 
-function automatic bit reset_trees_held();
-`ifdef AA_TB_GATE
-  return rst || cyc < reset_fall + 2;
+function automatic void model_release();
+`ifndef AA_TB_GATE
+  bit tree = aa_chk_pkg::tb_reset;
+  if (tree_reset_last && !tree) tree_release = cyc;
+  else if (!tree && cyc == tree_release + 1) aa_model_reset_release(model, tree_release);
+  tree_reset_last = tree;
 `else
-  return aa_chk_pkg::tb_reset;
+  if (!rst && cyc == reset_fall + 3) aa_model_reset_release(model, reset_fall + 2);
 `endif
 endfunction
 
@@ -338,18 +343,12 @@ task automatic drive_cycle();
   // rst has fallen by then
   if (cyc == reset_rise + 2 && (rst || cyc == reset_fall)) begin
     aa_model_reset(model);
-    model_release_due = 1'b1;
     stim_reset_shadows();
     score_reset();
     reader_reset();
     tb_locked = 0;
   end
-
-  // Tell the model the edge B1 at which the reset trees release
-  if (model_release_due && !reset_trees_held()) begin
-    aa_model_reset_release(model, cyc);
-    model_release_due = 1'b0;
-  end
+  model_release();
 
   if (rst || cyc <= reset_fall + 1) begin
     // Strobes in reset must be ignored
