@@ -19,8 +19,10 @@ localparam int CRC_WRITE_EIGHTH_RISE = 34;
 localparam longint CRC_WRITE_COMMIT = I2C_HALF * (2 + 2 * CRC_WRITE_EIGHTH_RISE) + 1 + CRC_BANK_COMMIT;
 localparam longint CRC_READ_FETCH = I2C_HALF * (3 + 2 * CRC_READ_ACK_RISE) + 1 + CRC_CONTROL_FETCH;
 
-// Bank offsets loaded through the backdoor ahead of the I2C load
-localparam int CRC_LOAD_SPLIT = 0;
+// Bank offsets loaded through the backdoor ahead of the I2C load. A whole
+// bank over I2C takes 4.3 million cycles of bus time, far beyond the run time
+// of one test.
+localparam int CRC_LOAD_SPLIT = `AA_OFS_HR;
 
 // Read edges before a publication that the probe leaves for its upset
 localparam int CRC_PROBE_LEAD = 100;
@@ -247,9 +249,14 @@ task automatic crc_find_copies();
   end
 endtask
 
-// Flip one bit of a weight in two of its three copies in the middle of the
-// cycle before an edge, which changes the voted byte for every read from
-// that edge on, as two upsets of one bit would
+// Force one bit of a weight in two of its three copies from the middle of
+// the cycle before an edge through that edge, which changes the voted byte
+// for every read from that edge on, as two upsets of one bit would. The
+// copies are forced rather than flipped through the upset scan, because the
+// vote must follow them before the edge.
+localparam int CRC_WEIGHT_BITS = `AA_L1_N * `AA_L1_IN * `AA_WGT_W;
+logic [CRC_WEIGHT_BITS-1:0] crc_forced;
+
 task automatic crc_double_upset(bit bank, int weight, int position, longint at_edge);
   int addr = crc_base(bank) + int'(`AA_OFS_L1W) + weight;
   bit [7:0] value;
@@ -258,16 +265,32 @@ task automatic crc_double_upset(bit bank, int weight, int position, longint at_e
     #(HALF_PERIOD);
   end
   if (cyc != at_edge - 1) tb_error($sformatf("double upset planned before edge %0d is late", at_edge));
-  if (crc_weight_copy[bank].size() != 3) return;
-  for (int copy = 0; copy < 2; copy++) begin
-    if (aa_tb_upset_flip(crc_weight_copy[bank][copy], 0, `AA_WGT_W * weight + position) == 0) begin
-      tb_error("weight copy upset was not applied");
-    end
+  if (bank) begin
+    crc_forced = dut.u_wts.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg;
+    crc_forced[`AA_WGT_W*weight+position] = ~crc_forced[`AA_WGT_W*weight+position];
+    force dut.u_wts.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg = crc_forced;
+    force dut.u_wts.u_store.u_l1_weight.u_bank_b.u_copy1.value_reg = crc_forced;
+  end else begin
+    crc_forced = dut.u_wts.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg;
+    crc_forced[`AA_WGT_W*weight+position] = ~crc_forced[`AA_WGT_W*weight+position];
+    force dut.u_wts.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg = crc_forced;
+    force dut.u_wts.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg = crc_forced;
   end
   crc_model_at(at_edge);
   value = 8'(aa_model_i2c_read(model, addr)) ^ (8'h01 << position);
   aa_model_backdoor_write(model, addr, value);
   aa_model_upset_event(model, 0);
+
+  // Release after the edge, where both copies keep the forced value
+  @(posedge clk);
+  #2;
+  if (bank) begin
+    release dut.u_wts.u_store.u_l1_weight.u_bank_b.u_copy0.value_reg;
+    release dut.u_wts.u_store.u_l1_weight.u_bank_b.u_copy1.value_reg;
+  end else begin
+    release dut.u_wts.u_store.u_l1_weight.u_bank_a.u_copy0.value_reg;
+    release dut.u_wts.u_store.u_l1_weight.u_bank_a.u_copy1.value_reg;
+  end
 endtask
 
 // Publication probe. Change bank X by a double upset just before the first
@@ -725,8 +748,12 @@ task automatic test_crc_slip();
   $display("[%0d] %0d bank bytes moved that pass to edge %0d, %0d later", cyc, SLIP_BYTES, first, first - predicted);
   if (first - predicted != SLIP_BYTES) tb_error("model did not slip one edge per bank byte");
 
-  // Check the slipped grid on the pins, at both banks
+  // Check the slipped grid on the pins, at both banks. Bank A is active, so
+  // its upset waits for crossings without clusters.
+  payload_mode = PAY_EMPTY;
+  run_crossings(12);
   crc_probe(0, 0, 70, first);
+  payload_mode = PAY_SHOWER;
   crc_probe(1, 1, 71, first);
 
   // Bank bytes between the prediction and the probed pass
