@@ -161,6 +161,32 @@ def unused(table):
             print(hit)
 
 
+def pools(table, sizes):
+    """Check that every pool holds exactly its number of live rows."""
+    with open(sizes) as listing:
+        wanted = {}
+        for record in listing.read().splitlines()[1:]:
+            if record.strip():
+                name, count = record.split("\t")[:2]
+                wanted[name] = int(count)
+    held = {}
+    for row in read_table(table):
+        if live(row):
+            held[row["pool"]] = held.get(row["pool"], 0) + 1
+    good = True
+    for name in sorted(set(wanted) | set(held)):
+        if name not in wanted:
+            print(f"mutate.py: pool {name} holds {held[name]} live rows but has no size")
+            good = False
+        elif held.get(name, 0) != wanted[name]:
+            print(f"mutate.py: pool {name} holds {held.get(name, 0)} live rows, "
+                  f"it must hold {wanted[name]}")
+            good = False
+        else:
+            print(f"mutate.py: pool {name} holds its {wanted[name]} live rows")
+    return good
+
+
 def apply(root, path, line, old, new):
     """Replace the located line of a copy, after checking that it holds the old text."""
     full = f"{root}/{path}"
@@ -194,6 +220,8 @@ if __name__ == "__main__":
         unused(sys.argv[2])
     elif command == "relocate":
         relocate(sys.argv[2])
+    elif command == "pools":
+        sys.exit(0 if pools(sys.argv[2], sys.argv[3]) else 1)
     elif command == "apply":
         sys.exit(0 if apply(*sys.argv[2:7]) else 1)
     else:

@@ -161,8 +161,10 @@ if ! python3 dv/mutants/mutate.py rows "$table" "$tree" >"$tree.rows"; then
 fi
 live=$(($(tr -cd '\0' <"$tree.rows" | wc -c) / 7))
 echo "mutants: $live live rows in the table"
-if [ -z "${MUTANT_IDS:-}${MUTANT_UNITS:-}" ] && [ "$live" != 30 ]; then
-  echo "mutants: FAIL, the table must hold 30 live rows (run dv/mutants/draw.sh with a new seed)"
+# A whole-table run needs every pool at its size, thirty rows in the control and data pools
+if [ -z "${MUTANT_IDS:-}${MUTANT_UNITS:-}" ] &&
+  ! python3 dv/mutants/mutate.py pools "$table" dv/mutants/pools.tsv; then
+  echo "mutants: FAIL, a pool does not hold its live rows (run dv/mutants/draw.sh with a new seed)"
   exit 1
 fi
 declare -A row_tests row_verdict
