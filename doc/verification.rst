@@ -1098,7 +1098,25 @@ Cover point                               Bound to   Level  Condition
 ``cov_out_quality_cut``                   aa_out     any    a valid header with a quality cut
 ``cov_out_late_slot``                     aa_out     any    ``m_valid`` at a phase other than 0, the slot sent
                                                             after a relock strobe at phase 13
+``cov_crc_publish_a``                     aa_wts     any    a pass over bank A publishes
+``cov_crc_publish_b``                     aa_wts     any    a pass over bank B publishes
+``cov_crc_spoiled_first_a``               aa_wts     any    a byte taken into bank A commits at edge *F* - 1
+                                                            of a pass over A
+``cov_crc_spoiled_first_b``               aa_wts     any    a byte taken into bank B commits at edge *F* - 1
+                                                            of a pass over B
+``cov_crc_spoiled_publish_a``             aa_wts     any    a byte taken into bank A commits at the
+                                                            publishing edge of an otherwise clean pass
+``cov_crc_spoiled_publish_b``             aa_wts     any    a byte taken into bank B commits at the
+                                                            publishing edge of an otherwise clean pass
+``cov_crc_walker_slip``                   aa_wts     any    an I2C bank byte takes the store cycle of a
+                                                            walker read
+``cov_ctl_crc_snapshot_read_a``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_A``
+``cov_ctl_crc_snapshot_read_b``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_B``
 ``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
+``cov_tb_crc_read_at_publish_a``          testbench  top    ``CRC_A`` byte 0 fetched in the cycle that ends at
+                                                            its publishing edge
+``cov_tb_crc_read_at_publish_b``          testbench  top    ``CRC_B`` byte 0 fetched in the cycle that ends at
+                                                            its publishing edge
 ========================================  =========  =====  ===================================================
 
 Coverage results

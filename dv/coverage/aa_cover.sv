@@ -241,6 +241,78 @@ module aa_cover_out (
   cov_out_late_slot : cover property (@(posedge clk) live && m_valid && phase != '0);
 endmodule
 
+// Bank CRC walker, its spoiled passes and its publications
+module aa_cover_wts_crc (
+    input logic       clk,
+    input logic [2:0] rst_tree,
+    input logic       wts_req,
+    input logic       write_a,
+    input logic       write_b,
+    input logic       walk_issue,
+    input logic       walk_bank,
+    input logic       walk_first,
+    input logic [5:0] flag_reg,
+    input logic       publish_a,
+    input logic       publish_b
+);
+  localparam int FLAG_SPOILED_A = 0;
+  localparam int FLAG_SPOILED_B = 1;
+  localparam int FLAG_PENDING_A = 2;
+  localparam int FLAG_PENDING_B = 3;
+
+  // Count nothing before the trees have been in reset for two edges, because the walker
+  // flops power up random in every bench
+  logic reset_seen;
+  logic reset_last;
+  initial reset_seen = 1'b0;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= rst_tree == 3'b111;
+    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
+  end
+  wire live = reset_seen && rst_tree == 3'b000;
+
+  // A commit at edge F - 1 ends the cycle that issues offset 0 of the bank
+  wire first_a = walk_issue && walk_first && !walk_bank;
+  wire first_b = walk_issue && walk_first && walk_bank;
+  wire clean_a = flag_reg[FLAG_PENDING_A] && !flag_reg[FLAG_SPOILED_A];
+  wire clean_b = flag_reg[FLAG_PENDING_B] && !flag_reg[FLAG_SPOILED_B];
+
+  cov_crc_publish_a : cover property (@(posedge clk) live && publish_a);
+  cov_crc_publish_b : cover property (@(posedge clk) live && publish_b);
+  cov_crc_spoiled_first_a : cover property (@(posedge clk) live && write_a && first_a);
+  cov_crc_spoiled_first_b : cover property (@(posedge clk) live && write_b && first_b);
+  cov_crc_spoiled_publish_a : cover property (@(posedge clk) live && write_a && clean_a);
+  cov_crc_spoiled_publish_b : cover property (@(posedge clk) live && write_b && clean_b);
+  cov_crc_walker_slip : cover property (@(posedge clk) live && wts_req);
+endmodule
+
+// CRC register reads at the register file
+module aa_cover_ctl_regs (
+    input logic                      clk,
+    input logic [               2:0] rst_tree,
+    input logic                      reg_rd,
+    input logic [`AA_REG_ADDR_W-1:0] reg_addr,
+    input logic                      in_crc_a,
+    input logic                      in_crc_b
+);
+  // Count nothing before the first full reset, as at the walker
+  logic reset_seen;
+  logic reset_last;
+  initial reset_seen = 1'b0;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= rst_tree == 3'b111;
+    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
+  end
+  wire live = reset_seen && rst_tree == 3'b000;
+
+  cov_ctl_crc_snapshot_read_a :
+  cover property (@(posedge clk) live && reg_rd && in_crc_a && reg_addr != `AA_ADDR_CRC_A);
+  cov_ctl_crc_snapshot_read_b :
+  cover property (@(posedge clk) live && reg_rd && in_crc_b && reg_addr != `AA_ADDR_CRC_B);
+endmodule
+
 bind aa_cal aa_cover_cal u_cover_cal (.*);
 bind aa_seed aa_cover_seed u_cover_seed (.*);
 bind aa_clus aa_cover_clus u_cover_clus (.*);
@@ -248,3 +320,5 @@ bind aa_feat aa_cover_feat u_cover_feat (.*);
 bind aa_exp aa_cover_exp u_cover_exp (.*);
 bind aa_ctl aa_cover_ctl u_cover_ctl (.*);
 bind aa_out aa_cover_out u_cover_out (.*);
+bind aa_wts_crc aa_cover_wts_crc u_cover_wts_crc (.*);
+bind aa_ctl_regs aa_cover_ctl_regs u_cover_ctl_regs (.*);

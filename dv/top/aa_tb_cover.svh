@@ -162,6 +162,27 @@ endtask
 
 `AA_TB_TEST(cover_upset_write, 3000000)
 
+// CRC byte 0 fetched in the cycle that publishes its register
+
+bit crc_cover_reset_seen;
+bit crc_cover_reset_last;
+initial crc_cover_reset_seen = 1'b0;
+initial crc_cover_reset_last = 1'b0;
+
+// Count nothing before the first full reset, because the walker flops power up random
+always @(posedge clk) begin
+  crc_cover_reset_last <= aa_chk_pkg::tb_reset;
+  if (aa_chk_pkg::tb_reset && crc_cover_reset_last) crc_cover_reset_seen <= 1'b1;
+end
+wire crc_cover_live = crc_cover_reset_seen && !aa_chk_pkg::tb_reset;
+
+cov_tb_crc_read_at_publish_a :
+cover property (@(posedge clk) crc_cover_live && dut.u_ctl.u_regs.crc_a_load &&
+                dut.u_wts.u_crc.publish_a);
+cov_tb_crc_read_at_publish_b :
+cover property (@(posedge clk) crc_cover_live && dut.u_ctl.u_regs.crc_b_load &&
+                dut.u_wts.u_crc.publish_b);
+
 // Control corner cases, each repeated
 
 bit cover_active_bank;
