@@ -44,13 +44,43 @@ a survivor and an anchor. The first thirty rows were drawn with the seed
 
 A row leaves the table only if it does not build or its line is gone. It then
 stays in the file with a verdict that starts with ``left`` and is never run
-again. ``dv/mutants/draw.sh SEED`` tops each pool up to fifteen live rows with
-lines that no row holds yet, drawn with a new seed, and appends them. The table
-is committed before the new rows run.
+again. ``dv/mutants/draw.sh SEED`` tops the control and data pools up to
+fifteen live rows each with lines that no row holds yet, drawn with a new seed,
+and appends them. The table is committed before the new rows run.
+
+A later feature gets pools of its own, so that its new logic is drawn from
+without changing the thirty rows of the two main pools.
+``dv/mutants/draw.sh SEED POOL TARGET...`` tops one pool up from the candidate
+lines of its targets. A target is a file, optionally limited to line ranges
+(``FILE:FIRST-LAST[,FIRST-LAST]``) and optionally followed by ``=TESTS``, which
+names the tests of the rows drawn from that file. ``dv/mutants/pools.tsv``
+gives the number of live rows of every pool. The bank CRC readback has two
+pools of three rows, drawn from its walker (``aa_wts_crc.v``), the walker tags
+of ``aa_wts.v`` and the CRC snapshot lines of ``aa_ctl_regs.v``. The control
+pool takes the walker, the tags, the flags and the decode, and the data pool
+takes the CRC fold, its result and the byte path of the response register. The
+draw ran on the committed design with the lines below, which it names as they
+stood then::
+
+    dv/mutants/draw.sh aachen-mlp-crc crc-control \
+      rtl/wts/aa_wts_crc.v:92-110,134-157,185-187=wts rtl/wts/aa_wts.v:145-163=wts \
+      rtl/ctl/aa_ctl_regs.v:287-292,348-348=ctl,top_crc_snapshot
+    dv/mutants/draw.sh aachen-mlp-crc crc-data \
+      rtl/wts/aa_wts_crc.v:61-90,112-121,159-183=wts rtl/wts/aa_wts.v:333-342,358-359=wts \
+      rtl/ctl/aa_ctl_regs.v:316-328=ctl,top_crc_snapshot
+
+The byte select of the CRC registers (``aa_ctl_regs.v`` lines 316 to 328) holds
+no operator of the list, so no row can come from it. A first attempt of the
+control draw named lines 345 to 349 of ``aa_ctl_regs.v`` and drew line 346,
+the misalignment branch of release 1.0, which lies outside the CRC logic. That
+draw was discarded before the table was committed and repeated with line 348
+alone.
 
 Each row runs the unit bench of its unit. ``ctl`` also contains the output
 packer, ``mut_cal`` is the cell calibration bench and ``wts`` the banked store
-bench. Top-level tests are listed only for units without a bench of their own.
+bench. Top-level tests are listed only for units without a bench of their own,
+and after the control bench for the CRC registers, whose snapshot needs
+``top_crc_snapshot`` to see a publication between the reads.
 
 Locating a row
 ^^^^^^^^^^^^^^
@@ -142,12 +172,15 @@ bench passed its baseline. A build error, a time-out or a run without a
 verdict is never a kill. The target fails when any row is neither killed nor a
 survivor with an ``equivalent`` or ``waived`` verdict, when a bench fails its
 baseline, when a row's line is gone, and, for a whole-table run, when the table
-does not hold exactly thirty live rows.
+does not hold exactly its number of live rows in every pool of
+``dv/mutants/pools.tsv`` (fifteen each in the control and data pools, three
+each in the CRC pools).
 
 Equivalence proofs
 ------------------
 
-``make mutants-equiv`` (``dv/mutants/equiv.sh``, by default rows m04 and m30)
+``make mutants-equiv`` (``dv/mutants/equiv.sh``, by default rows m04, m30, m37
+and m38)
 proves a surviving row equivalent to the committed design. It is not part of
 ``make mutants``. For each row it copies the committed ``rtl`` folder, applies
 the row to a copy of the mutated file and renames that copy's module with the
@@ -182,11 +215,19 @@ Results
 -------
 
 The table gives, for every row, its line in the current design, the result of
-its last run on it and the wall-clock time of that run, which includes the
-build of the bench. All rows come from one whole-table run
-(``make mutants MUTANT_PARALLEL=2 MUTANT_JOBS=2``) on the current design, in
-which every bench passed its baseline. Every row kept the verdict of the run
+its last run and the wall-clock time of that run, which includes the build of
+the bench. Rows m01 to m33 come from one whole-table run
+(``make mutants MUTANT_PARALLEL=2 MUTANT_JOBS=2``) on the release 1.0 design,
+in which every bench passed its baseline. Every row kept the verdict of the run
 before, and every killed row was killed by the same bench.
+
+The CRC readback moved m07 and m09 in ``aa_ctl.v`` and m15, m32 and m33 in
+``aa_ctl_regs.v``. ``mutate.py relocate`` found each of them by its unique old
+text at the line given below, with its anchor unchanged, so each plants the
+same fault as before. No row of ``aa_wts_swap.v`` moved. These rows have not
+been run on the current design, because neither of their benches passes its
+baseline there (see the rows of the CRC pools below), so their results are
+still those of the release 1.0 run.
 
 That run followed these changes to the RTL:
 
@@ -232,15 +273,15 @@ m03  control  aa_ctl_phase.v:128  ``&&`` to ``||``      ctl              left, l
 m04  control  aa_ctl_i2c.v:211    ``1'b0`` to ``1'b1``  ctl              survived, equivalent  38s
 m05  control  aa_ctl_i2c.v:194    ``==`` to ``!=``      ctl              killed by ctl         17s
 m06  control  aa_ctl_i2c.v:147    ``!=`` to ``==``      ctl              killed by ctl         18s
-m07  control  aa_ctl.v:212        ``1'b0`` to ``1'b1``  ctl              killed by ctl         33s
+m07  control  aa_ctl.v:220        ``1'b0`` to ``1'b1``  ctl              killed by ctl         33s
 m08  control  aa_wts_swap.v:191   ``1'b1`` to ``1'b0``  wts              killed by wts         142s
-m09  control  aa_ctl.v:213        ``1'b0`` to ``1'b1``  ctl              killed by ctl         30s
+m09  control  aa_ctl.v:221        ``1'b0`` to ``1'b1``  ctl              killed by ctl         30s
 m10  control  aa_ctl_i2c.v:151    ``+`` to ``-``        ctl              killed by ctl         16s
 m11  control  aa_ctl_phase.v:115  ``1'b1`` to ``1'b0``  ctl              killed by ctl         20s
 m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         42s
 m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
 m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
-m15  control  aa_ctl_regs.v:251   ``&&`` to ``||``      ctl              killed by ctl         18s
+m15  control  aa_ctl_regs.v:268   ``&&`` to ``||``      ctl              killed by ctl         18s
 m16  data     aa_feat.v:215       ``1'b0`` to ``1'b1``  feat             killed by feat        18s
 m17  data     aa_clus.v:290       ``+`` to ``-``        clus             killed by clus        9s
 m18  data     aa_cal.v:127        ``<`` to ``<=``       mut_cal          killed by mut_cal     9s
@@ -257,15 +298,51 @@ m28  data     aa_cal.v:122        ``+`` to ``-``        mut_cal          killed 
 m29  data     aa_exp_scale.v:112  ``&`` to ``|``        exp, exp_no_exp  killed by exp         12s
 m30  data     aa_feat.v:204       ``1'b0`` to ``1'b1``  feat             survived, waived      16s
 m31  control  aa_out.v:141        ``&&`` to ``||``      ctl              killed by ctl         24s
-m32  control  aa_ctl_regs.v:133   ``&&`` to ``||``      ctl              killed by ctl         29s
-m33  control  aa_ctl_regs.v:93    ``==`` to ``!=``      ctl              killed by ctl         18s
+m32  control  aa_ctl_regs.v:150   ``&&`` to ``||``      ctl              killed by ctl         29s
+m33  control  aa_ctl_regs.v:110   ``==`` to ``!=``      ctl              killed by ctl         18s
 ===  =======  ==================  ====================  ===============  ====================  ====
+
+Rows of the CRC pools
+^^^^^^^^^^^^^^^^^^^^^
+
+Rows m34 to m39 were drawn and committed before any of them ran. None of them
+has a verdict of the runner yet, because no bench that they name passes its
+baseline on the current design:
+
+* the store bench (``wts``) does not build. Verilator 5.052 stops with an
+  internal error on the ``typedef`` inside the task ``test_crc_commits`` of
+  ``tb_wts.sv``, with or without coverage.
+* the control bench (``ctl``) fails its baseline, because it still expects
+  ``REVISION`` 0x01.
+* ``top_crc_snapshot`` is not yet part of the test list.
+
+The store bench was also built once by hand on a copy in which the ``typedef``
+was moved to module scope and the two CRC sample variables of its checking
+block were declared ``automatic`` (as static variables they kept their
+power-up values). That copy still fails its baseline, with the walker order
+assertion of ``aa_wts_chk`` at cycle 274,095 in the backdoor test. The same
+copy with m35 applied stopped at cycle 23 on the checker's publication
+assertion (``a_crc_a_publish``). This is no kill, because the baseline did not
+pass, and the table records no verdict for it.
+
+===  ===========  ==================  ====================  ======================  =====================
+Row  Pool         Line                Fault                 Tests                   Result
+===  ===========  ==================  ====================  ======================  =====================
+m34  crc-control  aa_ctl_regs.v:291   ``==`` to ``!=``      ctl, top_crc_snapshot   not run
+m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     not judged
+m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   not run
+m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     equivalent, not run
+m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     equivalent, not run
+m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not run
+===  ===========  ==================  ====================  ======================  =====================
 
 Survivors
 ---------
 
-Two rows survive their benches. m04 is proved equivalent, and m30 is waived
-for the reason given below.
+Two rows of the release 1.0 run survive their benches. m04 is proved
+equivalent, and m30 is waived for the reason given below. m37 and m38 of the
+CRC data pool are proved equivalent as well. The bench cannot kill either of
+them, and their proofs stand whatever the bench does.
 
 m04 fills the vacated low bit of the I2C read shift register with one instead
 of zero. A read byte is shifted at most seven times before it is reloaded, so
@@ -368,6 +445,28 @@ the 900-second limit on frame 21. The same flow with the m04 miter finds the
 fault of m05 in frame 22 and that of m10 in frame 21 (``EQUIV_MITER=m04
 dv/mutants/equiv.sh m05 m10``, run again on the target without its
 ``enable`` input).
+
+m37 and m38 lie in the constant functions of ``aa_wts_crc.v`` that build the
+fold masks of the CRC register. m37 widens the zero field in front of the data
+byte from 24 to 40 bits, and the assignment to the 32-bit ``value`` cuts the
+result back to the same bits. m38 starts the mask from all ones instead of all
+zeros, and the loop that follows sets every bit of the mask. Both faults
+therefore give the same masks, and the elaborated walker is the same. The
+miters ``m37_miter.sv`` and ``m38_miter.sv`` hold the original and the mutant
+on shared inputs, keep both in reset for four cycles and then compare every
+port of aa_wts_crc in every cycle. Yosys writes an AIGER file of 752
+registers and about 7,000 nodes in 4 seconds, and ``dprove`` reports the
+networks equivalent in under a second. No stand-in or lemma is needed.
+
+The same miter finds a difference for a fault on a line of the fold that the
+bench is expected to catch and for a fault of the flags. The planted row m37p
+of ``dv/mutants/equiv/m37_planted.tsv`` is a deliberate test bug that turns
+the ``&`` of the polynomial step (line 70) into ``|``. Both runs below end
+with a failing status, as they should, and ``dprove`` reports the miter output
+asserted in frame 6 in both::
+
+    EQUIV_TABLE=dv/mutants/equiv/m37_planted.tsv EQUIV_MITER=m37 dv/mutants/equiv.sh m37p
+    EQUIV_MITER=m37 dv/mutants/equiv.sh m35
 
 Running in CI
 -------------

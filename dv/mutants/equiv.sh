@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 table=${EQUIV_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_WORK:-build/mutants}/equiv
 limit=${EQUIV_LIMIT:-1800}
-ids=${*:-m04 m30}
+ids=${*:-m04 m30 m37 m38}
 borrowed=${EQUIV_MITER:-}
 status=0
 
