@@ -322,8 +322,10 @@ block were declared ``automatic`` (as static variables they kept their
 power-up values). That copy still fails its baseline, with the walker order
 assertion of ``aa_wts_chk`` at cycle 274,095 in the backdoor test. The same
 copy with m35 applied stopped at cycle 23 on the checker's publication
-assertion (``a_crc_a_publish``). This is no kill, because the baseline did not
-pass, and the table records no verdict for it.
+assertion (``a_crc_a_publish``), and with m39 applied at cycle 21 on the
+assertion that no I2C response follows a walker read (``a_walk_silent``).
+Neither is a kill, because the baseline did not pass, and the table records no
+verdict for them.
 
 ===  ===========  ==================  ====================  ======================  =====================
 Row  Pool         Line                Fault                 Tests                   Result
@@ -333,7 +335,7 @@ m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                 
 m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   not run
 m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     equivalent, not run
 m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     equivalent, not run
-m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not run
+m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not judged
 ===  ===========  ==================  ====================  ======================  =====================
 
 Survivors
