@@ -224,10 +224,9 @@ before, and every killed row was killed by the same bench.
 The CRC readback moved m07 and m09 in ``aa_ctl.v`` and m15, m32 and m33 in
 ``aa_ctl_regs.v``. ``mutate.py relocate`` found each of them by its unique old
 text at the line given below, with its anchor unchanged, so each plants the
-same fault as before. No row of ``aa_wts_swap.v`` moved. These rows have not
-been run on the current design, because neither of their benches passes its
-baseline there (see the rows of the CRC pools below), so their results are
-still those of the release 1.0 run.
+same fault as before. No row of ``aa_wts_swap.v`` moved. These rows do not have
+a result on the current design yet (see the rows of the CRC pools below), so
+their results are still those of the release 1.0 run.
 
 That run followed these changes to the RTL:
 
@@ -305,37 +304,31 @@ m33  control  aa_ctl_regs.v:110   ``==`` to ``!=``      ctl              killed 
 Rows of the CRC pools
 ^^^^^^^^^^^^^^^^^^^^^
 
-Rows m34 to m39 were drawn and committed before any of them ran. None of them
-has a verdict of the runner yet, because no bench that they name passes its
-baseline on the current design:
+Rows m34 to m39 were drawn and committed before any of them ran. On the design
+as first drawn, no bench that they name passed its baseline. The store bench
+did not build (Verilator 5.052 stopped with an internal error on a
+``typedef`` inside a task of ``tb_wts.sv``), the control bench still expected
+``REVISION`` 0x01, and ``top_crc_snapshot`` was not yet in the test list. A
+hand-built copy of the store bench with its ``typedef`` moved to module scope
+and two sample variables declared ``automatic`` still failed its baseline, and
+with m35 or m39 applied it stopped earlier on a checker assertion. Those runs
+are no kills and give no verdict.
 
-* the store bench (``wts``) does not build. Verilator 5.052 stops with an
-  internal error on the ``typedef`` inside the task ``test_crc_commits`` of
-  ``tb_wts.sv``, with or without coverage.
-* the control bench (``ctl``) fails its baseline, because it still expects
-  ``REVISION`` 0x01.
-* ``top_crc_snapshot`` is not yet part of the test list.
-
-The store bench was also built once by hand on a copy in which the ``typedef``
-was moved to module scope and the two CRC sample variables of its checking
-block were declared ``automatic`` (as static variables they kept their
-power-up values). That copy still fails its baseline, with the walker order
-assertion of ``aa_wts_chk`` at cycle 274,095 in the backdoor test. The same
-copy with m35 applied stopped at cycle 23 on the checker's publication
-assertion (``a_crc_a_publish``), and with m39 applied at cycle 21 on the
-assertion that no I2C response follows a walker read (``a_walk_silent``).
-Neither is a kill, because the baseline did not pass, and the table records no
-verdict for them.
+After the benches were fixed, the store and control benches pass their
+baselines in the runner (``MUTANT_PARALLEL=2 MUTANT_JOBS=1``, with
+``MUTANT_IDS`` naming m34 to m39 and every row of ``aa_ctl``, ``aa_out`` and
+``aa_wts``). That run had not ended when this table was written, so its
+results are not in it yet.
 
 ===  ===========  ==================  ====================  ======================  =====================
 Row  Pool         Line                Fault                 Tests                   Result
 ===  ===========  ==================  ====================  ======================  =====================
 m34  crc-control  aa_ctl_regs.v:291   ``==`` to ``!=``      ctl, top_crc_snapshot   not run
-m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     not judged
+m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     not run
 m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   not run
 m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     equivalent, not run
 m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     equivalent, not run
-m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not judged
+m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not run
 ===  ===========  ==================  ====================  ======================  =====================
 
 Survivors
