@@ -580,3 +580,77 @@ are named by their make target.
        needs an upset in the one cycle of a metastable release, all copies
        still move together and nothing is corrupted or counted.
      - none (scratch Icarus run only)
+
+Later features
+--------------
+
+The CRC readback of the banks was reviewed before its RTL was written, in the
+same way as the architecture. The cases were worked through its plan with the
+requirements, the architecture and the release 1.0 specification as the only
+input, and cases 56 to 59 failed on that plan as first written. Each fix is
+now part of the specification (Aachen-MLP interface specification, CRC
+readback).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 56
+     - A host reads ``CRC_A``, then ``CRC_B``, then a FRESH byte shared by
+       both, in one burst. The low byte of ``CRC_A`` is fetched a few cycles
+       before a clean pass over bank A publishes, so it belongs to the old
+       result. The read of ``CRC_B`` reloads the shared snapshot, and the
+       FRESH byte then shows ``FRESH_A`` already set. Software takes the
+       stale CRC as the confirmation of a bank that was loaded wrongly.
+     - serious
+     - Each CRC register is five bytes long and holds its own FRESH bit in
+       byte 4. A read of byte 0 loads a snapshot of bytes 1 to 4 of that
+       register alone, which the other register never changes. The
+       specification gives the publishing edge of every pass and a bound in
+       cycles from the last byte taken into a bank to its published CRC.
+     - top_crc_snapshot, top_crc_load_random, top_crc_load_pm127, ctl
+       (publication one cycle before, in and after the byte-0 fetch, reads
+       of both registers interleaved)
+   * - 57
+     - A gain at offsets 0 and 1 of bank B is rewritten. Its high byte
+       commits both bytes one edge before the pass over B counts as
+       started, while the walker has already taken offset 0. The pass folds
+       the old low byte and the new high byte, sees no taken byte inside its
+       window and publishes, with ``FRESH_B`` set, the CRC of an image that
+       the bank never held.
+     - minor
+     - A byte taken into a bank spoils the pass over that bank when it
+       commits at any edge from the one before the pass's first read
+       through the publishing edge. At the publishing edge the clear of the
+       FRESH bit wins over the set.
+     - top_crc_spoil, wts (commits at *F* - 2, *F* - 1, *F* + 1 and *L* + 1
+       to *L* + 4 of a pass), model
+   * - 58
+     - Host software written for the CRC readback runs on a release 1.0
+       block. It reads zero for ``CRC_B`` and its FRESH bit from addresses
+       that release 1.0 leaves unused, takes this for a pass that has not
+       ended yet, and polls forever, because an absent feature and a result
+       not yet published look alike.
+     - minor
+     - ``REVISION`` reads 0x02 on a block with the CRC readback, and every
+       later feature raises it by one. New registers and bank constants take
+       only addresses that release 1.0 leaves unused, so every register of
+       release 1.0 keeps its address and reset value.
+     - top_crc_reset, top_bringup_no_strobe, top_reset_counters, ctl
+   * - 59
+     - ``QTHR`` is written as 0xFFFB and reads back as 0xFB 0x03, because
+       the bits above its width are not stored. The CRC that software forms
+       over the bytes it wrote never matches the CRC of a correctly loaded
+       bank.
+     - minor
+     - The expected value is the CRC-32 of the readback image, in which
+       unused offsets are zero and every constant is masked to its width.
+       The specification gives the mask of every byte, and the register
+       header gives the image length and ``aa_mlp_bank_mask``.
+     - top_crc_masks, crc (zlib on the ``wide_bits`` set against
+       ``random_s1`` and the model)

@@ -533,6 +533,220 @@ same way, because the testbench does not tell their copies apart.
 The CI test runs 3,000 crossings. ``make campaign`` runs all 200,000, which
 takes too long for CI.
 
+CRC readback
+^^^^^^^^^^^^
+
+The CRC tests check ``CRC_A``, ``CRC_B`` and their FRESH bits against the
+model to the edge. The model keeps the walker of aa_wts cycle by cycle, so
+the bench gives it the edge of every event that moves the walker or changes a
+bank (see Model timing below). Every byte read from a CRC register must equal
+the model's value at the byte's fetch edge. The bench accepts the other end of
+the high SCL for every other register, but not here. The model's CRC of each
+bank image is also compared with the bench's own bitwise CRC-32 of the same
+bytes, and after a clean pass the register must hold that CRC, so the model's
+fold is not the only reference.
+
+Most tests place a read or a written byte at a given edge. The bench drives
+these transfers at the shortest bus timing, so the fetch edge of a read and
+the commit edge of a byte follow from the start of the transfer, and it fails
+when the pins show another edge. A publication probe changes bank *X* by
+flipping one bit of a layer-one weight in two of its three copies, 100 edges
+before the first pass over *X* that a read can still reach, and reads a CRC
+register with byte 0 fetched at the publishing edge of that pass plus a chosen
+offset. A byte 0 fetched at or before that edge must return the old result
+and one fetched later the new one, so the probe shows on the pins whether the
+design publishes at the edge that the model predicts. A call that reaches the
+model after a later edge fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Test
+     - Stimulus
+     - Compared
+   * - top_crc_reset
+     - the power-up reset, then a shortest reset in shower traffic, each
+       followed by reads of bytes 1 to 4 of both registers before any byte
+       0, ID and ``REVISION``, both registers, and probes of a later pass
+       over bank A (in empty crossings, because A is active) and over B
+     - the model's first publications at the edges of the specification,
+       the snapshots at zero, ``REVISION`` 0x02, both registers, the pass
+       grid from the first walker read on the pins
+   * - top_crc_load_random, top_crc_load_pm127
+     - ``random_s1`` or ``pm127`` written whole into bank B over I2C in
+       shower traffic, ``CRC_B`` read at once, eight bank bytes read, then
+       ``CRC_B`` polled, a swap to bank B and 60 crossings
+     - the model's CRC of the loaded bank against the bench's CRC of the
+       file, masked by its own table, ``FRESH_B`` seen set and never clear
+       in a poll fetched after the bound from the last byte (with *R*
+       counted from the bench's bank bytes), the model's publication inside
+       the bound, both registers after the swap
+   * - top_crc_snapshot
+     - byte 0 of ``CRC_B`` fetched one edge before, at and one edge after
+       its publication, a 13-byte burst from ``CRC_A`` into ``CRC_B`` with
+       ``CRC_A`` fetched around the publication of ``CRC_B``, then a swap
+       and the same burst around the publication of ``CRC_A``
+     - the old result up to the publishing edge and the new one after it,
+       every register of a burst with the result its own byte 0 saw
+   * - top_crc_spoil
+     - seven single bytes written into bank B, committed at *F* - 3,
+       *F* - 2, *F* - 1 and *F* + 1 of a pass over B and at *L* + 2,
+       *L* + 3 and *L* + 4 of another, each followed by a read of both
+       registers and a probe of the next pass
+     - the model's outcome of each pass with the spoil rule, the model's pass
+       grid after the write, both registers, the next publication on the pins
+   * - top_crc_masks
+     - one constant of every kind in bank B written with every bit above its
+       width set (``QTHR`` as 0xFFFB among them), and one byte of 0xFF at
+       five unused offsets inside the image and two after it
+     - the bench's CRC of the image it formed with its own mask table
+       against the model's, the constants read back masked, both registers,
+       the next publication on the pins
+   * - top_crc_slip
+     - 104 bank bytes before a predicted pass over bank A (reads of both
+       banks, writes to bank B and refused writes to the active bank A),
+       then three bank reads before each of two probed passes over bank B
+     - the model's pass moved by exactly one edge for each bank byte, the
+       publications on the pins at the moved edges
+   * - top_crc_upset
+     - ``random_s1`` and ``random_s2`` preloaded, 32 upsets in random bank
+       copies while both registers are read without pause, every scanned
+       walker copy flipped once in a pass, every walker and snapshot copy
+       flipped again from seven edges before to seven after publications, and
+       every snapshot copy flipped while its register is read
+     - every CRC byte read, both registers against the model's CRC of each
+       image after the upsets, the upset counters exactly, the scan's reach
+       into the walker, the walker tags and the snapshots
+   * - top_crc_double
+     - two rounds, each with two copies of one random bit of the inactive
+       bank flipped ten edges after its pass published, then a swap
+     - the byte read back changed, the next publication of that bank with
+       the CRC of the changed image and ``FRESH`` set, the upset counters
+   * - top_crc_reset (resets in mid-pass)
+     - the power-up reset, then four shortest resets in shower traffic,
+       started 1,000 to 1,400 edges into a pass over A, 1,200 to 1,600 into
+       one over B, between the third-last read of a pass over A and two edges
+       after its last read, and in the first four reads of a pass over B, each
+       with a
+       ``CRC_A`` read, a bank A read or a bank B write started in the first
+       cycle after reset
+     - both results that aa_wts hands to aa_ctl zero in the first cycle
+       after reset, the first publications at the edges of the
+       specification with the model's CRC, the model's restart of the walker
+   * - top_crc_modes
+     - five changes in mid-pass, a swap, a resync at phase 0, a relock, a
+       link reset and a swap carried by a relock, each followed by a byte
+       written into the inactive bank
+     - no result or FRESH bit changed by the command, ``FRESH`` cleared at
+       the byte's commit edge, exactly one publication of that bank, at the
+       model's edge, both registers
+
+The reset-value test and the test of resets in mid-pass are both defined as
+``crc_reset`` in their test files, so both answer to ``top_crc_reset``. One of
+them must be renamed before the two can be built together.
+
+The upset scan names the walker, the request, decision and response registers
+of the store, which carry the walker tags, and both snapshots as instances
+that the campaign must reach (class ``reaches`` in
+``dv/top/aa_tb_data_regs.txt``). ``top_upset_flops`` fails when one of them
+holds fewer control registers than the scan found there, or, when it runs
+every flip, when one of their registers took no upset. ``top_crc_upset`` makes
+the first of these checks.
+
+Model timing
+""""""""""""
+
+The bench numbers edges by its cycle count, so edge *k* starts cycle *k*, and
+passes the model the edges that the specification gives (CRC readback,
+Walker). A written bank byte goes to the model at its commit edge, taken or
+refused, in the call made in its judging cycle. A read byte goes at its fetch
+edge, which in bank space is one edge later than in the control space. A
+backdoor load of a constant goes at the edge at which the store takes the
+forced write. Edge B1 comes from the bench's own view of the reset trees once
+the trees have stayed released for one more edge, so that a single released
+cycle in the middle of a reset starts no walker. Before the model acts at an
+edge it applies every walker read and publication of the edges before it. The
+calls are listed with their edges in the reference model's document
+(Reference model, Bank CRC).
+
+Independent CRC
+"""""""""""""""
+
+``make run-crc`` runs ``dv/scripts/crc_check.py``. The script forms the
+readback image of ``random_s1``, ``random_s2``, ``pm127``, ``zero`` and
+``wide_bits`` from its own bank map and byte masks, typed from the
+specification, takes zlib's ``crc32`` of it and compares that with the CRC
+that the model prints for the same file. It also checks that ``wide_bits``,
+which is ``random_s1`` with every bit above every constant's width set, reads
+back as ``random_s1``. It fails on a mismatch, on a file it cannot read, on an
+unparsed line of a file or of the model's output, and on a file that does not
+list every constant once. The top-level bench and the aa_wts bench each hold a
+further bitwise CRC-32 of their own, with their own mask table where they form
+an image from written values.
+
+CRC cases of the unit benches
+"""""""""""""""""""""""""""""
+
+The aa_wts bench compares ``CRC_A``, ``CRC_B`` and both FRESH bits with its
+reference in every cycle from the first reset on. The reference keeps its own
+walker, which reads one offset in every cycle that no request takes, and forms
+the CRC of each bank image itself. The CRC cases of the bench are:
+
+* the reset values and the first pass over each bank,
+* one byte committed into the inactive bank at *F* - 2, *F* - 1, *F* + 1 and
+  *L* + 1 to *L* + 4 of a pass,
+* 600 back-to-back requests, each costing the walker one read, and both CRCs
+  published and fresh after three passes of quiet,
+* a swap and a reset in mid-pass,
+* one copy of each walker register and of the response register flipped,
+* 600 random accesses with quiet stretches, which must publish and spoil at
+  least four passes each.
+
+Its checker asserts that a walker read takes every cycle that the I2C target
+leaves free and no other, that walker reads follow each other from bank A
+offset 0 after reset and go on to the other bank after the last offset, which
+alone carries the last-offset tag, and that a walker read never answers the
+I2C side. A result may change, and a FRESH bit rise, only at the publishing edge
+of a pass and with no byte taken into that bank in the same cycle, and a FRESH
+bit may fall only with a taken byte.
+
+In the aa_ctl bench the stand-in store drives the CRC results. They change at
+random, and once around the fetch of an armed read the store publishes one
+cycle before the fetch cycle, in it or in the cycle after it. The bench reads
+both registers low byte first around such publications, reads one register
+while the other publishes, interleaves byte 0 of one register with the whole
+other one before bytes 1 to 4 of the first, reads both registers and the
+unused bytes after each in one transfer, writes both registers and checks that
+the bytes are acknowledged and dropped, and resets the block after two bytes
+of a CRC read, with a START in the first cycle after reset that reads bytes 1
+to 4 from the cleared snapshots. Its checker asserts that a snapshot loads
+only on a read of its own byte 0 and that byte 0 reads the live result and
+bytes 1 to 4 the snapshot. The bench expects ``REVISION`` 0x02.
+
+The model self-test covers the walker with the reset values, the first
+publications, commits at *F* - 2, *F* - 1, *L* + 3 and *L* + 4, the slip by a
+bank byte read, written or refused, backdoor changes in mid-pass and the
+snapshot rule.
+
+CRC cover points
+""""""""""""""""
+
+The walker has cover points for a publication of each bank, a byte taken at
+*F* - 1 and at the publishing edge of each bank, and a walker slip
+(``cov_crc_*``). The register file has one for a snapshot read of each
+register (``cov_ctl_crc_snapshot_read_a`` and ``_b``), and the top-level
+testbench one for a byte 0 fetched in the cycle that publishes its register
+(``cov_tb_crc_read_at_publish_a`` and ``_b``). All of them are listed under
+Cover points.
+
+CRC runs
+""""""""
+
+No run of the CRC tests, of the CRC cases of the aa_wts and aa_ctl benches,
+of the model self-test with its CRC cases or of ``make run-crc`` is recorded
+in this plan yet.
+
 Unit benches
 ------------
 
@@ -569,13 +783,14 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its 
                          2^-14 bound in the default build only, rounding
                          ties in the ``AA_NO_EXP`` build and none in the
                          default build, whose arithmetic rules them out
-aa_wts    wts            writes, reads, swaps, refusals and copy upsets     a reference written from the
-                                                                            specification,
+aa_wts    wts            writes, reads, swaps, refusals and copy upsets,    a reference written from the
+                         commits around a CRC pass, walker slips            specification,
                                                                             ``dv/unit/wts/aa_wts_ref.sv``
 aa_ctl,   ctl            I2C before and after the lock, a lock or relock    a reference written from the
 aa_out                   in mid-transfer, fast commands, counters,          specification,
                          glitches, resets, phase copy upsets in             ``dv/unit/ctl/aa_ctl_ref.sv``
-                         consecutive cycles across a crossing boundary
+                         consecutive cycles across a crossing boundary,
+                         CRC reads around a publication
 ========  =============  =================================================  ===================================
 
 The aa_exp bench measures the accuracy target on the product *P* / (*E*·2^45),
@@ -638,7 +853,8 @@ expects the outcome that the section gives for a START that comes too soon.
 ``make run-ctl`` runs 1.74 million cycles, nearly all of them in I2C bytes at
 the shortest bus timing, and its watchdog stops a run at 2.6 million.
 
-Two unit tests are not in the table. ``tmr_prop`` drives the protection cell
+Three unit tests are not in the table. ``crc`` is the zlib check of the bank
+CRC (see CRC readback). ``tmr_prop`` drives the protection cell
 (aa_tmr_reg) with its property checker bound and is described under Register
 property checker. ``model`` is the self-test of the C reference model. It
 builds the model once for each build (default, ``AA_NO_EXP`` and
@@ -2066,10 +2282,12 @@ which takes about 2.5 minutes for its 355,000 cycles. The FEAT scales and
 shifts and the requantization multipliers and shifts are never written over
 I2C at the top level.
 
-No test reads ``CLEAR`` after a write, or the unused control addresses 0x0080
+No test reads ``CLEAR`` after a write, or the unused control addresses 0x0090
 to 0x00FF, 0x0100 to 0x7FFF (0x4000 is only written) and 0xC000 to 0xFFFE.
-Read-as-zero is checked only at reset for 0x0000 to 0x007F, and at 0x0005 and
-0xFFFF in the aa_ctl bench.
+Read-as-zero is checked only at reset for 0x0000 to 0x007F, at 0x0005 and
+0xFFFF in the aa_ctl bench, and at 0x0085 to 0x0087 and 0x008D to 0x008F,
+after the CRC registers, in the aa_ctl bench and, up to 0x0087, in the bursts
+of ``top_crc_snapshot``.
 
 Data-path corners
 ^^^^^^^^^^^^^^^^^
@@ -2089,6 +2307,33 @@ most of ``tb_seed`` and ``tb_clus``, because those benches do not follow the
 size defines as ``tb_feat`` does. The reduced benches call the C model on the
 crossing padded to 48 cells (see Layout sizes), so a model fault shared by
 both sizes is not found, and ``feat_reduced`` runs the layout mask only.
+
+CRC tests
+^^^^^^^^^
+
+Commits at the edges around a pass are placed in bank B only, because
+``top_crc_spoil`` and the commit cases of the aa_wts bench both write the bank
+that is inactive after reset. The bank A side of the spoil logic is reached
+only by the random traffic of the aa_wts bench.
+
+The bound from the last byte taken into a bank to its published CRC is
+checked by ``top_crc_load_random`` and ``top_crc_load_pm127`` through at most
+eight polls of ``CRC_B``, which show that ``FRESH_B`` is set once the bound has
+passed but not the edge at which it rose. The publishing edge itself is placed
+only by the probes, which take it from the model.
+
+``top_crc_masks`` writes one constant of every kind with the bits above its
+width set, not every constant. The mask of every byte is compared with zlib
+only by ``make run-crc``, on whole weight sets and outside the design.
+
+``top_crc_double`` flips two copies of one bank bit in two rounds only, and
+the walker registers take single upsets only, as the fault model states.
+``top_crc_modes`` runs each kind of mode change once, and the mid-pass reset
+test four resets, each at a drawn point of a pass.
+
+The functional CRC tests change a bank for their probes through the copies of
+the layer-one weight array that the upset scan finds, so a renamed store
+register stops every probe with an error.
 
 Coverage evidence
 ^^^^^^^^^^^^^^^^^
