@@ -71,6 +71,26 @@ synthesis hierarchy options) reach every make target, not only the synthesis.
 The layout config sets the hierarchy options itself, because the keep list of
 the full design names modules that a single unit does not have.
 
+Bank CRC walker
+^^^^^^^^^^^^^^^
+
+The CRC readback adds 176 protected bits, each in an aa_tmr_reg. The walker
+holds 115 of them (offset and bank 13, accumulator 32, flags 6, the two
+results 32 each), the request, decision and response registers of the store
+carry 11 more as walker tags, and the two snapshots of aa_ctl_regs hold 50.
+These counts are read from the RTL. ``make synth`` has not been run on it, so
+no netlist count or area is available yet.
+
+The fold is a fixed XOR network. Each accumulator bit is the parity of 3 to
+14 of the 40 bits of the voted accumulator and the voted response byte, so
+the path from the response register into the accumulator copies is a few XOR
+levels and one select. The other new paths are the I2C request from aa_ctl,
+which now also enables the walker register and chooses between an I2C and a
+walker request, and the publish decode into the two result registers. None of
+these paths has been timed, and the aa_wts layout (bf309da) predates the
+walker. The reduced layout sizes of aa_wts keep the whole walker, because the
+pass length comes from the bank map and not from the size defines.
+
 Layout
 ------
 

@@ -18,7 +18,7 @@ I2C target, and fast commands arrive with every crossing.
                  │            ▲        │           ▲           │               ▲          ▲          ▲          ▲
  i2c_scl/sda ─► aa_ctl ───────┼────────┼───────────┼───────────┼───────────────┼──────────┼──────────┼──────────┘
  (phase, BC, I2C,  │          │        │           │           │               │          │          │
-  registers,       └──────► aa_wts: two triplicated banks of every constant, bank history per crossing
+  registers,       └──────► aa_wts: two triplicated banks of every constant, bank history per crossing, CRC of each bank
   counters)
 ```
 
@@ -27,7 +27,10 @@ The specification is [doc/interface.rst](doc/interface.rst) with
 [doc/verification.rst](doc/verification.rst), [doc/mutants.rst](doc/mutants.rst)
 and [doc/design_review.rst](doc/design_review.rst) cover synthesis and layout,
 the verification plan, the mutant table and the design review. Software sees
-the block through [sw/aa_mlp_regs.h](sw/aa_mlp_regs.h).
+the block through [sw/aa_mlp_regs.h](sw/aa_mlp_regs.h), which also gives the
+CRC registers, the length of a bank's readback image and the mask of every
+bank byte (`aa_mlp_bank_mask`), so that you can form the expected CRC of a
+bank you have loaded.
 
 ## Release status
 
@@ -36,6 +39,11 @@ met on the release RTL (see Measured results): `make ci` passes, `make synth`
 meets the clock, every unit passes `make pnr`, every data-path unit passes the
 gate-level test as gates, and the campaign and the bank-bit sweep pass. No
 known issue is a data corruption, a hang or a missing feature.
+
+The tree also holds the first later feature, the CRC readback of the banks
+(`REVISION` 0x02). Its RTL, model and checks are in place, but no run of its
+tests is recorded yet, and none of the figures below was taken on it (see
+Known issues).
 
 ## Features
 
@@ -52,6 +60,7 @@ known issue is a data corruption, a hang or a missing feature.
 | Ordering, quality cut, header, temporal triple sampling of the output | aa_out |
 | Two triplicated banks of every constant, swap arming, ten-entry bank history | aa_wts |
 | I2C target from the end of reset, register file, 30 counters, fast commands, phase lock and relock | aa_ctl |
+| CRC-32 of both banks by a background walker in the store cycles that I2C leaves free, `CRC_A` and `CRC_B` with their FRESH bits and byte-0 snapshots, `REVISION` 0x02 | aa_wts, aa_ctl |
 | Three reset synchronizers of two chains each, voted for every reset tree | aa_top |
 | Reduced builds AA_NO_EXP (linear correction) and AA_NO_SHAPE | all |
 
@@ -77,8 +86,9 @@ missing and calls it. Outside CI you run `make campaign`, `make upset-sweep`,
 
 The simulation figures come from one `.ci/run` of a clean clone of commit
 af5a293, the release RTL, on a machine that also ran the campaign, the sweep
-and gate-level builds. The implementation document describes the sign-off
-runs (Aachen-MLP implementation).
+and gate-level builds. None of the figures was measured on the RTL with the
+CRC readback. The implementation document describes the sign-off runs
+(Aachen-MLP implementation).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -168,8 +178,18 @@ missed, and `dv/known_failing.txt` lists no failing test.
 - Continuous assignments are not in the line figure, because Verilator counts only procedural statements, toggle coverage is not run, a test that ends in `$fatal` writes no data, and the extra hits of `cov_ctl_swap_executed` and `cov_out_late_slot` are explained as power-up values from the code and the test, not from a log.
 - Cluster sums are proved exactly on a reduced 12-cell grid only, because the full grid did not finish, and the unclustered energy is not asserted on its own. The aa_out proof does not prove the lock and late-slot terms of `m_valid`, because it feeds one phase copy to all three copies with the lock set and the late slot clear, and no proof injects upsets into aa_clus, aa_out, aa_wts_swap or aa_ctl_phase or covers the I2C target, because these proofs apply reset only at the start.
 - aa_ctl runs with the real aa_wts only at the top level, because the aa_ctl bench uses a stand-in bank store and checks only the bound where the specification gives one. The aa_wts bench does not check the section buses for crossings started before the last relock, because their outputs are flushed, and the clus bench holds `a_balance` on its extra last crossing only by the values drawn.
-- FEAT scales and shifts and the requantization multipliers and shifts are not written over I2C at the top level, because a whole bank takes about 18 million cycles, and no test reads `CLEAR` after a write or the unused control addresses (read-as-zero is checked at reset and at two addresses in the aa_ctl bench).
+- FEAT scales and shifts and the requantization multipliers and shifts are not written over I2C at the top level, because a whole bank takes about 18 million cycles, and no test reads `CLEAR` after a write or most unused control addresses (read-as-zero is checked at reset, at two addresses in the aa_ctl bench and at the unused bytes after the CRC registers).
 - `top_quality_alternate` does not make FEAT, layer-two, head or output saturation alternate, and `top_exp_clamp_round` puts head rounding ties on the clamp edges with a shift of 1 and a multiplier of 1 only. The tie and k-mask branches of the output rounding of aa_exp are exercised only by `exp_no_exp`, because no exact tie can reach it in the default build.
+
+### CRC readback
+
+- No run of the CRC tests, of the CRC cases of the unit benches and the model self-test, or of `make run-crc` is recorded yet, because the feature has only just landed, so it is built but not yet shown to pass.
+- `make synth`, `make pnr` and the gate-level runs have not been repeated on the RTL with the walker, because they run outside CI, so its size and timing are not measured.
+- Commits at the edges of a pass are placed in bank B only, because `top_crc_spoil` and the aa_wts bench write the bank that is inactive after reset, so the bank A side of the spoil logic is reached by random traffic only.
+- The bound from the last byte taken into a bank to its CRC is checked by polls that find `FRESH_B` set after it, not at the edge where it rose, because only the probes place a publishing edge, and they take it from the model.
+- `top_crc_masks` writes one constant of every kind with its upper bits set, not every constant, so the mask of every byte is compared with zlib only by `make run-crc`, outside the design.
+- Double upsets are flipped into bank bits only, in two rounds, because the fault model allows single upsets in the walker, and `top_crc_modes` runs each mode change once, because every round waits for a publication.
+- The functional CRC tests change a bank for their probes through weight copies that the upset scan finds, so a renamed store register stops every probe with an error.
 
 ### Specification
 
