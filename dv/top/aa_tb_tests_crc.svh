@@ -558,7 +558,7 @@ task automatic test_crc_load_pm127();
   crc_finish();
 endtask
 
-// Design review finding 17: snapshot of byte 0
+// Design review case 56: snapshot of byte 0
 
 task automatic test_crc_snapshot();
   longint first;
@@ -582,7 +582,7 @@ task automatic test_crc_snapshot();
   crc_finish();
 endtask
 
-// Design review finding 18: bytes committed around the start and end of a pass
+// Design review case 57: bytes committed around the start and end of a pass
 
 // Commit one byte into bank B at an edge placed from the pass after the
 // given edge, from its F predicted before the write or from its L
@@ -664,7 +664,7 @@ task automatic test_crc_spoil();
   crc_finish();
 endtask
 
-// Design review finding 20: bits above the width of every constant
+// Design review case 59: bits above the width of every constant
 
 task automatic test_crc_masks();
   bit [7:0] image[CRC_IMAGE];
