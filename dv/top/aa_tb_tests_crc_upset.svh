@@ -4,10 +4,6 @@
 localparam int CRC_PASS_READS = int'(`AA_OFS_END);
 localparam int CRC_PUBLISH_DELAY = 3;
 
-// First publications after reset without I2C bank traffic, as edges after B1
-localparam int CRC_FIRST_A = 2488 - 1;
-localparam int CRC_FIRST_B = 4971 - 1;
-
 // Gap between two single-copy upsets, so that their correction events never
 // reach the OR tree in the same cycle
 localparam int CRC_FLIP_GAP = 8;
@@ -22,13 +18,9 @@ string crc_array_names[CRC_ARRAYS] = '{
 
 function automatic bit known_crc_upset_test(string name);
   case (name)
-    "crc_upset", "crc_double", "crc_reset", "crc_modes": return 1'b1;
+    "crc_upset", "crc_double", "crc_midpass_reset", "crc_modes": return 1'b1;
     default: return 1'b0;
   endcase
-endfunction
-
-function automatic string crc_bank_name(int bank);
-  return (bank != 0) ? "B" : "A";
 endfunction
 
 function automatic int crc_address(int bank);
@@ -46,7 +38,7 @@ bit [32:0] crc_change_value[2][$];
 bit [32:0] crc_last[2];
 bit crc_watch_on;
 
-task automatic crc_watch();
+task automatic crc_handover_watch();
   for (int bank = 0; bank < 2; bank++) crc_last[bank] = crc_wire(bank);
   while (crc_watch_on) begin
     @(posedge clk);
@@ -66,7 +58,7 @@ endtask
 task automatic crc_watch_start();
   crc_watch_on = 1'b1;
   fork
-    crc_watch();
+    crc_handover_watch();
   join_none
   #0;
 endtask
@@ -452,8 +444,10 @@ task automatic crc_reset_case(int case_number, int bank, int into_pass, int acce
   at_cycle(pass_first + into_pass);
   start_reset(RESET_SHORTEST);
   first = cyc + RESET_SHORTEST + 2;
-  due[0] = first + CRC_FIRST_A;
-  due[1] = first + CRC_FIRST_B;
+
+  // The first cycle after reset starts at B1, so edge Bk starts cycle B1 + k - 1
+  due[0] = first + CRC_FIRST_A - 1;
+  due[1] = first + CRC_FIRST_B - 1;
 
   // Nothing of the cut pass may be handed over after reset
   at_cycle(first);
@@ -484,7 +478,7 @@ task automatic crc_predicted_first(int case_number, longint first, longint due[2
   end
 endtask
 
-task automatic test_crc_reset();
+task automatic test_crc_midpass_reset();
   longint due[2];
   bit [31:0] crc;
   bit fresh;
@@ -493,8 +487,8 @@ task automatic test_crc_reset();
   wait_locked();
 
   // The first publications after the power-on reset
-  due[0] = reset_fall + 2 + CRC_FIRST_A;
-  due[1] = reset_fall + 2 + CRC_FIRST_B;
+  due[0] = reset_fall + 1 + CRC_FIRST_A;
+  due[1] = reset_fall + 1 + CRC_FIRST_B;
   crc_predicted_first(0, reset_fall + 2, due);
   crc_after_reset(0, reset_fall + 2, due);
   crc_read(1, crc, fresh);
@@ -616,5 +610,5 @@ endtask
 
 `AA_TB_TEST(crc_upset, 4000000)
 `AA_TB_TEST(crc_double, 4000000)
-`AA_TB_TEST(crc_reset, 4000000)
+`AA_TB_TEST(crc_midpass_reset, 4000000)
 `AA_TB_TEST(crc_modes, 4000000)
