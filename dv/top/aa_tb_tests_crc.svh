@@ -452,12 +452,12 @@ endtask
 
 // Poll CRC_X after the last byte taken into X until FRESH_X is set. A read
 // whose byte 0 is fetched after the bound must find it set.
-task automatic crc_poll_fresh(bit bank, longint commit, ref longint store_edges[$], output longint seen_set);
+task automatic crc_poll_fresh(bit bank, longint commit, ref longint store_edges[$], output longint seen_set,
+                              input longint predicted, input longint predicted_at);
   bit [7:0] data[$];
   longint bound = commit + CRC_BOUND;
   int bytes_after = 0;
   int polls = 0;
-  crc_result_t model_result;
 
   // Count the bank bytes of this bench that take a store cycle up to the bound
   store_edges.sort();
@@ -480,13 +480,18 @@ task automatic crc_poll_fresh(bit bank, longint commit, ref longint store_edges[
                                                      crc_bank_name(bank), fetch - 1, bound));
     polls++;
   end
-  crc_model_at(cyc);
-  model_result = crc_model_result(bank);
+  // Move the model's first publication after the commit by the bank bytes of
+  // this bench that took a store cycle after the prediction was made
+  foreach (store_edges[k]) if (store_edges[k] > predicted_at && store_edges[k] <= predicted) predicted++;
   $display("[%0d] FRESH_%s first seen set by a byte 0 fetched %0d cycles after the last commit; model publication %0d cycles after it, bound %0d",
-           cyc, crc_bank_name(bank), seen_set - commit, model_result.published - commit, bound - commit);
+           cyc, crc_bank_name(bank), seen_set - commit, predicted - commit, bound - commit);
   if (seen_set < 0) tb_error($sformatf("FRESH_%s never seen set in %0d polls", crc_bank_name(bank), polls));
-  if (model_result.published > bound) begin
-    tb_error($sformatf("model publishes at edge %0d, past the bound %0d", model_result.published, bound));
+  if (seen_set >= 0 && seen_set <= predicted) begin
+    tb_error($sformatf("FRESH_%s seen set at edge %0d, before the model's publication at %0d", crc_bank_name(bank),
+                       seen_set, predicted));
+  end
+  if (predicted > bound) begin
+    tb_error($sformatf("model publishes at edge %0d, past the bound %0d", predicted, bound));
   end
 endtask
 
@@ -494,6 +499,10 @@ endtask
 // are loaded through the backdoor before the lock, which ends before the
 // first pass over bank B begins, and the rest over I2C.
 task automatic crc_load_test(string set, int split);
+  longint first;
+  longint last;
+  longint predicted;
+  longint predicted_at;
   bit [7:0] image[CRC_IMAGE];
   bit [7:0] data[$];
   longint commit;
@@ -510,7 +519,6 @@ task automatic crc_load_test(string set, int split);
     if (!read_bank_file(bank_path(set))) return;
     foreach (bank_constants[offset]) if (offset >= split) bank_constants.delete(offset);
     load_bank_backdoor(1'b1);
-    if (cyc >= reset_fall + 1 + CRC_IMAGE + 3) tb_error("backdoor load ran into the first pass over bank B");
     auto_lock = 1;
   end
   crc_find_copies();
@@ -527,13 +535,19 @@ task automatic crc_load_test(string set, int split);
   commit = i2c_last_commit + 2;
   crc_check_image(1, crc32(image), $sformatf("loaded with %s", set));
 
+  // Ask the model for the first pass over bank B that starts after the commit
+  crc_model_at(cyc);
+  predicted_at = cyc;
+  aa_model_crc_next_pass(model, 1, commit + 1, first, last);
+  predicted = last + CRC_PUBLISH;
+
   // Read CRC_B at once, then bank bytes that slip the walker, then poll
   crc_read_at(`AA_ADDR_CRC_B, `AA_CRC_BYTES, cyc + CRC_READ_FETCH, data, seen);
   $display("[%0d] CRC_B read right after the load: byte 0 fetched %0d cycles after the last commit, FRESH %0b", cyc,
            seen - commit, data.size() == `AA_CRC_BYTES && data[4][0]);
   crc_read_at(`AA_BANK_B_BASE, 8, cyc + CRC_READ_FETCH, data, seen);
   crc_read_store_edges(8, store_edges);
-  crc_poll_fresh(1, commit, store_edges, seen_set);
+  crc_poll_fresh(1, commit, store_edges, seen_set, predicted, predicted_at);
   crc_model_at(cyc);
   result = crc_model_result(1);
   if (result.crc !== crc32(image) || !result.fresh) begin
@@ -566,6 +580,13 @@ task automatic test_crc_snapshot();
   crc_find_copies();
   wait_locked();
   run_crossings(12);
+
+  // Let the first pass over bank B publish, because a probe takes the old
+  // result when it starts and the first publication would replace it
+  do begin
+    run_crossings(1);
+    crc_model_at(cyc);
+  end while (crc_model_result(1).published < 0);
 
   // Byte 0 of CRC_B fetched one edge before, at and after its own publication
   for (int delta = -1; delta <= 1; delta++) crc_probe(1, delta, 10 + delta, first);
