@@ -78,8 +78,9 @@ The CRC readback adds 176 protected bits, each in an aa_tmr_reg. The walker
 holds 115 of them (offset and bank 13, accumulator 32, flags 6, the two
 results 32 each), the request, decision and response registers of the store
 carry 11 more as walker tags, and the two snapshots of aa_ctl_regs hold 50.
-These counts are read from the RTL. ``make synth`` has not been run on it, so
-no netlist count or area is available yet.
+``make synth`` on 9678623 agrees: 136 protected registers of 34,745 bits in
+104,235 flops, 176 bits more than the release RTL, and 571 more flops in all
+(2,156,444 cells and 231,703 um2 against 2,152,954 cells and 231,244 um2).
 
 The fold is a fixed XOR network. Each accumulator bit is the parity of 3 to
 14 of the 40 bits of the voted accumulator and the voted response byte, so
@@ -87,9 +88,13 @@ the path from the response register into the accumulator copies is a few XOR
 levels and one select. The other new paths are the I2C request from aa_ctl,
 which now also enables the walker register and chooses between an I2C and a
 walker request, and the publish decode into the two result registers. None of
-these paths has been timed, and the aa_wts layout (bf309da) predates the
-walker. The reduced layout sizes of aa_wts keep the whole walker, because the
-pass length comes from the bank map and not from the size defines.
+these paths is among the worst fifteen of ``make synth`` on 9678623, whose
+worst setup slack is +442.6 ps into aa_feat, and the worst listed path ending
+in aa_wts has +773.4 ps. The aa_wts layout on 53a0a14, at its reduced size,
+passes with WC setup +45.3 ps (release RTL +32.1 ps) in 38,996 cells (33,753
+before), with a routing step of 35 minutes and 9.3 GB. The reduced layout sizes
+of aa_wts keep the whole walker, because the pass length comes from the bank
+map and not from the size defines.
 
 Layout
 ------
