@@ -1678,8 +1678,11 @@ The following points are known weak:
   grid, and ``top_reset_counters`` and ``top_reset_ports`` start theirs at
   phases 12 and 13 and at phases drawn from the fixed seed,
 * ``top_campaign`` runs 3,000 crossings in CI. ``make campaign`` ran all
-  200,000 crossings and ``make upset-sweep`` every bank bit on the release
-  RTL (commit af5a293), with the results given in the README,
+  200,000 crossings and ``make upset-sweep`` every bank bit on the RTL with
+  the CRC readback, with the testbench of commit 6f25866 (before the merge of
+  the CRC upset tests), run from one top-level build as ``dv/scripts/campaign.sh``
+  and the two sweep parts of ``make upset-sweep``, with the results given in
+  the README. The release RTL (commit af5a293) had passed both as well,
 * the blocked window after a swap is placed to the cycle by the window tests,
   whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
   the swap strobe, and by ``top_swap_window_relock`` at both ends of two
