@@ -103,7 +103,7 @@ CRC readback. The implementation document describes the sign-off runs
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units, aa_wts on the RTL with the CRC readback (53a0a14), worst WC setup +45.3 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units, aa_wts (53a0a14) and aa_ctl (6f25866) on the RTL with the CRC readback, worst WC setup +45.3 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
@@ -130,7 +130,7 @@ commit each run started from (Aachen-MLP implementation, Runs).
 | aa_exp  | whole                                                                                                                                           | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
 | aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_IN=1 | 38,996 | 4,033      | 40%   | +45.3         | 0.0         | +156.5        | +33.4        | +65.2        | 0        | 0   | 53a0a14 | pass   |
 | aa_out  | whole                                                                                                                                           | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | acd8d5d | pass   |
-| aa_ctl  | whole                                                                                                                                           | 32,072 | 3,368      | 40%   | +244.3        | 0.0         | +380.2        | +28.4        | +45.7        | 0        | 0   | 6d9525b | pass   |
+| aa_ctl  | whole                                                                                                                                           | 33,774 | 3,542      | 40%   | +215.9        | 0.0         | +348.7        | +31.1        | +47.2        | 0        | 0   | 6f25866 | pass   |
 
 ## Known issues
 
