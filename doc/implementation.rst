@@ -181,6 +181,13 @@ memory, and aa_feat, aa_l1 and aa_wts were not laid out again for lack of
 time, so their rows are those of bf309da and acd8d5d. aa_exp and aa_out have
 not changed since acd8d5d.
 
+The CRC readback changed aa_wts and aa_ctl. aa_wts was laid out from commit
+53a0a14 (about 66 minutes, routing 35 minutes with a peak of 9.3 GB) and
+aa_ctl from commit 6f25866 (routing 41 minutes, peak 8.5 GB), both beside a
+``make synth`` run and testbench builds. A second run of aa_seed, started from
+the release RTL at the start of that work, was stopped in detailed routing to
+free memory for the synthesis, so aa_seed keeps its row of bf309da.
+
 Gate level
 ----------
 
