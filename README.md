@@ -140,7 +140,7 @@ missed, and `dv/known_failing.txt` lists no failing test.
 ### Synthesis, layout and gate level
 
 - The whole netlist was never simulated at once, because it needs about 23 GB in Icarus and 60 GB in Verilator, so each gate run holds at most 277,086 of 2,152,954 cells as gates, and aa_wts (1,395,776 cells, estimated at about 15 GB in Icarus) always runs as RTL.
-- The layouts of aa_seed, aa_feat, aa_l1 and aa_wts predate the size checks (bf309da, acd8d5d), because the rerun of aa_seed was killed for memory and the others did not fit the time, and four units rerun after the checks matched their earlier figures to the last digit.
+- The layouts of aa_seed, aa_feat and aa_l1 predate the size checks (bf309da, acd8d5d), because two reruns of aa_seed were stopped in detailed routing for memory, the second to make room for the synthesis of the CRC readback, and the others did not fit the time. Four units rerun after the checks matched their earlier figures to the last digit.
 - `gate_random` runs without the upset injector, the checkers and the cover, reset and swap tests, because they name RTL internals.
 - Only the Icarus bench checks reset from X, because Verilator starts registers at random values, its expected values are typed from the specification, because Icarus has no DPI, and neither gate-level check uses cell timing.
 - The clock figures of `make synth` are taken before placement with no wire load and an ideal clock, and the full design was never placed, because the layout runs unit by unit.
