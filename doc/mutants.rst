@@ -317,18 +317,19 @@ are no kills and give no verdict.
 After the benches were fixed, the store and control benches pass their
 baselines in the runner (``MUTANT_PARALLEL=2 MUTANT_JOBS=1``, with
 ``MUTANT_IDS`` naming m34 to m39 and every row of ``aa_ctl``, ``aa_out`` and
-``aa_wts``). That run had not ended when this table was written, so its
-results are not in it yet.
+``aa_wts``). The table gives its results. Every relocated row of ``aa_ctl``,
+``aa_ctl_regs`` and ``aa_wts`` in the same run (m01, m02, m05 to m12, m15, m31
+to m33) was killed again, and m04 passed its bench as before.
 
 ===  ===========  ==================  ====================  ======================  =====================
 Row  Pool         Line                Fault                 Tests                   Result
 ===  ===========  ==================  ====================  ======================  =====================
-m34  crc-control  aa_ctl_regs.v:291   ``==`` to ``!=``      ctl, top_crc_snapshot   not run
-m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     not run
-m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   not run
-m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     equivalent, not run
-m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     equivalent, not run
-m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     not run
+m34  crc-control  aa_ctl_regs.v:291   ``==`` to ``!=``      ctl, top_crc_snapshot   killed by ctl
+m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     killed by wts
+m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   killed by ctl
+m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     passes wts, equivalent
+m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     passes wts, equivalent
+m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     killed by wts
 ===  ===========  ==================  ====================  ======================  =====================
 
 Survivors
