@@ -574,14 +574,18 @@ model after a later edge fails the test.
        the snapshots at zero, ``REVISION`` 0x02, both registers, the pass
        grid from the first walker read on the pins
    * - top_crc_load_random, top_crc_load_pm127
-     - ``random_s1`` or ``pm127`` written whole into bank B over I2C in
-       shower traffic, ``CRC_B`` read at once, eight bank bytes read, then
-       ``CRC_B`` polled, a swap to bank B and 60 crossings
+     - ``random_s1`` or ``pm127`` loaded into bank B, offsets below 0x09A0
+       through the backdoor before the lock and the rest (the head biases,
+       multipliers and shifts and the OUT section) over I2C in shower
+       traffic, because the whole bank over I2C takes about 4.3 million
+       cycles, ``CRC_B`` read at once, eight bank bytes read, then ``CRC_B``
+       polled, a swap to bank B and 60 crossings
      - the model's CRC of the loaded bank against the bench's CRC of the
        file, masked by its own table, ``FRESH_B`` seen set and never clear
        in a poll fetched after the bound from the last byte (with *R*
-       counted from the bench's bank bytes), the model's publication inside
-       the bound, both registers after the swap
+       counted from the bench's bank bytes), the model's first publication
+       after the last byte inside the bound and no earlier than ``FRESH_B``
+       is seen set, both registers after the swap
    * - top_crc_snapshot
      - byte 0 of ``CRC_B`` fetched one edge before, at and one edge after
        its publication, a 13-byte burst from ``CRC_A`` into ``CRC_B`` with
