@@ -2233,8 +2233,9 @@ The campaign flips control flops only, as the fault model of the interface
 specification says (Redundancy and upsets). Data flops that hold a constant
 for one beat or one crossing, such as the staged weight rows, the
 requantization shifts, the header bank bit and the test-pattern words, are
-never flipped. The upset scan also leaves out 272 cells, all of them loop
-variables of clocked ``for`` loops, which synthesis removes.
+never flipped. The upset scan also leaves out 286 cells (272 on the release
+RTL), all of them loop variables of clocked ``for`` loops, which synthesis
+removes.
 
 The campaign's traffic has the same timing in every seed, and only the data
 and the kind of bank burst vary. An upset therefore meets an I2C write within

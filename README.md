@@ -154,7 +154,7 @@ missed, and `dv/known_failing.txt` lists no failing test.
 
 ### Upsets and glitches
 
-- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing are not flipped, and the upset scan leaves out 272 cells, loop variables that synthesis removes.
+- The campaign flips control flops only, as the fault model says, so data flops that hold a constant for one beat or crossing are not flipped, and the upset scan leaves out 286 cells (272 on the release RTL), loop variables that synthesis removes.
 - The campaign's traffic has the same timing in every seed, so upsets meet an I2C write within two cycles of its commit only 27 to 37 times per seed, and `top_cover_upset_write` covers that case directly.
 - `top_upset_flops` flips 8 random bits of each bank register, because flipping every bank bit takes `make upset-sweep` about 15 minutes.
 - A renamed register shows only as a count mismatch or a swap check failure, because the testbench finds the counters, the active bank and the swap signals by hierarchy name.
