@@ -641,7 +641,8 @@ readback).
        later feature raises it by one. New registers and bank constants take
        only addresses that release 1.0 leaves unused, so every register of
        release 1.0 keeps its address and reset value.
-     - top_crc_reset, top_bringup_no_strobe, top_reset_counters, ctl
+     - top_crc_reset, top_crc_midpass_reset, top_bringup_no_strobe,
+       top_reset_counters, ctl
    * - 59
      - ``QTHR`` is written as 0xFFFB and reads back as 0xFB 0x03, because
        the bits above its width are not stored. The CRC that software forms

@@ -627,14 +627,13 @@ model after a later edge fails the test.
        bank flipped ten edges after its pass published, then a swap
      - the byte read back changed, the next publication of that bank with
        the CRC of the changed image and ``FRESH`` set, the upset counters
-   * - top_crc_reset (resets in mid-pass)
+   * - top_crc_midpass_reset
      - the power-up reset, then four shortest resets in shower traffic,
        started 1,000 to 1,400 edges into a pass over A, 1,200 to 1,600 into
        one over B, between the third-last read of a pass over A and two edges
        after its last read, and in the first four reads of a pass over B, each
-       with a
-       ``CRC_A`` read, a bank A read or a bank B write started in the first
-       cycle after reset
+       with a ``CRC_A`` read, a bank A read or a bank B write started in the
+       first cycle after reset
      - both results that aa_wts hands to aa_ctl zero in the first cycle
        after reset, the first publications at the edges of the
        specification with the model's CRC, the model's restart of the walker
@@ -645,10 +644,6 @@ model after a later edge fails the test.
      - no result or FRESH bit changed by the command, ``FRESH`` cleared at
        the byte's commit edge, exactly one publication of that bank, at the
        model's edge, both registers
-
-The reset-value test and the test of resets in mid-pass are both defined as
-``crc_reset`` in their test files, so both answer to ``top_crc_reset``. One of
-them must be renamed before the two can be built together.
 
 The upset scan names the walker, the request, decision and response registers
 of the store, which carry the walker tags, and both snapshots as instances
