@@ -591,6 +591,9 @@ task automatic test_crc_snapshot();
   // Byte 0 of CRC_B fetched one edge before, at and after its own publication
   for (int delta = -1; delta <= 1; delta++) crc_probe(1, delta, 10 + delta, first);
 
+  // Byte 0 of CRC_B fetched in its publishing cycle, once for every copy bit
+  for (int round = 0; round < 9; round++) crc_probe(1, 0, 40 + round, first);
+
   // A burst from CRC_A into CRC_B with CRC_A fetched while CRC_B publishes
   for (int delta = -1; delta <= 1; delta++) crc_probe(1, delta, 20 + delta, first, -1, 0, `AA_CRC_BYTES + 8);
 
@@ -599,6 +602,9 @@ task automatic test_crc_snapshot();
   armed_swap();
   run_crossings(12);
   for (int delta = -1; delta <= 1; delta++) crc_probe(0, delta, 30 + delta, first, -1, 0, `AA_CRC_BYTES + 8);
+
+  // Byte 0 of CRC_A fetched in its publishing cycle
+  for (int round = 0; round < 9; round++) crc_probe(0, 0, 50 + round, first, -1, 0);
   run_crossings(12);
   crc_finish();
 endtask
