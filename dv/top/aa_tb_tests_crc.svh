@@ -591,7 +591,7 @@ task automatic test_crc_snapshot();
   // Byte 0 of CRC_B fetched one edge before, at and after its own publication
   for (int delta = -1; delta <= 1; delta++) crc_probe(1, delta, 10 + delta, first);
 
-  // Byte 0 of CRC_B fetched in its publishing cycle, once for every copy bit
+  // Byte 0 of CRC_B fetched in its publishing cycle, nine times more
   for (int round = 0; round < 9; round++) crc_probe(1, 0, 40 + round, first);
 
   // A burst from CRC_A into CRC_B with CRC_A fetched while CRC_B publishes
