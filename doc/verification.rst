@@ -742,9 +742,32 @@ Cover points.
 CRC runs
 """"""""
 
-No run of the CRC tests, of the CRC cases of the aa_wts and aa_ctl benches,
-of the model self-test with its CRC cases or of ``make run-crc`` is recorded
-in this plan yet.
+Every CRC test passed in one ``.ci/run`` of a clean clone of commit 778294c,
+with coverage on, on a machine shared with other work. The times are wall
+and CPU seconds of that run.
+
+========================  ========  ========
+Test                      Wall (s)  CPU (s)
+========================  ========  ========
+top_crc_reset             107       92
+top_crc_load_random       71        61
+top_crc_load_pm127        77        63
+top_crc_snapshot          147       123
+top_crc_spoil             279       212
+top_crc_masks             391       293
+top_crc_slip              184       142
+top_crc_upset             126       99
+top_crc_double            155       109
+top_crc_midpass_reset     54        41
+top_crc_modes             187       137
+crc (zlib check)          14        2
+wts (bench)               389       295
+ctl (bench)               483       324
+========================  ========  ========
+
+``top_crc_snapshot`` gained nine more probes of each register in the
+publishing cycle after that run, so that its cover points reach their count,
+and it was run again on its own (see the README for the figure).
 
 Unit benches
 ------------

@@ -41,9 +41,9 @@ gate-level test as gates, and the campaign and the bank-bit sweep pass. No
 known issue is a data corruption, a hang or a missing feature.
 
 The tree also holds the first later feature, the CRC readback of the banks
-(`REVISION` 0x02). Its RTL, model and checks are in place, but no run of its
-tests is recorded yet, and none of the figures below was taken on it (see
-Known issues).
+(`REVISION` 0x02), with its specification, tests, synthesis, layouts of the
+two changed units, gate-level run, campaign and sweep (see Measured results).
+At reset values it changes no release 1.0 output word.
 
 ## Features
 
@@ -183,13 +183,14 @@ missed, and `dv/known_failing.txt` lists no failing test.
 
 ### CRC readback
 
-- No run of the CRC tests, of the CRC cases of the unit benches and the model self-test, or of `make run-crc` is recorded yet, because the feature has only just landed, so it is built but not yet shown to pass.
-- `make synth`, `make pnr` and the gate-level runs have not been repeated on the RTL with the walker, because they run outside CI, so its size and timing are not measured.
+- `top_crc_load_random` and `top_crc_load_pm127` write only offsets 0x09A0 to 0x09B2 of bank B over I2C and the rest through the bank backdoor, because a whole bank over I2C takes about 4.3 million cycles, and the CRC is still checked over the whole image.
+- A host finds `FRESH_X` set again when it reads a CRC register after a separate write transfer, because the shortest write-then-read sequence at the bus timing (about 7,660 cycles) is longer than the publication bound of 7,452 cycles, so the clear is seen only in the model and through the probes, which read the result registers by hierarchy.
 - Commits at the edges of a pass are placed in bank B only, because `top_crc_spoil` and the aa_wts bench write the bank that is inactive after reset, so the bank A side of the spoil logic is reached by random traffic only.
-- The bound from the last byte taken into a bank to its CRC is checked by polls that find `FRESH_B` set after it, not at the edge where it rose, because only the probes place a publishing edge, and they take it from the model.
 - `top_crc_masks` writes one constant of every kind with its upper bits set, not every constant, so the mask of every byte is compared with zlib only by `make run-crc`, outside the design.
-- Double upsets are flipped into bank bits only, in two rounds, because the fault model allows single upsets in the walker, and `top_crc_modes` runs each mode change once, because every round waits for a publication.
+- Double upsets are flipped into bank bits only, in two rounds, because the fault model allows single upsets in the walker, `top_crc_double` holds the store's vote assertions off for the edge after each double flip, because the simulator forms the new vote only after that edge (inferred, not shown), and `top_crc_modes` runs each mode change once, because every round waits for a publication.
+- The bench's bank backdoor forces a commit into the store for one cycle, which redirects the walker read of that edge and spoils the pass, and the model follows it with its own call (`aa_model_backdoor_commit`), so a fault shared by that call and the backdoor is not seen.
 - The functional CRC tests change a bank for their probes through weight copies that the upset scan finds, so a renamed store register stops every probe with an error.
+- `make gate-reset` was not repeated on the RTL with the CRC readback, and the layouts of aa_wts (53a0a14) and aa_ctl (6f25866), the campaign and the sweep (6f25866) ran on commits whose RTL is the one of this tree, before later testbench and document changes.
 
 ### Specification
 
