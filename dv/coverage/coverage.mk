@@ -6,10 +6,11 @@ COVERAGE_FLAGS := --coverage-line --coverage-user -Idv/bind dv/coverage/coverage
 COVERAGE_MIN   := 90
 COVERAGE_HITS  := 10
 
-# The model self-test compiles no RTL and the protection cell's property bench is built
-# without coverage, so neither leaves data. The list is expanded late, because fragments
-# read after this one still add to UNIT_TESTS.
-COVERAGE_SKIP  := model tmr_prop
+# The model self-test and the zlib check of the model's CRC compile no RTL, and the
+# protection cell's property bench is built without coverage, so none of them leaves
+# data. The list is expanded late, because fragments read after this one still add to
+# UNIT_TESTS.
+COVERAGE_SKIP  := model crc tmr_prop
 COVERAGE_UNITS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 
 # Instrument every bench and give each run its own data file
