@@ -8,7 +8,7 @@ module tb_wts;
 
   localparam int ARRAYS = GROUPS;
   localparam int IMAGE_W = 6144;
-  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam longint WATCHDOG_CYCLES = 700_000;
   localparam longint REPLY_MAX = 8;
   localparam longint REPLY_CYCLES = 3;
   localparam int OFFSET_LAST = 'h09B2;
@@ -1058,6 +1058,48 @@ module tb_wts;
     end
   endtask
 
+  // Commit into the inactive bank at the publishing edge of a clean pass and
+  // at edge F - 1 of the next, round after round, then swap and do the same to
+  // the other bank
+  task automatic crc_spoil_rounds(int rounds);
+    bit target = !ref_model.active_bank;
+    int base = target ? 'hA000 : 'h8000;
+    $display("[%0d] crc spoil rounds: bank %0d, %0d rounds", cycle, target, rounds);
+    repeat (2) begin
+      wait_walker(target, 8);
+      wait_walker(!target, 4);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      bit ack;
+      bit [7:0] unused;
+      int offset = first_of(G_L1W, 40 + round);
+
+      // Publishing edge of a clean pass
+      wait_walker(target, 8);
+      wait_walker(!target, 1);
+      access_now(1'b1, base + offset, ~ref_model.read(target, offset), ack, unused);
+      if (!ack) fail($sformatf("spoil round %0d: commit at L + 3 refused", round));
+      repeat (2) @(negedge clk);
+      if (fresh_port(target) !== 1'b0) fail($sformatf("spoil round %0d: commit at L + 3 left FRESH set", round));
+
+      // Edge F - 1 of the next pass
+      wait_walker(!target, OFFSET_LAST);
+      access_now(1'b1, base + offset, ~ref_model.read(target, offset), ack, unused);
+      if (!ack) fail($sformatf("spoil round %0d: commit at F - 1 refused", round));
+      wait_walker(!target, 4);
+      if (fresh_port(target) !== 1'b0) fail($sformatf("spoil round %0d: pass spoiled at F - 1 published", round));
+    end
+  endtask
+
+  task automatic test_crc_spoil_rounds();
+    longint at;
+    crc_spoil_rounds(10);
+    arm(1'b1);
+    swap(at);
+    repeat (160) @(negedge clk);
+    crc_spoil_rounds(10);
+  endtask
+
   // Requests in every done cycle, so that the walker slips by one read each
   task automatic test_crc_slip();
     longint reads_before = ref_model.walker_reads;
@@ -1254,6 +1296,7 @@ module tb_wts;
     test_crc_upsets();
     test_crc_reset_mid();
     test_crc_random();
+    test_crc_spoil_rounds();
 
     repeat (4) @(negedge clk);
     $display(

@@ -85,9 +85,14 @@ missing and calls it. Outside CI you run `make campaign`, `make upset-sweep`,
 ## Measured results
 
 The simulation figures come from one `.ci/run` of a clean clone of commit
-af5a293, the release RTL, on a machine that also ran the campaign, the sweep
-and gate-level builds. None of the figures was measured on the RTL with the
-CRC readback. The implementation document describes the sign-off runs
+778294c, the RTL with the CRC readback, on a machine that also ran testbench
+builds. That run passed lint, elaboration, the proofs, all 84 tests and the
+mutant table, and failed the coverage judgement on six cover points of the
+CRC readback hit fewer than ten times, two walker functions that needed the
+exclusion of every constant function and the zlib check, which leaves no data.
+The later commits add the exclusions, nine more probes of each register to
+`top_crc_snapshot` and spoil rounds to the aa_wts bench for those points (see
+Known issues). The implementation document describes the sign-off runs
 (Aachen-MLP implementation).
 
 | Target | Requirement | Measured | Make target |
@@ -98,7 +103,7 @@ CRC readback. The implementation document describes the sign-off runs
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid full-occupancy crossings carried three clusters | `make run-top_full_occupancy` |
 | One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the CRC readback (testbench and RTL of 6f25866): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,496 corrections counted, each of the 695 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
-| Every control flop flipped once | no corrupted word | 5,158 flips (8 bits of each bank register, every reset chain stage) over 13,640 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
+| Every control flop flipped once | no corrupted word | 5,729 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker and snapshots) over 14,253 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | on the RTL with the CRC readback (6f25866): 105,593 flips over 136,206 crossings, 0 corrupted words | `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
@@ -107,9 +112,9 @@ CRC readback. The implementation document describes the sign-off runs
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 823 of 823 lines and 314 of 314 branches (100%), every cover point hit, the thinnest `cov_tb_upset_on_write` (10), over the 69 data files of the CI run | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows (deliberate test bugs): 28 killed, m04 proved equivalent, m30 waived with its reason, none open | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | met: 72 tests, 0 failed, 21 min 20 s wall and 117 core-minutes beside the campaign, the sweep and gate-level builds (checks 433 s, tests 5,811 s, mutants 803 s of CPU); an earlier run of f76c724 on an idle machine took 11 min 21 s and 78 core-minutes | `.ci/run` |
+| Coverage | 90% of lines and branches, every cover point | 852 of 852 lines and 324 of 324 branches (100%) over the 80 data files of the CI run of 778294c, judged again with the exclusions of the walker functions; every cover point of release 1.0 hit at least ten times, and the six new points of the CRC readback hit 0 to 4 times in that run (see Known issues) | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 36 rows (deliberate test bugs), six of them drawn from the CRC walker and snapshots: 32 killed, m04, m37 and m38 proved equivalent, m30 waived with its reason, none open, in the CI run of 778294c | `make mutants`, `make mutants-equiv` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed on a shared machine: the run of 778294c took 37 min 24 s wall and 227 core-minutes (checks 569 s, tests 10,655 s, mutants 2,444 s of CPU) with 84 tests, beside testbench builds and with an empty compiler cache; release 1.0 (af5a293) took 21 min 20 s and 117 core-minutes (see Known issues) | `.ci/run` |
 
 ### Layout
 
@@ -191,6 +196,9 @@ missed, and `dv/known_failing.txt` lists no failing test.
 - The bench's bank backdoor forces a commit into the store for one cycle, which redirects the walker read of that edge and spoils the pass, and the model follows it with its own call (`aa_model_backdoor_commit`), so a fault shared by that call and the backdoor is not seen.
 - The functional CRC tests change a bank for their probes through weight copies that the upset scan finds, so a renamed store register stops every probe with an error.
 - `make gate-reset` was not repeated on the RTL with the CRC readback, and the layouts of aa_wts (53a0a14) and aa_ctl (6f25866), the campaign and the sweep (6f25866) ran on commits whose RTL is the one of this tree, before later testbench and document changes.
+
+- `.ci/run` took 37 min 24 s and 227 core-minutes on commit 778294c, over the limits of 30 minutes and 150 core-minutes, on a machine that was building other testbenches and with the empty compiler cache that every clean clone starts with (its top-level build alone took 87 core-minutes), and the final commit was not timed, because the run ended too late in the work to repeat. The CRC tests add about 23 core-minutes and the spoil rounds of the aa_wts bench about 4, so an idle machine is expected to stay inside both limits, but that is not measured.
+- The six cover points of the CRC readback hit too rarely in that run are raised by the later commits only as far as a run of their own benches shows (see the verification plan, CRC runs); the full coverage judgement of the final commit has not been run.
 
 ### Specification
 
