@@ -966,7 +966,9 @@ addresses an unused offset) spoils the pass when its commit edge lies from
 *F* - 1 through *L* + 3. A spoiled pass leaves ``CRC_X`` unchanged and does
 not set ``FRESH_X``. Every byte taken into *X* clears ``FRESH_X`` at its commit
 edge, and at edge *L* + 3 that clear wins over the set. A refused byte changes
-nothing here. Bytes taken into the other bank do not affect the pass over *X*.
+nothing here. Bytes taken into the other bank do not affect the pass over *X*. An I2C
+byte takes the store cycle that ends at its own commit edge, so no commit edge
+is ever *F* or *L*.
 
 ``FRESH_X`` set therefore means that ``CRC_X`` is the CRC of the image that
 bank *X* has held since before the pass that published it began, and that no
@@ -985,7 +987,11 @@ with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest. Here *C* is
 the commit edge of the last byte taken into *X*, and *R* is the smallest
 number such that exactly *R* I2C bank bytes have store cycles that end after
 *C* and no later than edge *C* + 7,452 + *R*. Without I2C bank traffic after
-the last byte the bound is 7,452 cycles (13.3 us).
+the last byte the bound is 7,452 cycles (13.3 us). Note that at the shortest bus timing a
+read of a CRC register that follows a bank write needs about 7,660 cycles to
+fetch byte 0, which is longer than the bound, so you normally find
+``FRESH_X`` set again. It stays clear while bank bytes keep arriving, because
+every byte clears it and spoils the pass in progress.
 
 Reading the CRC registers
 """""""""""""""""""""""""
