@@ -765,9 +765,17 @@ wts (bench)               389       295
 ctl (bench)               483       324
 ========================  ========  ========
 
-``top_crc_snapshot`` gained nine more probes of each register in the
-publishing cycle after that run, so that its cover points reach their count,
-and it was run again on its own (see the README for the figure).
+That run's coverage judgement failed on the six cover points of the spoil
+rule and of a byte 0 fetched in the publishing cycle, which were hit 0 to 4
+times. Two changes followed. The aa_wts bench gained spoil rounds, ten
+commits at the publishing edge of a clean pass and ten at edge *F* - 1 for
+each bank, and one run of ``make run-wts COVERAGE=1`` alone (454,012 cycles,
+pass) hit ``cov_crc_spoiled_first_a`` 10 times, ``_first_b`` 11,
+``cov_crc_spoiled_publish_a`` 10 and ``_publish_b`` 11.
+``top_crc_snapshot`` gained nine more probes of each register with byte 0
+fetched in the publishing cycle, each of which hits its register's
+``cov_tb_crc_read_at_publish`` point once, so the two points rise from 4 and
+2 to 13 and 11.
 
 Unit benches
 ------------

@@ -198,7 +198,7 @@ missed, and `dv/known_failing.txt` lists no failing test.
 - `make gate-reset` was not repeated on the RTL with the CRC readback, and the layouts of aa_wts (53a0a14) and aa_ctl (6f25866), the campaign and the sweep (6f25866) ran on commits whose RTL is the one of this tree, before later testbench and document changes.
 
 - `.ci/run` took 37 min 24 s and 227 core-minutes on commit 778294c, over the limits of 30 minutes and 150 core-minutes, on a machine that was building other testbenches and with the empty compiler cache that every clean clone starts with (its top-level build alone took 87 core-minutes), and the final commit was not timed, because the run ended too late in the work to repeat. The CRC tests add about 23 core-minutes and the spoil rounds of the aa_wts bench about 4, so an idle machine is expected to stay inside both limits, but that is not measured.
-- The six cover points of the CRC readback hit too rarely in that run are raised by the later commits only as far as a run of their own benches shows (see the verification plan, CRC runs); the full coverage judgement of the final commit has not been run.
+- The six cover points of the CRC readback that were hit too rarely in that run are raised by the later commits, shown by a coverage run of the aa_wts bench alone and by a plain run of `top_crc_snapshot` (see the verification plan, CRC runs), but the full coverage judgement of the final commit has not been run.
 
 ### Specification
 
