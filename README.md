@@ -34,16 +34,17 @@ bank you have loaded.
 
 ## Release status
 
-Release 1.0. Every feature is built, and every target of the requirements is
-met on the release RTL (see Measured results): `make ci` passes, `make synth`
-meets the clock, every unit passes `make pnr`, every data-path unit passes the
-gate-level test as gates, and the campaign and the bank-bit sweep pass. No
-known issue is a data corruption, a hang or a missing feature.
+Release 1.0 (af5a293) met every target of the requirements: `make ci`
+passed, `make synth` met the clock, every unit passed `make pnr`, every
+data-path unit passed the gate-level test as gates, and the campaign and the
+bank-bit sweep passed. No known issue is a data corruption, a hang or a
+missing feature.
 
 The tree also holds the first later feature, the CRC readback of the banks
 (`REVISION` 0x02), with its specification, tests, synthesis, layouts of the
 two changed units, gate-level run, campaign and sweep (see Measured results).
-At reset values it changes no release 1.0 output word.
+At reset values it changes no release 1.0 output word. Its CI run missed the
+CI time limits on a shared machine (see Known issues).
 
 ## Features
 
