@@ -775,7 +775,8 @@ pass) hit ``cov_crc_spoiled_first_a`` 10 times, ``_first_b`` 11,
 ``top_crc_snapshot`` gained nine more probes of each register with byte 0
 fetched in the publishing cycle, each of which hits its register's
 ``cov_tb_crc_read_at_publish`` point once, so the two points rise from 4 and
-2 to 13 and 11.
+2 to 13 and 11. One plain run of it alone on commit 2893910 passed with 27
+probes in 271 s of CPU time. No run with coverage counted those hits.
 
 Unit benches
 ------------
