@@ -17,7 +17,7 @@ module aa_top #(
     output wire                   m_valid
 );
 
-  localparam integer SB_OUT_W = `AA_NUM_CLUS * (2 * `AA_CENTROID_W + 1) + `AA_BC_W + `AA_XST_W;
+  localparam integer SB_OUT_W = `AA_NUM_CLUS * (2 * `AA_UBAR_W + 1) + `AA_BC_W + `AA_XST_W;
 
   // Reset trees
   wire [                               2:0] rst_sync;
@@ -144,8 +144,8 @@ module aa_top #(
   wire [                  `AA_NUM_CLUS-1:0] feat_valid;
   wire [                  `AA_NUM_CLUS-1:0] feat_sat;
   wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy;
-  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u;
-  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v;
+  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u;
+  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v;
   wire [                  `AA_NUM_CLUS-1:0] sb_link_err;
   wire [                      `AA_BC_W-1:0] sb_bc;
   wire [                     `AA_XST_W-1:0] sb_status;
@@ -158,24 +158,29 @@ module aa_top #(
   wire [                    `AA_QUAL_W-1:0] l23_quality;
   wire                                      l23_valid;
   wire [                    `AA_FLAG_W-1:0] l23_flags;
+  wire [                     `AA_POS_W-1:0] l23_du;
+  wire [                     `AA_POS_W-1:0] l23_dv;
+  wire                                      l23_pos_clip;
 
   // Corrected clusters
   wire [       `AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy;
   wire [       `AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality;
   wire [                  `AA_NUM_CLUS-1:0] exp_valid;
   wire [       `AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags;
+  wire [        `AA_NUM_CLUS*`AA_POS_W-1:0] exp_du;
+  wire [        `AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv;
 
   // Output events
   wire                                      out_evt_valid;
   wire [                               1:0] out_evt_crossing;
-  wire [                              13:0] out_evt_clusters;
+  wire [           `AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
 
   // Sideband delay lines
   wire [                      SB_OUT_W-1:0] sb_in;
   wire [                      SB_OUT_W-1:0] sb_out;
   wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_exp_energy;
-  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_u;
-  wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_out_v;
+  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_u;
+  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_v;
   wire [                  `AA_NUM_CLUS-1:0] sb_out_link_err;
   wire [                      `AA_BC_W-1:0] sb_out_bc;
   wire [                     `AA_XST_W-1:0] sb_out_status;
@@ -277,7 +282,8 @@ module aa_top #(
       aa_error_AA_WTS_defines_set_in_a_top_level_build u_error ();
     end else if ((`AA_L1_N * `AA_L1_IN != `AA_OFS_L1R - `AA_OFS_L1W) ||
                  (`AA_L2_N * `AA_L2_IN != `AA_OFS_L2R - `AA_OFS_L2W) ||
-                 (`AA_HEAD_N * `AA_HEAD_IN != `AA_OFS_HR - `AA_OFS_HW)) begin : g_check_layers
+                 (`AA_HEAD_PAIR * `AA_HEAD_IN != `AA_OFS_HR - `AA_OFS_HW) ||
+                 ((`AA_HEAD_N - `AA_HEAD_PAIR) * `AA_HEAD_IN != `AA_OFS_HRP - `AA_OFS_HWP)) begin : g_check_layers
       aa_error_AA_L1_N_AA_L2_N_or_AA_HEAD_IN_differs_from_the_bank_map u_error ();
     end
   endgenerate
@@ -549,6 +555,9 @@ module aa_top #(
       .l23_quality(l23_quality),
       .l23_valid  (l23_valid),
       .l23_flags  (l23_flags),
+      .l23_du     (l23_du),
+      .l23_dv     (l23_dv),
+      .l23_pos_clip(l23_pos_clip),
       .upset      (pipe_upset[`AA_PIPE_L23])
   );
 
@@ -560,12 +569,17 @@ module aa_top #(
       .l23_quality(l23_quality),
       .l23_valid  (l23_valid),
       .l23_flags  (l23_flags),
+      .l23_du     (l23_du),
+      .l23_dv     (l23_dv),
+      .l23_pos_clip(l23_pos_clip),
       .sb_energy  (sb_exp_energy),
       .out_eshift (out_eshift),
       .exp_energy (exp_energy),
       .exp_quality(exp_quality),
       .exp_valid  (exp_valid),
       .exp_flags  (exp_flags),
+      .exp_du     (exp_du),
+      .exp_dv     (exp_dv),
       .upset      (pipe_upset[`AA_PIPE_EXP])
   );
 
@@ -581,6 +595,8 @@ module aa_top #(
       .exp_quality     (exp_quality),
       .exp_valid       (exp_valid),
       .exp_flags       (exp_flags),
+      .exp_du          (exp_du),
+      .exp_dv          (exp_dv),
       .sb_u            (sb_out_u),
       .sb_v            (sb_out_v),
       .sb_link_err     (sb_out_link_err),

@@ -85,6 +85,7 @@
 `endif
 `define AA_COORD_W          3
 `define AA_CENTROID_W       6
+`define AA_UBAR_W           9
 
 // Features
 `ifndef AA_NUM_FEAT
@@ -120,7 +121,13 @@
 `define AA_L2_IN            32
 `endif
 `define AA_L2_LANES         8
-`define AA_HEAD_N           2
+`define AA_HEAD_N           4
+`define AA_HEAD_BEATS       2
+`define AA_HEAD_PAIR        2
+`define AA_HEAD_CORR        0
+`define AA_HEAD_QUAL        1
+`define AA_HEAD_DU          2
+`define AA_HEAD_DV          3
 `ifndef AA_HEAD_IN
 `define AA_HEAD_IN          16
 `endif
@@ -132,7 +139,7 @@
 `define AA_L2W_W            4096
 `endif
 `ifndef AA_HW_W
-`define AA_HW_W             256
+`define AA_HW_W             512
 `endif
 `ifndef AA_L1_ACTS_W
 `define AA_L1_ACTS_W        320
@@ -145,15 +152,17 @@
 `define AA_QUAL_W           10
 `define AA_ESHIFT_W         4
 `define AA_EOUT_W           16
+`define AA_POS_W            10
 
 // Per-cluster flags travelling with the cluster
-`define AA_FLAG_W           6
+`define AA_FLAG_W           7
 `define AA_FLAG_FEAT_SAT    0
 `define AA_FLAG_L1_SAT      1
 `define AA_FLAG_L2_SAT      2
 `define AA_FLAG_HEAD_SAT    3
 `define AA_FLAG_EXP_CLAMP   4
 `define AA_FLAG_OUT_SAT     5
+`define AA_FLAG_POS_SAT     6
 
 // Output words
 `define AA_WORD_W           32
@@ -190,6 +199,7 @@
 `define AA_T_L2_BEAT0       75
 `define AA_T_HEAD           87
 `define AA_T_L23            94
+`define AA_T_L23_POS        95
 `define AA_T_EXP            116
 `define AA_T_OUT            132
 `define AA_T_STAGE0         136
@@ -238,8 +248,8 @@
 `define AA_ADDR_CRC_B           16'h0088
 `define AA_CRC_BYTES            5
 `define AA_ID_VALUE             8'hA7
-`define AA_REVISION_VALUE       8'h02
-`define AA_NUM_COUNTERS         30
+`define AA_REVISION_VALUE       8'h03
+`define AA_NUM_COUNTERS         31
 `define AA_CNT_W                16
 
 // Counter indices
@@ -262,6 +272,10 @@
 `define AA_CNT_UPSET_CTL    27
 `define AA_CNT_RESYNC       28
 `define AA_CNT_SWAP         29
+`define AA_CNT_POS_SAT      30
+
+// Per-cluster event counts from aa_out, two bits per counter
+`define AA_EVT_CLUSTERS_W   16
 
 // Bank space
 `define AA_BANK_A_BASE      16'h8000
@@ -279,13 +293,15 @@
 `define AA_OFS_HR           13'h09A0
 `define AA_OFS_QTHR         13'h09B0
 `define AA_OFS_ESHIFT       13'h09B2
-`define AA_OFS_END          13'h09B3
+`define AA_OFS_HWP          13'h09C0
+`define AA_OFS_HRP          13'h09E0
+`define AA_OFS_END          13'h09EA
 
 // Bank CRC
 `define AA_CRC_W            32
 `define AA_CRC_INIT         32'hFFFFFFFF
 `define AA_CRC_POLY         32'hEDB88320
-`define AA_OFS_LAST         13'h09B2
+`define AA_OFS_LAST         13'h09E9
 `define AA_REQ_STRIDE       5
 
 // Data-path units reporting copy disagreement to the CTL group

@@ -53,7 +53,7 @@ module aa_ctl #(
     input wire wts_fresh_b,
     input wire out_evt_valid,
     input wire [1:0] out_evt_crossing,
-    input wire [13:0] out_evt_clusters,
+    input wire [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters,
     input wire [`AA_PIPE_UNITS-1:0] pipe_upset
 );
 
@@ -215,12 +215,13 @@ module aa_ctl #(
   assign increment[2*`AA_CNT_REFUSED+:2]   = {1'b0, wts_refused};
   assign increment[2*`AA_CNT_CELL_SAT+:2]  = {1'b0, out_evt_valid && out_evt_crossing[0]};
   assign increment[2*`AA_CNT_SEED_OVF+:2]  = {1'b0, out_evt_valid && out_evt_crossing[1]};
-  assign increment[2*`AA_CNT_FEAT_SAT+:14] = out_evt_valid ? out_evt_clusters : 14'd0;
+  assign increment[2*`AA_CNT_FEAT_SAT+:14] = out_evt_valid ? out_evt_clusters[13:0] : 14'd0;
   assign increment[2*`AA_CNT_UPSET_WTS+:2] = {1'b0, wts_upset};
   assign increment[2*`AA_CNT_UPSET_REG+:2] = {1'b0, upset_reg_group};
   assign increment[2*`AA_CNT_UPSET_CTL+:2] = {1'b0, upset_ctl_group};
   assign increment[2*`AA_CNT_RESYNC+:2]    = {1'b0, evt_resync};
   assign increment[2*`AA_CNT_SWAP+:2]      = {1'b0, wts_swapped};
+  assign increment[2*`AA_CNT_POS_SAT+:2]   = out_evt_valid ? out_evt_clusters[15:14] : 2'd0;
 
   aa_ctl_counters u_counters (
       .clk        (clk),

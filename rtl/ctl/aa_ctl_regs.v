@@ -43,7 +43,8 @@ module aa_ctl_regs (
   localparam integer INDEX_W = 5;
   localparam [`AA_REG_ADDR_W-1:0] DELAY_END = `AA_ADDR_LINK_DELAY + 16'd12;
   localparam [`AA_REG_ADDR_W-1:0] MISALIGN_END = `AA_ADDR_MISALIGN + 16'd12;
-  localparam [`AA_REG_ADDR_W-1:0] COUNTERS_END = `AA_ADDR_COUNTERS + 16'd60;
+  localparam integer COUNTER_BYTES = 2 * `AA_NUM_COUNTERS;
+  localparam [`AA_REG_ADDR_W-1:0] COUNTERS_END = `AA_ADDR_COUNTERS + COUNTER_BYTES[`AA_REG_ADDR_W-1:0];
   localparam [`AA_REG_ADDR_W-1:0] CRC_A_END = `AA_ADDR_CRC_A + `AA_CRC_BYTES;
   localparam [`AA_REG_ADDR_W-1:0] CRC_B_END = `AA_ADDR_CRC_B + `AA_CRC_BYTES;
   localparam integer CRC_SNAP_W = `AA_CRC_W - 8 + 1;

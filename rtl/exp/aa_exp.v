@@ -10,12 +10,17 @@ module aa_exp (
     input  wire [             `AA_QUAL_W-1:0] l23_quality,
     input  wire                               l23_valid,
     input  wire [             `AA_FLAG_W-1:0] l23_flags,
+    input  wire [              `AA_POS_W-1:0] l23_du,
+    input  wire [              `AA_POS_W-1:0] l23_dv,
+    input  wire                               l23_pos_clip,
     input  wire [ `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
     input  wire [           `AA_ESHIFT_W-1:0] out_eshift,
     output wire [`AA_NUM_CLUS*`AA_EOUT_W-1:0] exp_energy,
     output wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     output wire [           `AA_NUM_CLUS-1:0] exp_valid,
     output wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
+    output wire [ `AA_NUM_CLUS*`AA_POS_W-1:0] exp_du,
+    output wire [ `AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv,
     output wire                               upset
 );
 
@@ -42,6 +47,11 @@ module aa_exp (
   localparam [PHASE_W-1:0] ENTRY_PHASE_1 = ENTRY_CYCLE_1[PHASE_W-1:0];
   localparam integer SIDE_W = QUAL_W + 1 + FLAG_W;
   localparam [FLAG_W-1:0] OUT_SAT_BIT = {{(FLAG_W - 1) {1'b0}}, 1'b1} << `AA_FLAG_OUT_SAT;
+  localparam [FLAG_W-1:0] POS_SAT_BIT = {{(FLAG_W - 1) {1'b0}}, 1'b1} << `AA_FLAG_POS_SAT;
+  localparam integer POS_W = `AA_POS_W;
+  // du, dv and their clip are registered one cycle after z and q
+  localparam integer POS_DELAY = SIDE_DELAY - (`AA_T_L23_POS - `AA_T_L23);
+  localparam integer POS_SIDE_W = 2 * POS_W + 1;
 
 `ifdef AA_NO_EXP
   localparam integer CORR_W = `AA_CORR_W;
@@ -66,6 +76,12 @@ module aa_exp (
   wire [            FLAG_W-1:0] side_flags;
   wire [            EOUT_W-1:0] scaled_energy;
   wire                          scaled_clip;
+  wire [        POS_SIDE_W-1:0] pos_in;
+  wire [        POS_SIDE_W-1:0] pos_out;
+  wire [POS_DELAY*POS_SIDE_W-1:0] unused_pos_taps;
+  wire [             POS_W-1:0] side_du;
+  wire [             POS_W-1:0] side_dv;
+  wire                          side_pos_clip;
 
   // Pick the raw energy of the cluster entering this cycle
   always @(*) begin
@@ -103,6 +119,22 @@ module aa_exp (
   );
 
   assign {side_quality, side_valid, side_flags} = side_out;
+
+  // Carry the position corrections and their clip one cycle behind
+  assign pos_in = {l23_du, l23_dv, l23_pos_clip};
+
+  aa_delay #(
+      .WIDTH(POS_SIDE_W),
+      .DEPTH(POS_DELAY)
+  ) u_pos_delay (
+      .clk (clk),
+      .en  (1'b1),
+      .d   (pos_in),
+      .taps(unused_pos_taps),
+      .q   (pos_out)
+  );
+
+  assign {side_du, side_dv, side_pos_clip} = pos_out;
 
 `ifdef AA_NO_EXP
   // Form the linear factor 1 + z and match the CORDIC latency
@@ -165,19 +197,28 @@ module aa_exp (
       reg [QUAL_W-1:0] quality_reg;
       reg              valid_reg;
       reg [FLAG_W-1:0] flags_reg;
+      reg [ POS_W-1:0] du_reg;
+      reg [ POS_W-1:0] dv_reg;
 
       // Load the cluster's result, zero for an empty slot. The OUT saturation
-      // flag belongs to this stage, so an incoming copy of it is dropped.
+      // flag belongs to this stage and the position flag to the position clip,
+      // so incoming copies of them are dropped.
       always @(posedge clk) begin
         if (phase == LOAD_PHASE) begin
           quality_reg <= side_quality;
           valid_reg   <= side_valid;
           if (side_valid) begin
             energy_reg <= scaled_energy;
-            flags_reg <= (side_flags & ~OUT_SAT_BIT) | (scaled_clip ? OUT_SAT_BIT : {FLAG_W{1'b0}});
+            flags_reg <= (side_flags & ~(OUT_SAT_BIT | POS_SAT_BIT)) |
+                (scaled_clip ? OUT_SAT_BIT : {FLAG_W{1'b0}}) |
+                (side_pos_clip ? POS_SAT_BIT : {FLAG_W{1'b0}});
+            du_reg <= side_du;
+            dv_reg <= side_dv;
           end else begin
             energy_reg <= {EOUT_W{1'b0}};
             flags_reg  <= {FLAG_W{1'b0}};
+            du_reg     <= {POS_W{1'b0}};
+            dv_reg     <= {POS_W{1'b0}};
           end
         end
       end
@@ -186,6 +227,8 @@ module aa_exp (
       assign exp_quality[clus*QUAL_W+:QUAL_W] = quality_reg;
       assign exp_valid[clus]                  = valid_reg;
       assign exp_flags[clus*FLAG_W+:FLAG_W]   = flags_reg;
+      assign exp_du[clus*POS_W+:POS_W]        = du_reg;
+      assign exp_dv[clus*POS_W+:POS_W]        = dv_reg;
     end
   endgenerate
 

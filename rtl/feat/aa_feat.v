@@ -40,8 +40,8 @@ module aa_feat #(
     output wire [                  `AA_NUM_CLUS-1:0] feat_valid,
     output wire [                  `AA_NUM_CLUS-1:0] feat_sat,
     output wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
-    output wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    output wire [   `AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    output wire [   `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    output wire [   `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     output wire [                  `AA_NUM_CLUS-1:0] sb_link_err,
     output wire [                      `AA_BC_W-1:0] sb_bc,
     output wire [                     `AA_XST_W-1:0] sb_status,
@@ -546,29 +546,29 @@ module aa_feat #(
     end
   endgenerate
 
-  // Drop the sideband centroid with its mean feature
-  wire [`AA_CENTROID_W-1:0] centroid_u;
-  wire [`AA_CENTROID_W-1:0] centroid_v;
+  // Drop the sideband mean (3 integer, 6 fraction bits) with its mean feature
+  wire [`AA_UBAR_W-1:0] centroid_u;
+  wire [`AA_UBAR_W-1:0] centroid_v;
 
   generate
     if (KEPT_FEATURES[F_U_MEAN]) begin : g_centroid_u
-      assign centroid_u = mean_u_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
+      assign centroid_u = mean_u_q2_reg[MEAN_W-1-:`AA_UBAR_W];
     end else begin : g_no_centroid_u
-      assign centroid_u = {`AA_CENTROID_W{1'b0}};
+      assign centroid_u = {`AA_UBAR_W{1'b0}};
     end
 
     if (KEPT_FEATURES[F_V_MEAN]) begin : g_centroid_v
-      assign centroid_v = mean_v_q2_reg[MEAN_W-1-:`AA_CENTROID_W];
+      assign centroid_v = mean_v_q2_reg[MEAN_W-1-:`AA_UBAR_W];
     end else begin : g_no_centroid_v
-      assign centroid_v = {`AA_CENTROID_W{1'b0}};
+      assign centroid_v = {`AA_UBAR_W{1'b0}};
     end
   endgenerate
 
   // Hold each cluster until the common output edge
   reg [NC*`AA_FEATS_W-1:0] slot_feature_reg;
   reg [NC-1:0] slot_clip_reg;
-  reg [NC*`AA_CENTROID_W-1:0] slot_u_reg;
-  reg [NC*`AA_CENTROID_W-1:0] slot_v_reg;
+  reg [NC*`AA_UBAR_W-1:0] slot_u_reg;
+  reg [NC*`AA_UBAR_W-1:0] slot_v_reg;
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_slot
@@ -578,8 +578,8 @@ module aa_feat #(
           slot_clip_reg[c] <= |lane_clip;
         end
         if (std_cluster == c) begin
-          slot_u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= centroid_u;
-          slot_v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <= centroid_v;
+          slot_u_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= centroid_u;
+          slot_v_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= centroid_v;
         end
       end
     end
@@ -590,8 +590,8 @@ module aa_feat #(
   reg [NC-1:0] feat_valid_reg;
   reg [NC-1:0] feat_sat_reg;
   reg [NC*`AA_SUM_W-1:0] sb_energy_reg;
-  reg [NC*`AA_CENTROID_W-1:0] sb_u_reg;
-  reg [NC*`AA_CENTROID_W-1:0] sb_v_reg;
+  reg [NC*`AA_UBAR_W-1:0] sb_u_reg;
+  reg [NC*`AA_UBAR_W-1:0] sb_v_reg;
   reg [NC-1:0] sb_link_err_reg;
   reg [`AA_BC_W-1:0] sb_bc_reg;
   reg [`AA_XST_W-1:0] sb_status_reg;
@@ -604,10 +604,10 @@ module aa_feat #(
               slot_feature_reg[`AA_FEATS_W*c+:`AA_FEATS_W] & {`AA_FEATS_W{cap_valid_reg[c]}};
           sb_energy_reg[`AA_SUM_W*c+:`AA_SUM_W] <=
               cap_energy_reg[`AA_SUM_W*c+:`AA_SUM_W] & {`AA_SUM_W{cap_valid_reg[c]}};
-          sb_u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <=
-              slot_u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] & {`AA_CENTROID_W{cap_valid_reg[c]}};
-          sb_v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] <=
-              slot_v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] & {`AA_CENTROID_W{cap_valid_reg[c]}};
+          sb_u_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <=
+              slot_u_reg[`AA_UBAR_W*c+:`AA_UBAR_W] & {`AA_UBAR_W{cap_valid_reg[c]}};
+          sb_v_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <=
+              slot_v_reg[`AA_UBAR_W*c+:`AA_UBAR_W] & {`AA_UBAR_W{cap_valid_reg[c]}};
         end
       end
     end

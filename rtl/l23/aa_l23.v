@@ -20,6 +20,9 @@ module aa_l23 (
     output wire [            `AA_QUAL_W-1:0] l23_quality,
     output wire                              l23_valid,
     output wire [            `AA_FLAG_W-1:0] l23_flags,
+    output wire [             `AA_POS_W-1:0] l23_du,
+    output wire [             `AA_POS_W-1:0] l23_dv,
+    output wire                              l23_pos_clip,
     output wire                              upset
 );
 
@@ -51,8 +54,8 @@ module aa_l23 (
 
   wire [           `AA_L2_ACTS_W-1:0] a2;
   wire [                `AA_L2_N-1:0] l2_clipped;
-  wire [`AA_HEAD_N*HEAD_RESULT_W-1:0] head_result;
-  wire [              `AA_HEAD_N-1:0] head_clipped;
+  wire [`AA_HEAD_PAIR*HEAD_RESULT_W-1:0] head_result;
+  wire [              `AA_HEAD_PAIR-1:0] head_clipped;
   wire                                layer2_upset;
   wire                                head_upset;
 
@@ -88,7 +91,7 @@ module aa_l23 (
 
   // Multiply 16 activations by 2 outputs in one beat
   aa_mac_array #(
-      .NEURONS     (`AA_HEAD_N),
+      .NEURONS     (`AA_HEAD_PAIR),
       .INPUTS      (`AA_HEAD_IN),
       .BEATS       (1),
       .SOURCES     (1),
@@ -103,10 +106,10 @@ module aa_l23 (
       .rst_tree(rst_tree),
       .phase   (phase),
       .inputs  (a2),
-      .weight  (head_weight),
-      .bias    (head_bias),
-      .mult    (head_mult),
-      .shift   (head_shift),
+      .weight  (head_weight[0+:`AA_HEAD_PAIR*`AA_HEAD_IN*`AA_WGT_W]),
+      .bias    (head_bias[0+:`AA_HEAD_PAIR*`AA_BIAS_W]),
+      .mult    (head_mult[0+:`AA_HEAD_PAIR*`AA_MULT_W]),
+      .shift   (head_shift[0+:`AA_HEAD_PAIR*`AA_SHIFT_W]),
       .result  (head_result),
       .clipped (head_clipped),
       .upset   (head_upset)
@@ -164,6 +167,19 @@ module aa_l23 (
   assign l23_quality = head_result[QUAL_OUTPUT*HEAD_RESULT_W+:`AA_QUAL_W];
   assign l23_valid = out_side_reg[SIDE_VALID];
   assign l23_flags = flags;
+
+  // Position head outputs, formed in the second beat (not built yet)
+  wire unused_position;
+  assign unused_position = &{
+    1'b0,
+    head_weight[`AA_HW_W-1:`AA_HEAD_PAIR*`AA_HEAD_IN*`AA_WGT_W],
+    head_bias[`AA_HEAD_N*`AA_BIAS_W-1:`AA_HEAD_PAIR*`AA_BIAS_W],
+    head_mult[`AA_HEAD_N*`AA_MULT_W-1:`AA_HEAD_PAIR*`AA_MULT_W],
+    head_shift[`AA_HEAD_N*`AA_SHIFT_W-1:`AA_HEAD_PAIR*`AA_SHIFT_W]
+  };
+  assign l23_du = {`AA_POS_W{1'b0}};
+  assign l23_dv = {`AA_POS_W{1'b0}};
+  assign l23_pos_clip = 1'b0;
 
   // Drop the sign extension of the quality lane
   wire unused_quality;

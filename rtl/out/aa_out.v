@@ -13,8 +13,10 @@ module aa_out (
     input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     input wire [`AA_NUM_CLUS-1:0] exp_valid,
     input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input wire [`AA_NUM_CLUS-1:0] sb_link_err,
     input wire [`AA_BC_W-1:0] sb_bc,
     input wire [`AA_XST_W-1:0] sb_status,
@@ -24,12 +26,19 @@ module aa_out (
     output wire m_valid,
     output wire out_evt_valid,
     output wire [1:0] out_evt_crossing,
-    output wire [13:0] out_evt_clusters
+    output wire [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters
 );
 
   localparam integer NUM_CLUS = `AA_NUM_CLUS;
   localparam integer NUM_COPIES = 3;
-  localparam integer EVT_CLUSTER_W = 14;
+  localparam integer EVT_CLUSTER_W = `AA_EVT_CLUSTERS_W;
+  localparam integer POS_W = `AA_POS_W;
+  localparam integer UBAR_W = `AA_UBAR_W;
+  localparam integer CENTROID_W = `AA_CENTROID_W;
+  // ubar + du spans -512 to 959, and floor division by 8 keeps the top bits
+  localparam integer POS_SUM_W = POS_W + 1;
+  localparam integer POS_FRAC = UBAR_W - CENTROID_W;
+  localparam [CENTROID_W-1:0] CENTROID_MAX = {CENTROID_W{1'b1}};
   localparam integer STATUS_W = `AA_XST_SEED_OVF + 1;
 
   // Cycles of crossing n at whose end each step loads
@@ -52,6 +61,8 @@ module aa_out (
   // Captured cluster results
   reg  [    NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
   reg  [    NUM_CLUS*`AA_FLAG_W-1:0] flags_reg;
+  reg  [       NUM_CLUS*`AA_POS_W-1:0] du_reg;
+  reg  [       NUM_CLUS*`AA_POS_W-1:0] dv_reg;
   reg  [               NUM_CLUS-1:0] valid_reg;
   reg  [               NUM_CLUS-1:0] keep_reg;
   reg                                bank_reg;
@@ -60,6 +71,8 @@ module aa_out (
   // Captured sideband
   reg  [NUM_CLUS*`AA_CENTROID_W-1:0] u_reg;
   reg  [NUM_CLUS*`AA_CENTROID_W-1:0] v_reg;
+  wire [NUM_CLUS*`AA_CENTROID_W-1:0] u_next;
+  wire [NUM_CLUS*`AA_CENTROID_W-1:0] v_next;
   reg  [               NUM_CLUS-1:0] link_err_reg;
   reg  [               `AA_BC_W-1:0] bc_reg;
   reg  [               STATUS_W-1:0] status_reg;
@@ -116,17 +129,45 @@ module aa_out (
     if (phase == PH_CAPTURE) begin
       energy_reg <= exp_energy;
       flags_reg  <= exp_flags;
+      du_reg     <= exp_du;
+      dv_reg     <= exp_dv;
       valid_reg  <= exp_valid;
       keep_reg   <= keep;
       bank_reg   <= out_bank;
     end
   end
 
+  // Correct the centroid: sat(floor((ubar + du) / 8), 0, 63), and likewise for v.
+  // A clip at the field edge raises no flag.
+  generate
+    for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_position
+      wire signed [POS_SUM_W-1:0] u_sum;
+      wire signed [POS_SUM_W-1:0] v_sum;
+      wire signed [POS_SUM_W-POS_FRAC-1:0] u_floor;
+      wire signed [POS_SUM_W-POS_FRAC-1:0] v_floor;
+
+      assign u_sum = $signed({{(POS_SUM_W - UBAR_W) {1'b0}}, sb_u[UBAR_W*clus+:UBAR_W]}) +
+          $signed({du_reg[POS_W*clus+POS_W-1], du_reg[POS_W*clus+:POS_W]});
+      assign v_sum = $signed({{(POS_SUM_W - UBAR_W) {1'b0}}, sb_v[UBAR_W*clus+:UBAR_W]}) +
+          $signed({dv_reg[POS_W*clus+POS_W-1], dv_reg[POS_W*clus+:POS_W]});
+      wire unused_fraction;
+      assign unused_fraction = &{1'b0, u_sum[POS_FRAC-1:0], v_sum[POS_FRAC-1:0]};
+      assign u_floor = u_sum[POS_SUM_W-1:POS_FRAC];
+      assign v_floor = v_sum[POS_SUM_W-1:POS_FRAC];
+      assign u_next[CENTROID_W*clus+:CENTROID_W] =
+          u_floor[POS_SUM_W-POS_FRAC-1] ? {CENTROID_W{1'b0}} :
+          (|u_floor[POS_SUM_W-POS_FRAC-2:CENTROID_W]) ? CENTROID_MAX : u_floor[CENTROID_W-1:0];
+      assign v_next[CENTROID_W*clus+:CENTROID_W] =
+          v_floor[POS_SUM_W-POS_FRAC-1] ? {CENTROID_W{1'b0}} :
+          (|v_floor[POS_SUM_W-POS_FRAC-2:CENTROID_W]) ? CENTROID_MAX : v_floor[CENTROID_W-1:0];
+    end
+  endgenerate
+
   // Capture the sideband before the delay line shifts
   always @(posedge clk) begin
     if (phase == PH_SIDEBAND) begin
-      u_reg        <= sb_u;
-      v_reg        <= sb_v;
+      u_reg        <= u_next;
+      v_reg        <= v_next;
       link_err_reg <= sb_link_err;
       bc_reg       <= sb_bc;
       status_reg   <= sb_status[STATUS_W-1:0];
@@ -172,7 +213,7 @@ module aa_out (
       assign flags = flags_reg[`AA_FLAG_W*clus+:`AA_FLAG_W];
       assign layer_sat[clus] = valid_reg[clus] &&
           (flags[`AA_FLAG_FEAT_SAT] || flags[`AA_FLAG_L1_SAT] || flags[`AA_FLAG_L2_SAT] ||
-           flags[`AA_FLAG_HEAD_SAT] || flags[`AA_FLAG_OUT_SAT]);
+           flags[`AA_FLAG_HEAD_SAT] || flags[`AA_FLAG_OUT_SAT] || flags[`AA_FLAG_POS_SAT]);
       assign exp_clamp[clus] = valid_reg[clus] && flags[`AA_FLAG_EXP_CLAMP];
       assign cut[clus] = valid_reg[clus] && !keep_reg[clus];
       assign cluster_word[`AA_WORD_W*clus+:`AA_WORD_W] = {
@@ -376,7 +417,8 @@ module aa_out (
                                 (clus == 1) ? `AA_FLAG_L1_SAT :
                                 (clus == 2) ? `AA_FLAG_L2_SAT :
                                 (clus == 3) ? `AA_FLAG_HEAD_SAT :
-                                (clus == 4) ? `AA_FLAG_OUT_SAT : `AA_FLAG_EXP_CLAMP;
+                                (clus == 4) ? `AA_FLAG_OUT_SAT :
+                                (clus == 5) ? `AA_FLAG_EXP_CLAMP : `AA_FLAG_POS_SAT;
       wire [NUM_CLUS-1:0] hit;
       if (clus == 6) begin : g_cut
         assign hit = cut;
