@@ -367,10 +367,12 @@ void aa_ref_upset_event(aa_ref *m, int group);
 int aa_ref_status(const aa_ref *m);
 
 /* Shower generator */
+#define AA_SHOWER_TRUTH_MAX 4
 typedef struct aa_shower aa_shower;
 aa_shower *aa_shower_create(uint32_t seed, int mode);
 void aa_shower_destroy(aa_shower *g);
 void aa_shower_codes(aa_shower *g, uint8_t codes[AA_NUM_CELLS]);
+int aa_shower_truth(const aa_shower *g, int centre[AA_SHOWER_TRUTH_MAX], double total[AA_SHOWER_TRUTH_MAX]);
 int aa_encode_cell(int64_t raw);
 
 #ifdef __cplusplus

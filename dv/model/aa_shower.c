@@ -21,6 +21,9 @@ struct aa_shower {
   uint64_t state;
   int mode;
   uint64_t events;
+  int truth_count;
+  int truth_centre[AA_SHOWER_TRUTH_MAX];
+  double truth_total[AA_SHOWER_TRUTH_MAX];
 };
 
 /* Random numbers (splitmix64) */
@@ -73,6 +76,11 @@ static void add_shower(aa_shower *g, double energy[AA_NUM_CELLS], int centre, do
   double decay = 0.45 + (widest - 0.45) * uniform(g);
   double norm = 1.0 + 6.0 * exp(-1.0 / decay) + 12.0 * exp(-2.0 / decay) + 18.0 * exp(-3.0 / decay);
   int i;
+  if (g->truth_count < AA_SHOWER_TRUTH_MAX) {
+    g->truth_centre[g->truth_count] = centre;
+    g->truth_total[g->truth_count] = total;
+    g->truth_count++;
+  }
   for (i = 0; i < AA_NUM_CELLS; i++) {
     int distance = aa_hex_distance(centre, i);
     if (distance <= PROFILE_RADIUS) energy[i] += total * exp(-distance / decay) / norm;
@@ -106,6 +114,7 @@ void aa_shower_codes(aa_shower *g, uint8_t codes[AA_NUM_CELLS]) {
 
   memset(energy, 0, sizeof(energy));
   g->events++;
+  g->truth_count = 0;
   switch (g->mode) {
     case MODE_PHYSICS:
       count = 1 + below(g, 3);
@@ -138,6 +147,16 @@ void aa_shower_codes(aa_shower *g, uint8_t codes[AA_NUM_CELLS]) {
   }
 
   for (i = 0; i < AA_NUM_CELLS; i++) codes[i] = (uint8_t)aa_encode_cell((int64_t)floor(energy[i] + 0.5));
+}
+
+/* Centre cells and energies of the showers of the last event */
+int aa_shower_truth(const aa_shower *g, int centre[AA_SHOWER_TRUTH_MAX], double total[AA_SHOWER_TRUTH_MAX]) {
+  int k;
+  for (k = 0; k < g->truth_count; k++) {
+    centre[k] = g->truth_centre[k];
+    total[k] = g->truth_total[k];
+  }
+  return g->truth_count;
 }
 
 #ifdef __cplusplus
