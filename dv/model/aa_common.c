@@ -196,11 +196,11 @@ int aa_bank_field(int offset, aa_field *f) {
     field_req(f, AA_OFS_L2R, offset);
   } else if (offset < AA_OFS_HW) {
     return 0;
-  } else if (offset < AA_OFS_HW + AA_HEAD_N * AA_HEAD_IN) {
+  } else if (offset < AA_OFS_HW + AA_HEAD_PAIR * AA_HEAD_IN) {
     field_set(f, offset, 1, 8, 1);
   } else if (offset < AA_OFS_HR) {
     return 0;
-  } else if (offset < AA_OFS_HR + AA_REQ_STRIDE * AA_HEAD_N) {
+  } else if (offset < AA_OFS_HR + AA_REQ_STRIDE * AA_HEAD_PAIR) {
     field_req(f, AA_OFS_HR, offset);
   } else if (offset < AA_OFS_QTHR) {
     return 0;
@@ -208,10 +208,34 @@ int aa_bank_field(int offset, aa_field *f) {
     field_set(f, AA_OFS_QTHR, 2, 10, 1);
   } else if (offset == AA_OFS_ESHIFT) {
     field_set(f, AA_OFS_ESHIFT, 1, 4, 0);
+  } else if (offset < AA_OFS_HWP) {
+    return 0;
+  } else if (offset < AA_OFS_HWP + (AA_HEAD_N - AA_HEAD_PAIR) * AA_HEAD_IN) {
+    field_set(f, offset, 1, 8, 1);
+  } else if (offset < AA_OFS_HRP) {
+    return 0;
+  } else if (offset < AA_OFS_HRP + AA_REQ_STRIDE * (AA_HEAD_N - AA_HEAD_PAIR)) {
+    field_req(f, AA_OFS_HRP, offset);
   } else {
     return 0;
   }
   return 1;
+}
+
+/* Outputs 0 and 1 sit in HW and HR, the position outputs above OUT */
+int aa_head_row(int output) {
+  if (output < AA_HEAD_PAIR) return AA_OFS_HW + AA_HEAD_IN * output;
+  return AA_OFS_HWP + AA_HEAD_IN * (output - AA_HEAD_PAIR);
+}
+
+int aa_head_group(int output) {
+  if (output < AA_HEAD_PAIR) return AA_OFS_HR + AA_REQ_STRIDE * output;
+  return AA_OFS_HRP + AA_REQ_STRIDE * (output - AA_HEAD_PAIR);
+}
+
+/* sat(floor((mean + delta) / 8), 0, 63) */
+int aa_centroid(int mean, int delta) {
+  return (int)aa_sat(aa_floor_shift((int64_t)mean + delta, AA_CENTROID_SHIFT), 0, AA_CENTROID_MAX, NULL);
 }
 
 uint64_t aa_bank_get(const uint8_t *bank, int offset, int bytes) {

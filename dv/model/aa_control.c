@@ -43,8 +43,8 @@ int aa_ref_status(const aa_ref *m) {
 static void send_oldest(aa_ref *m) {
   int k;
   if (m->pending_count < AA_LATENCY_CROSSINGS) return;
-  for (k = 0; k < AA_NUM_SENT_COUNTERS; k++)
-    count(m, AA_CNT_SENT_FIRST + k, m->pending[0].increment[k]);
+  for (k = 0; k < AA_NUM_COUNTERS; k++)
+    if (m->pending[0].increment[k]) count(m, k, m->pending[0].increment[k]);
   memmove(&m->pending[0], &m->pending[1], sizeof(aa_pending) * (AA_LATENCY_CROSSINGS - 1));
   m->pending_count--;
 }
@@ -53,18 +53,19 @@ static void hold_for_sending(aa_ref *m, const aa_crossing *x) {
   aa_pending *p = &m->pending[m->pending_count++];
   int k;
   memset(p, 0, sizeof(*p));
-  p->increment[AA_CNT_CELL_SAT - AA_CNT_SENT_FIRST] = (uint16_t)(x->cell_sat_any != 0);
-  p->increment[AA_CNT_SEED_OVF - AA_CNT_SENT_FIRST] = (uint16_t)(x->overflow != 0);
+  p->increment[AA_CNT_CELL_SAT] = (uint16_t)(x->cell_sat_any != 0);
+  p->increment[AA_CNT_SEED_OVF] = (uint16_t)(x->overflow != 0);
   for (k = 0; k < AA_NUM_CLUS; k++) {
     const aa_slot *s = &x->slot[k];
     if (!s->valid) continue;
-    p->increment[AA_CNT_FEAT_SAT - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_FEAT_SAT) != 0;
-    p->increment[AA_CNT_L1_SAT - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_L1_SAT) != 0;
-    p->increment[AA_CNT_L2_SAT - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_L2_SAT) != 0;
-    p->increment[AA_CNT_HEAD_SAT - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_HEAD_SAT) != 0;
-    p->increment[AA_CNT_OUT_SAT - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_OUT_SAT) != 0;
-    p->increment[AA_CNT_EXP_CLAMP - AA_CNT_SENT_FIRST] += (s->flags & AA_FLAG_EXP_CLAMP) != 0;
-    p->increment[AA_CNT_QCUT - AA_CNT_SENT_FIRST] += !s->kept;
+    p->increment[AA_CNT_FEAT_SAT] += (s->flags & AA_FLAG_FEAT_SAT) != 0;
+    p->increment[AA_CNT_L1_SAT] += (s->flags & AA_FLAG_L1_SAT) != 0;
+    p->increment[AA_CNT_L2_SAT] += (s->flags & AA_FLAG_L2_SAT) != 0;
+    p->increment[AA_CNT_HEAD_SAT] += (s->flags & AA_FLAG_HEAD_SAT) != 0;
+    p->increment[AA_CNT_OUT_SAT] += (s->flags & AA_FLAG_OUT_SAT) != 0;
+    p->increment[AA_CNT_EXP_CLAMP] += (s->flags & AA_FLAG_EXP_CLAMP) != 0;
+    p->increment[AA_CNT_QCUT] += !s->kept;
+    p->increment[AA_CNT_POS_SAT] += (s->flags & AA_FLAG_POS_SAT) != 0;
   }
 }
 

@@ -35,8 +35,20 @@ extern "C" {
 #define AA_L1_IN 24
 #define AA_L2_N 16
 #define AA_L2_IN 32
-#define AA_HEAD_N 2
+#define AA_HEAD_N 4
+#define AA_HEAD_PAIR 2
 #define AA_HEAD_IN 16
+#define AA_HEAD_CORR 0
+#define AA_HEAD_QUAL 1
+#define AA_HEAD_DU 2
+#define AA_HEAD_DV 3
+
+/* Position correction and centroid fields */
+#define AA_POS_MIN (-512)
+#define AA_POS_MAX 511
+#define AA_UBAR_W 9
+#define AA_CENTROID_SHIFT 3
+#define AA_CENTROID_MAX 63
 
 /* Per-cluster flags */
 #define AA_FLAG_FEAT_SAT 0x01
@@ -45,8 +57,9 @@ extern "C" {
 #define AA_FLAG_HEAD_SAT 0x08
 #define AA_FLAG_EXP_CLAMP 0x10
 #define AA_FLAG_OUT_SAT 0x20
+#define AA_FLAG_POS_SAT 0x40
 #define AA_FLAG_LAYER_ANY \
-  (AA_FLAG_FEAT_SAT | AA_FLAG_L1_SAT | AA_FLAG_L2_SAT | AA_FLAG_HEAD_SAT | AA_FLAG_OUT_SAT)
+  (AA_FLAG_FEAT_SAT | AA_FLAG_L1_SAT | AA_FLAG_L2_SAT | AA_FLAG_HEAD_SAT | AA_FLAG_OUT_SAT | AA_FLAG_POS_SAT)
 
 /* Header bits */
 #define AA_HDR_BC_LSB 20
@@ -82,7 +95,7 @@ extern "C" {
 #define AA_ADDR_CRC_B 0x0088
 #define AA_CRC_BYTES 5
 #define AA_ID_VALUE 0xA7
-#define AA_REVISION_VALUE 0x02
+#define AA_REVISION_VALUE 0x03
 #define AA_ORBIT_LAST_RESET 3563
 
 /* STATUS bits */
@@ -96,7 +109,7 @@ extern "C" {
 #define AA_STATUS_UNARMED_SWAP 0x80
 
 /* Counters */
-#define AA_NUM_COUNTERS 30
+#define AA_NUM_COUNTERS 31
 #define AA_CNT_LINK0 0
 #define AA_CNT_STROBE 12
 #define AA_CNT_FCMD 13
@@ -116,9 +129,7 @@ extern "C" {
 #define AA_CNT_UPSET_CTL 27
 #define AA_CNT_RESYNC 28
 #define AA_CNT_SWAP 29
-#define AA_CNT_SENT_FIRST AA_CNT_CELL_SAT
-#define AA_CNT_SENT_LAST AA_CNT_QCUT
-#define AA_NUM_SENT_COUNTERS (AA_CNT_SENT_LAST - AA_CNT_SENT_FIRST + 1)
+#define AA_CNT_POS_SAT 30
 
 /* Bank space */
 #define AA_BANK_A_BASE 0x8000
@@ -138,7 +149,10 @@ extern "C" {
 #define AA_OFS_HR 0x09A0
 #define AA_OFS_QTHR 0x09B0
 #define AA_OFS_ESHIFT 0x09B2
-#define AA_OFS_END 0x09B3
+#define AA_OFS_HWP 0x09C0
+#define AA_OFS_HRP 0x09E0
+#define AA_OFS_LAST 0x09E9
+#define AA_OFS_END 0x09EA
 #define AA_IMAGE_BYTES AA_OFS_END
 #define AA_REQ_STRIDE 5
 #define AA_BANK_HOLD_BYTES 5
@@ -174,6 +188,10 @@ typedef struct {
   int64_t z_product; /* head accumulator times M before rounding */
   int z_shift;       /* head shift S of the log correction */
   int q;
+  int du, dv;             /* position corrections, units of 2^-6 cell */
+  int64_t pos_product[2]; /* du and dv accumulators times M before rounding */
+  int pos_shift[2];
+  int u, v; /* U and V of the cluster word */
   int64_t factor; /* X_19, or Y of the AA_NO_EXP build */
   int eout;
   int flags;
@@ -239,9 +257,9 @@ typedef struct {
   uint8_t override_byte;
 } aa_walker;
 
-/* Counter increments waiting for their output to be sent */
+/* Counter increments waiting for their output to be sent, by counter index */
 typedef struct {
-  uint16_t increment[AA_NUM_SENT_COUNTERS];
+  uint16_t increment[AA_NUM_COUNTERS];
 } aa_pending;
 
 typedef struct aa_ref {
@@ -315,6 +333,13 @@ int64_t aa_bank_const(const uint8_t *bank, int offset);
 void aa_bank_reset(uint8_t *bank);
 void aa_bank_put(uint8_t *bank, const aa_field *field, uint64_t value);
 int aa_bank_load_file(uint8_t *bank, const char *path);
+
+/* Head rows and requantization groups of each output */
+int aa_head_row(int output);
+int aa_head_group(int output);
+
+/* Corrected centroid field from a 9-bit mean and its correction */
+int aa_centroid(int mean, int delta);
 
 /* Data path of one crossing after aa_rx */
 void aa_datapath(const uint8_t *bank, aa_crossing *x);

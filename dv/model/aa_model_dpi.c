@@ -133,6 +133,45 @@ void aa_model_slot_head(void *model, int slot, long long *product, int *shift) {
   *shift = s->z_shift;
 }
 
+void aa_model_slot_pos(void *model, int slot, int *ubar, int *vbar, int *du, int *dv, int *u, int *v,
+                       svBit *pos_sat) {
+  const aa_slot *s;
+  *ubar = 0;
+  *vbar = 0;
+  *du = 0;
+  *dv = 0;
+  *u = 0;
+  *v = 0;
+  *pos_sat = 0;
+  if (slot < 0 || slot >= AA_NUM_CLUS) return;
+  s = &((aa_ref *)model)->last.slot[slot];
+  if (!s->valid) return;
+  *ubar = s->ubar;
+  *vbar = s->vbar;
+  *du = s->du;
+  *dv = s->dv;
+  *u = s->u;
+  *v = s->v;
+  *pos_sat = (svBit)((s->flags & AA_FLAG_POS_SAT) != 0);
+}
+
+void aa_model_slot_pos_head(void *model, int slot, long long *du_product, int *du_shift, long long *dv_product,
+                            int *dv_shift) {
+  const aa_slot *s;
+  *du_product = 0;
+  *du_shift = 0;
+  *dv_product = 0;
+  *dv_shift = 0;
+  if (slot < 0 || slot >= AA_NUM_CLUS) return;
+  s = &((aa_ref *)model)->last.slot[slot];
+  *du_product = (long long)s->pos_product[0];
+  *du_shift = s->pos_shift[0];
+  *dv_product = (long long)s->pos_product[1];
+  *dv_shift = s->pos_shift[1];
+}
+
+int aa_model_centroid(int mean, int delta) { return aa_centroid(mean, delta); }
+
 int aa_model_slot_flags(void *model, int slot) {
   if (slot < 0 || slot >= AA_NUM_CLUS) return 0;
   return ((aa_ref *)model)->last.slot[slot].flags;

@@ -108,6 +108,36 @@ import "DPI-C" function void aa_model_slot_head(
 // Flags of one slot of the crossing passed last, bit k for AA_FLAG_* bit k
 import "DPI-C" function int aa_model_slot_flags(input chandle model, input int slot);
 
+// Position of one slot of the crossing passed last: the 9-bit means ubar and
+// vbar, the corrections du and dv, U and V as the cluster word carries them
+// (also computed for a cut cluster) and the POS_SAT flag. All are zero for an
+// empty slot.
+import "DPI-C" function void aa_model_slot_pos(
+  input chandle model,
+  input int slot,
+  output int ubar,
+  output int vbar,
+  output int du,
+  output int dv,
+  output int u,
+  output int v,
+  output bit pos_sat
+);
+
+// du and dv of one slot before rounding: the head accumulator times its
+// multiplier, and the head shift, for outputs 2 and 3
+import "DPI-C" function void aa_model_slot_pos_head(
+  input chandle model,
+  input int slot,
+  output longint du_product,
+  output int du_shift,
+  output longint dv_product,
+  output int dv_shift
+);
+
+// Position rule alone: sat(floor((mean + delta) / 8), 0, 63)
+import "DPI-C" function int aa_model_centroid(input int mean, input int delta);
+
 // A second instance with the whole state of this one, banks and crossings in flight included
 import "DPI-C" function chandle aa_model_clone(input chandle model);
 

@@ -89,6 +89,10 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
   s->z_product = 0;
   s->z_shift = 0;
   s->q = 0;
+  s->du = 0;
+  s->dv = 0;
+  s->pos_product[0] = s->pos_product[1] = 0;
+  s->pos_shift[0] = s->pos_shift[1] = 0;
   s->acc_peak = 0;
   if (!s->valid) return;
 
@@ -116,22 +120,44 @@ void aa_network(const uint8_t *bank, aa_slot *s) {
   }
   if (clipped) s->flags |= AA_FLAG_L2_SAT;
 
-  /* Head: log correction and quality */
+  /* Head: log correction, quality and the position corrections */
   for (j = 0; j < AA_HEAD_N; j++) {
-    int group = AA_OFS_HR + AA_REQ_STRIDE * j;
+    int group = aa_head_group(j);
+    int row = aa_head_row(j);
+    int64_t product = 0;
     acc = aa_bank_const(bank, group);
-    for (i = 0; i < AA_HEAD_IN; i++) acc += aa_bank_const(bank, AA_OFS_HW + 16 * j + i) * s->act2[i];
+    for (i = 0; i < AA_HEAD_IN; i++) acc += aa_bank_const(bank, row + i) * s->act2[i];
+    product = acc * aa_bank_const(bank, group + 2);
     clipped = 0;
-    if (j == 0) {
-      s->z_product = acc * aa_bank_const(bank, group + 2);
+    if (j == AA_HEAD_CORR) {
+      s->z_product = product;
       s->z_shift = (int)aa_bank_const(bank, group + 4);
       s->z = (int)requantize(bank, s, group, acc, -32768, 32767, &clipped);
       if (clipped) s->flags |= AA_FLAG_EXP_CLAMP;
-    } else {
+    } else if (j == AA_HEAD_QUAL) {
       s->q = (int)requantize(bank, s, group, acc, -512, 511, &clipped);
       if (clipped) s->flags |= AA_FLAG_HEAD_SAT;
+    } else {
+      int axis = j - AA_HEAD_DU;
+      int value = (int)requantize(bank, s, group, acc, AA_POS_MIN, AA_POS_MAX, &clipped);
+      s->pos_product[axis] = product;
+      s->pos_shift[axis] = (int)aa_bank_const(bank, group + 4);
+      if (axis == 0)
+        s->du = value;
+      else
+        s->dv = value;
+      if (clipped) s->flags |= AA_FLAG_POS_SAT;
     }
   }
+}
+
+/* Corrected centroid of the cluster word */
+static void position(aa_slot *s) {
+  s->u = 0;
+  s->v = 0;
+  if (!s->valid) return;
+  s->u = aa_centroid(s->ubar, s->du);
+  s->v = aa_centroid(s->vbar, s->dv);
 }
 
 /* Corrected energy */
@@ -188,8 +214,7 @@ void aa_pack(const uint8_t *bank, aa_crossing *x) {
   for (i = 0; i < kept; i++) {
     aa_slot *s = order[i];
     s->word_index = i + 1;
-    s->word = ((uint32_t)s->eout << 16) | ((uint32_t)((s->ubar >> 3) & 63) << 10) |
-              ((uint32_t)((s->vbar >> 3) & 63) << 4) |
+    s->word = ((uint32_t)s->eout << 16) | ((uint32_t)s->u << 10) | ((uint32_t)s->v << 4) |
               ((s->flags & AA_FLAG_LAYER_ANY) ? 8u : 0u) |
               ((s->flags & AA_FLAG_EXP_CLAMP) ? 4u : 0u) | (x->overflow ? 2u : 0u) |
               (s->link_error ? 1u : 0u);
@@ -221,6 +246,7 @@ void aa_datapath(const uint8_t *bank, aa_crossing *x) {
     aa_features(bank, x, &x->slot[k]);
     aa_network(bank, &x->slot[k]);
     correct(bank, &x->slot[k]);
+    position(&x->slot[k]);
   }
   aa_pack(bank, x);
 }

@@ -842,7 +842,7 @@ static void test_crc_walker(void) {
   /* Reset values and REVISION */
   aa_ref_edge(m, b1 - 50);
   aa_ref_reset_release(m, b1);
-  expect_eq("REVISION", aa_ref_i2c_read(m, AA_ADDR_REVISION), 0x02);
+  expect_eq("REVISION", aa_ref_i2c_read(m, AA_ADDR_REVISION), 0x03);
   for (k = 0; k < 16; k++) {
     aa_ref_edge(m, b1 + 40 + k);
     expect_eq("CRC byte after reset", aa_ref_i2c_read(m, AA_ADDR_CRC_A + k), 0);
@@ -851,25 +851,25 @@ static void test_crc_walker(void) {
   expect_eq("CRC write dropped", aa_ref_i2c_read(m, AA_ADDR_CRC_A), 0);
   aa_ref_crc_next_pass(m, 0, b1, &first, &last);
   expect_eq("first pass over A begins at B3", first, b1 + 2);
-  expect_eq("first pass over A ends at B2485", last, b1 + 2 + image - 1);
+  expect_eq("first pass over A ends at B2540", last, b1 + 2 + image - 1);
   aa_ref_crc_next_pass(m, 1, b1, &first, &last);
-  expect_eq("first pass over B begins at B2486", first, b1 + 2 + image);
-  expect_eq("first pass over B ends at B4968", last, b1 + 1 + 2 * image);
+  expect_eq("first pass over B begins at B2541", first, b1 + 2 + image);
+  expect_eq("first pass over B ends at B5078", last, b1 + 1 + 2 * image);
 
-  /* First publications at B2488 and B4971 */
+  /* First publications at B2543 and B5081 */
   crc_a = aa_bank_crc(m->bank[0]);
   crc_b = aa_bank_crc(m->bank[1]);
-  expect_eq("CRC_A fetched at B2488 is the old one", read_crc_register(m, 0, EDGE_B(2488)), 0);
-  expect_eq("CRC_A fetched at B2489 is the new one", read_crc_register(m, 0, EDGE_B(2489)), crc_bytes(crc_a, 1));
+  expect_eq("CRC_A fetched at B2543 is the old one", read_crc_register(m, 0, EDGE_B(2543)), 0);
+  expect_eq("CRC_A fetched at B2544 is the new one", read_crc_register(m, 0, EDGE_B(2544)), crc_bytes(crc_a, 1));
   aa_ref_crc_result(m, 0, &crc, &fresh, &published);
-  expect_eq("CRC_A published at B2488", published, EDGE_B(2488));
-  aa_ref_edge(m, EDGE_B(4971));
+  expect_eq("CRC_A published at B2543", published, EDGE_B(2543));
+  aa_ref_edge(m, EDGE_B(5081));
   aa_ref_crc_result(m, 1, &crc, &fresh, &published);
-  expect_eq("CRC_B not yet loaded at B4971", crc_bytes(crc, fresh), 0);
-  aa_ref_edge(m, EDGE_B(4972));
+  expect_eq("CRC_B not yet loaded at B5081", crc_bytes(crc, fresh), 0);
+  aa_ref_edge(m, EDGE_B(5082));
   aa_ref_crc_result(m, 1, &crc, &fresh, &published);
-  expect_eq("CRC_B loaded at B4971", crc_bytes(crc, fresh), crc_bytes(crc_b, 1));
-  expect_eq("CRC_B published at B4971", published, EDGE_B(4971));
+  expect_eq("CRC_B loaded at B5081", crc_bytes(crc, fresh), crc_bytes(crc_b, 1));
+  expect_eq("CRC_B published at B5081", published, EDGE_B(5081));
 
   /* Snapshot: byte 0 of A captures A, and B's byte 0 never touches it */
   copy = aa_ref_new();
@@ -907,7 +907,7 @@ static void test_crc_walker(void) {
   aa_ref_edge(m, b1 + 6010);
   aa_ref_reset_release(m, b1 + 6010);
   expect_eq("CRC_A after a second reset", read_crc_register(m, 0, b1 + 6100), 0);
-  expect_eq("CRC_A published after the second reset", read_crc_register(m, 0, b1 + 6010 + 2488),
+  expect_eq("CRC_A published after the second reset", read_crc_register(m, 0, b1 + 6010 + 2543),
             crc_bytes(crc_a, 1));
   aa_ref_free(m);
 }
@@ -951,17 +951,17 @@ static void test_crc_spoil(void) {
   aa_ref_edge(m, b_last + 1 + 2 * image + 4);
   aa_ref_crc_result(m, 1, &crc, &fresh, &published);
   expect_eq("next pass publishes the new image", crc_bytes(crc, fresh), crc_bytes(aa_bank_crc(new_bank), 1));
-  expect_eq("within the bound of 7,452 edges", published - b_first <= 7452, 1);
+  expect_eq("within the bound of 7,617 edges", published - b_first <= 7617, 1);
   aa_ref_free(m);
 
   /* Commit one edge earlier lands at F - 2: pass over A slips, pass over B is clean */
   m = crc_write_case(b1, b_first - 1, AA_OFS_ESHIFT, 0x05);
-  aa_ref_edge(m, EDGE_B(2489));
+  aa_ref_edge(m, EDGE_B(2544));
   aa_ref_crc_result(m, 0, &crc, &fresh, &published);
   expect_eq("pass over A publishes one edge late", published, -1);
-  aa_ref_edge(m, EDGE_B(2490));
+  aa_ref_edge(m, EDGE_B(2545));
   aa_ref_crc_result(m, 0, &crc, &fresh, &published);
-  expect_eq("pass over A published at B2489", published, EDGE_B(2489));
+  expect_eq("pass over A published at B2544", published, EDGE_B(2544));
   expect_eq("CRC_A unchanged by a byte into B", crc, aa_bank_crc(old_bank));
   aa_ref_edge(m, b_last + 5);
   aa_ref_crc_result(m, 1, &crc, &fresh, &published);
@@ -988,9 +988,9 @@ static void test_crc_spoil(void) {
   aa_ref_reset_release(m, b1);
   aa_ref_edge(m, b1 + 100);
   expect_eq("write into the active bank refused", aa_ref_i2c_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT, 3), 0);
-  aa_ref_edge(m, EDGE_B(2490));
+  aa_ref_edge(m, EDGE_B(2545));
   aa_ref_crc_result(m, 0, &crc, &fresh, &published);
-  expect_eq("refused byte slips the pass over A", published, EDGE_B(2489));
+  expect_eq("refused byte slips the pass over A", published, EDGE_B(2544));
   expect_eq("and does not spoil it", crc_bytes(crc, fresh), crc_bytes(aa_bank_crc(old_bank), 1));
 
   /* A bank read slips the walker, a peek does not */
@@ -1015,7 +1015,7 @@ static void test_crc_spoil(void) {
   aa_ref_backdoor_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT, 0xF5);
   aa_ref_edge(m, b1 + 2 + AA_OFS_ESHIFT + 1);
   aa_ref_backdoor_write(m, AA_BANK_A_BASE + AA_OFS_ESHIFT - 2, 0x7F);
-  aa_ref_edge(m, EDGE_B(2489));
+  aa_ref_edge(m, EDGE_B(2544));
   aa_ref_crc_result(m, 0, &crc, &fresh, &published);
   memcpy(new_bank, old_bank, sizeof(new_bank));
   new_bank[AA_OFS_ESHIFT] = 0x05;
