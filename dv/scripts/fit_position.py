@@ -182,14 +182,13 @@ def command_residual(args):
         corrected = field(mean, correction)
         plain = mean >> 3
 
-        # Hold the model's words of kept clusters to the same rule
-        kept = table["kept"] == 1
-        model = table[f"word_{axis}"][kept]
-        differ = int(np.count_nonzero(model != corrected[kept]))
+        # Hold the model to the same rule on every cluster
+        differ = int(np.count_nonzero((table[f"model_d{axis}"] != correction) |
+                                      (table[f"model_{axis}"] != corrected)))
         if differ:
             failures += 1
-            print(f"FAIL position: {differ} of {int(kept.sum())} kept clusters carry a {axis.upper()} "
-                  "in the model's word that differs from the rule of the head")
+            print(f"FAIL position: the model's d{axis} or {axis.upper()} differs from the rule of the head "
+                  f"on {differ} of {table.size} clusters")
 
         truth = table[f"true_{axis}"][matched]
         print(f"position:   {axis.upper()}     {rms_cells(plain[matched], truth):.4f}          "

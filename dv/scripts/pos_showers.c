@@ -41,7 +41,7 @@ int main(int argc, char **argv) {
   generator = aa_shower_create(seed, mode);
   if (!generator) return 1;
 
-  printf("event,slot,kept,ubar,vbar,seed_u,seed_v,true_u,true_v,distance,word_u,word_v,raw_energy");
+  printf("event,slot,kept,ubar,vbar,seed_u,seed_v,true_u,true_v,distance,model_u,model_v,model_du,model_dv,raw_energy");
   for (i = 0; i < AA_NUM_FEAT; i++) printf(",f%d", i);
   for (i = 0; i < AA_L2_N; i++) printf(",a%d", i);
   printf("\n");
@@ -63,10 +63,9 @@ int main(int argc, char **argv) {
       int distance, best;
       if (!s->valid) continue;
       best = match_truth(s->seed, centre, total, count, &distance);
-      printf("%ld,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%lld", event, k, s->kept, s->ubar, s->vbar, aa_cell_u(s->seed),
+      printf("%ld,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%lld", event, k, s->kept, s->ubar, s->vbar, aa_cell_u(s->seed),
              aa_cell_v(s->seed), best >= 0 ? aa_cell_u(centre[best]) : -1,
-             best >= 0 ? aa_cell_v(centre[best]) : -1, distance, s->kept ? (int)((s->word >> 10) & 63) : -1,
-             s->kept ? (int)((s->word >> 4) & 63) : -1, (long long)s->energy);
+             best >= 0 ? aa_cell_v(centre[best]) : -1, distance, s->u, s->v, s->du, s->dv, (long long)s->energy);
       for (i = 0; i < AA_NUM_FEAT; i++) printf(",%d", s->feat[i]);
       for (i = 0; i < AA_L2_N; i++) printf(",%d", s->act2[i]);
       printf("\n");
