@@ -8,6 +8,11 @@ import sys
 
 import numpy as np
 
+NUM_FEAT = 24
+L1_N, L1_IN = 32, 24
+L2_N, L2_IN = 16, 32
+OFS_L1W, OFS_L1R = 0x0300, 0x0600
+OFS_L2W, OFS_L2R = 0x0700, 0x0900
 HEAD_IN = 16
 POS_OUTPUTS = (2, 3)
 OFS_HWP, OFS_HRP = 0x09C0, 0x09E0
@@ -113,7 +118,7 @@ def rms_cells(field_value, truth):
     return float(np.sqrt(np.mean(((field_value + 0.5) / 8.0 - truth) ** 2)))
 
 
-def read_rows(path):
+def read_constants(path):
     constants = {}
     with open(path, encoding="ascii") as handle:
         for line in handle:
@@ -121,10 +126,34 @@ def read_rows(path):
             if text and not text.startswith("#"):
                 offset, value = text.split()
                 constants[int(offset, 16)] = int(value, 16)
+    return constants
 
-    def signed(value, width):
-        return value - (1 << width) if value >> (width - 1) else value
 
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def layer_two(constants, features):
+    """Activations of layer two from the standardized features, with the integer rules."""
+    def layer(inputs, weight_base, table_base, rows, cols):
+        weights = np.array([[signed(constants.get(weight_base + cols * j + i, 0), 8) for i in range(cols)]
+                            for j in range(rows)], dtype=np.int64)
+        table = np.array([(signed(constants.get(table_base + 5 * j, 0), 16), constants.get(table_base + 5 * j + 2, 0),
+                           constants.get(table_base + 5 * j + 4, 0)) for j in range(rows)], dtype=np.int64)
+        acc = inputs @ weights.T + table[:, 0]
+        if np.abs(acc).max(initial=0) >= ACC_LIMIT:
+            raise ValueError("a hidden accumulator leaves the signed 24-bit range")
+        out = np.empty_like(acc)
+        for j in range(rows):
+            out[:, j] = rhe(acc[:, j] * table[j, 1], int(table[j, 2]))
+        return np.maximum(np.clip(out, POS_MIN, POS_MAX), 0)
+
+    act1 = layer(features, OFS_L1W, OFS_L1R, L1_N, L1_IN)
+    return layer(act1, OFS_L2W, OFS_L2R, L2_N, L2_IN)
+
+
+def read_rows(path):
+    constants = read_constants(path)
     rows = []
     for number in range(len(POS_OUTPUTS)):
         weights = np.array([signed(constants.get(OFS_HWP + HEAD_IN * number + i, 0), 8)
@@ -197,6 +226,63 @@ def command_residual(args):
     return 0 if failures == 0 else 1
 
 
+def command_table(args):
+    """U and V that the RTL sent, against NumPy and against the true shower position."""
+    rows = read_rows(args.bank)
+    print(f"position: reading {args.table}")
+    sent = np.genfromtxt(args.table, delimiter=",", names=True, dtype=np.int64)
+    if sent.size == 0:
+        raise ValueError(f"{args.table}: no clusters")
+    sent = np.atleast_1d(sent)
+    features = np.stack([sent[f"f{i}"] for i in range(NUM_FEAT)], axis=1)
+    acts = layer_two(read_constants(args.bank), features)
+    failures = 0
+
+    # Check every sent U and V against the integer rule in NumPy
+    corrected = {}
+    for axis, row in zip(("u", "v"), rows):
+        correction, _ = head_output(acts, row)
+        corrected[axis] = field(sent[f"{axis}bar"], correction)
+        differ = np.nonzero(corrected[axis] != sent[f"rtl_{axis}"])[0]
+        print(f"position: {sent.size - differ.size} of {sent.size} sent {axis.upper()} equal NumPy")
+        for index in differ[:10]:
+            print(f"  miss row {index}: sent {sent[f'rtl_{axis}'][index]} NumPy {corrected[axis][index]} "
+                  f"{axis}bar {sent[f'{axis}bar'][index]}")
+        failures += differ.size != 0
+
+    # Find each sent cluster among the model's clusters of the same showers
+    table, _ = showers(args.helper, args.bank, args.seed, 2 * sent.size)
+    columns = ["raw_energy", "ubar", "vbar"] + [f"f{i}" for i in range(NUM_FEAT)]
+    truth = {}
+    for number in range(table.size):
+        key = tuple(int(table[name][number]) for name in columns)
+        entry = (int(table["distance"][number]), int(table["true_u"][number]), int(table["true_v"][number]))
+        truth[key] = entry if truth.get(key, entry) == entry else None
+    found = [truth.get(tuple(int(sent[name][number]) for name in columns), False) for number in range(sent.size)]
+    missing = sum(entry is False for entry in found)
+    ambiguous = sum(entry is None for entry in found)
+    if missing:
+        failures += 1
+        print(f"FAIL position: {missing} sent clusters are not among the model's clusters of seeds "
+              f"{args.seed} and {args.seed + 1}")
+    use = np.array([bool(entry) and 0 <= entry[0] <= MATCH_DISTANCE for entry in found])
+    true_position = {"u": np.array([entry[1] if use[n] else 0 for n, entry in enumerate(found)]),
+                     "v": np.array([entry[2] if use[n] else 0 for n, entry in enumerate(found)])}
+    print(f"position: {int(use.sum())} of {sent.size} sent clusters lie within {MATCH_DISTANCE} step of a shower "
+          f"centre, {ambiguous} left out as ambiguous")
+    if not use.any():
+        raise ValueError("no sent cluster has a true position")
+
+    print("position: RMS residual of the sent words against the true shower position, the bin centre of U and V")
+    print("position:   axis  plain centroid  with the head   (cells)")
+    for axis in ("u", "v"):
+        plain = sent[f"{axis}bar"][use] >> 3
+        print(f"position:   {axis.upper()}     {rms_cells(plain, true_position[axis][use]):.4f}          "
+              f"{rms_cells(sent[f'rtl_{axis}'][use], true_position[axis][use]):.4f}")
+    print(f"{'PASS' if failures == 0 else 'FAIL'} position table")
+    return 0 if failures == 0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--helper", required=True, help="cluster table program (pos_showers)")
@@ -207,9 +293,14 @@ def main():
     fit.add_argument("--out", required=True, help="bank image to write")
     residual = commands.add_parser("residual", help="RMS position residual of a bank")
     residual.add_argument("--bank", required=True, help="bank image with position rows")
+    table = commands.add_parser("table", help="check and measure the position table of top_pos_accuracy")
+    table.add_argument("--bank", required=True, help="bank image of the run")
+    table.add_argument("--seed", type=int, required=True, help="seed of the run")
+    table.add_argument("--table", required=True, help="position table of the run")
     args = parser.parse_args()
+    commands_by_name = {"fit": command_fit, "residual": command_residual, "table": command_table}
     try:
-        return command_fit(args) if args.command == "fit" else command_residual(args)
+        return commands_by_name[args.command](args)
     except (OSError, ValueError, RuntimeError) as error:
         print(f"FAIL position: {error}")
         return 1

@@ -6,6 +6,7 @@ bit [239:0] slot_features[longint];
 int slot_raw[longint];
 int slot_valid[longint];
 int slot_word[longint];
+int slot_mean[longint];
 
 longint checked;
 longint mismatches;
@@ -20,6 +21,7 @@ longint late_valid_cycle;
 bit [127:0] last_data;
 int csv_file;
 int csv_eshift;
+int pos_csv_file;
 
 // Port values the model expects in the current cycle, for the check at the edge
 bit edge_check;
@@ -41,6 +43,7 @@ function automatic void score_init();
   csv_lines = 0;
   csv_file = 0;
   csv_eshift = 0;
+  pos_csv_file = 0;
   edge_check = $test$plusargs("edge_check");
   edge_samples = 0;
   edge_errors = 0;
@@ -55,6 +58,7 @@ function automatic void score_reset();
   slot_raw.delete();
   slot_valid.delete();
   slot_word.delete();
+  slot_mean.delete();
   outputs_started = 0;
   late_valid_cycle = -1;
   port_known = 0;
@@ -98,6 +102,12 @@ function automatic void expect_crossing(longint due, longint index, bit [127:0] 
       slot_raw[4*due+slot] = raw;
       slot_valid[4*due+slot] = valid;
       slot_word[4*due+slot] = word;
+      if (pos_csv_file != 0) begin
+        int ubar, vbar, du, dv, u, v;
+        bit pos_sat;
+        aa_model_slot_pos(model, slot, ubar, vbar, du, dv, u, v, pos_sat);
+        slot_mean[4*due+slot] = (vbar << 16) | ubar;
+      end
     end
   end
 endfunction
@@ -125,6 +135,13 @@ function automatic void write_slots(longint due);
       end
       $fdisplay(csv_file, "%s", line);
       csv_lines++;
+
+      // Add the means and the sent centroid to the position table
+      if (pos_csv_file != 0) begin
+        bit [31:0] sent = m_data[32*word+:32];
+        $fdisplay(pos_csv_file, "%s,%0d,%0d,%0d,%0d", line, slot_mean[4*due+slot] & 16'hFFFF,
+                  slot_mean[4*due+slot] >> 16, sent[15:10], sent[9:4]);
+      end
     end
   end
   for (int slot = 0; slot < 3; slot++) begin
@@ -132,6 +149,7 @@ function automatic void write_slots(longint due);
     slot_raw.delete(4 * due + slot);
     slot_valid.delete(4 * due + slot);
     slot_word.delete(4 * due + slot);
+    slot_mean.delete(4 * due + slot);
   end
 endfunction
 

@@ -5,6 +5,7 @@ localparam string POS_FIT_BANK = "pos_fit";
 task automatic test_pos_accuracy();
   int target = 10000;
   string csv;
+  string table;
   int status;
   void'($value$plusargs("clusters=%d", target));
 
@@ -12,7 +13,8 @@ task automatic test_pos_accuracy();
   if (!$value$plusargs("accuracy_csv=%s", csv)) begin
     csv = $sformatf("build/top/pos_accuracy_seed%0d_%0d.csv", seed, aa_tb_process_id());
   end
-  $display("[%0d] position accuracy table %s, %0d clusters", cyc, csv, target);
+  table = $sformatf("build/top/pos_table_seed%0d_%0d.csv", seed, aa_tb_process_id());
+  $display("[%0d] accuracy table %s, position table %s, %0d clusters", cyc, csv, table, target);
   payload_mode = PAY_EMPTY;
   preload_weights(POS_FIT_BANK);
   wait_locked();
@@ -22,7 +24,13 @@ task automatic test_pos_accuracy();
     tb_error($sformatf("cannot write %s", csv));
     return;
   end
+  pos_csv_file = $fopen(table, "w");
+  if (pos_csv_file == 0) begin
+    tb_error($sformatf("cannot write %s", table));
+    return;
+  end
   $fdisplay(csv_file, "rtl_eout,raw_energy,eshift,f0,f1,f2,f3,f4,f5,f6,f7,f8,f9,f10,f11,f12,f13,f14,f15,f16,f17,f18,f19,f20,f21,f22,f23");
+  $fdisplay(pos_csv_file, "rtl_eout,raw_energy,eshift,f0,f1,f2,f3,f4,f5,f6,f7,f8,f9,f10,f11,f12,f13,f14,f15,f16,f17,f18,f19,f20,f21,f22,f23,ubar,vbar,rtl_u,rtl_v");
 
   // Draw physics showers for half the clusters, then full occupancy
   collect_slots = 1;
@@ -42,11 +50,19 @@ task automatic test_pos_accuracy();
   collect_slots = 0;
   $fclose(csv_file);
   csv_file = 0;
+  $fclose(pos_csv_file);
+  pos_csv_file = 0;
 
   // Check the energy and the position against the NumPy reference
   $display("[%0d] %0d clusters in %s, running the accuracy script", cyc, csv_lines, csv);
   status = $system($sformatf("python3 dv/scripts/accuracy.py %s %s", csv, bank_path(POS_FIT_BANK)));
   if (status != 0) tb_error($sformatf("accuracy script failed with status %0d", status));
+
+  // Check U and V against NumPy and measure the residual against the true shower position
+  $display("[%0d] running the position script on %s", cyc, table);
+  status = $system($sformatf("python3 dv/scripts/fit_position.py --helper build/pos/pos_showers table --bank %s --seed %0d --table %s",
+                             bank_path(POS_FIT_BANK), seed, table));
+  if (status != 0) tb_error($sformatf("position script failed with status %0d", status));
 endtask
 
 `AA_TB_TEST(pos_accuracy, 20000000)

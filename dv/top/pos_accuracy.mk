@@ -15,7 +15,7 @@ $(POS_HELPER): dv/scripts/pos_showers.c $(POS_MODEL) dv/model/aa_model.h
 	  -o $@ dv/scripts/pos_showers.c $(POS_MODEL) -lm
 
 # About a tenth of the clusters of top_accuracy, which already takes a large share of CI
-run-top_pos_accuracy: $(TOP_BIN)
+run-top_pos_accuracy: $(TOP_BIN) $(POS_HELPER)
 	$(TOP_RUN) +test=pos_accuracy +clusters=10000
 
 # Write dv/tests/cases/pos_fit.bank again
