@@ -9,12 +9,12 @@ task automatic test_pos_accuracy();
   int status;
   void'($value$plusargs("clusters=%d", target));
 
-  // Name the position_table after the seed and the process, so parallel runs never share it
+  // Name the tables after the seed and the process, so parallel runs never share them
   if (!$value$plusargs("accuracy_csv=%s", csv)) begin
     csv = $sformatf("build/top/pos_accuracy_seed%0d_%0d.csv", seed, aa_tb_process_id());
   end
   position_table = $sformatf("build/top/pos_table_seed%0d_%0d.csv", seed, aa_tb_process_id());
-  $display("[%0d] accuracy position_table %s, position position_table %s, %0d clusters", cyc, csv, position_table, target);
+  $display("[%0d] accuracy table %s, position table %s, %0d clusters", cyc, csv, position_table, target);
   payload_mode = PAY_EMPTY;
   preload_weights(POS_FIT_BANK);
   wait_locked();
@@ -60,7 +60,7 @@ task automatic test_pos_accuracy();
 
   // Check U and V against NumPy and measure the residual against the true shower position
   $display("[%0d] running the position script on %s", cyc, position_table);
-  status = $system($sformatf("python3 dv/scripts/fit_position.py --helper build/pos/pos_showers position_table --bank %s --seed %0d --position_table %s",
+  status = $system($sformatf("python3 dv/scripts/fit_position.py --helper build/pos/pos_showers table --bank %s --seed %0d --table %s",
                              bank_path(POS_FIT_BANK), seed, position_table));
   if (status != 0) tb_error($sformatf("position script failed with status %0d", status));
 endtask
