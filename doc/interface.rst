@@ -4,9 +4,10 @@ Aachen-MLP interface specification
 Aachen-MLP is the digital core of a calorimeter trigger concentrator. In every
 bunch crossing it takes twelve 32-bit link words carrying 48 compressed cell
 energies, calibrates the cells, finds up to three clusters on a hexagonal grid,
-computes 24 features per cluster, evaluates a 24-32-16-2 integer network, corrects
-the cluster energy through an exponential stage and sends four 32-bit words
-exactly ten crossings later. Configuration and control state are held three
+computes 24 features per cluster, evaluates a 24-32-16-4 integer network, corrects
+the cluster energy through an exponential stage and the cluster centroid
+through the network's position outputs, and sends four 32-bit words exactly
+ten crossings later. Configuration and control state are held three
 times and voted. Slow control is an I2C target, and a fast-command word arrives
 with every crossing.
 
@@ -415,8 +416,15 @@ of the FEAT section. A clip sets the cluster's FEAT saturation flag. An empty
 slot has all 24 features zero and raises no flag. In the AA_NO_SHAPE build the
 shape features are zero for every cluster and never clip.
 
-The cluster centroid sent in the output word is ``ubar >> 3`` and ``vbar >> 3``
-(three integer and three fraction bits).
+The raw means ubar and vbar (features 4 and 5 before standardization) also
+travel with the cluster in the sideband, as unsigned 9-bit values with three
+integer and six fraction bits. They never exceed 448 (7 cells). The output
+unit forms the centroid of the cluster word from them and from the position
+outputs of the network (see Cluster word). Release 1.0 sent ``ubar >> 3`` in
+the sideband instead. The six fraction bits are kept because a position
+correction of a fraction of a centroid step can carry into the centroid. With
+ubar = 7 and du = 1, for example, the rule gives U = 1, while a centroid
+already rounded down to three fraction bits would give 0.
 
 Network
 -------
@@ -436,10 +444,26 @@ Head 0     z = sat(rhe(acc·M_0, S_0), -32768, 32767),              exp clamp
            acc = b_0 + Σ_{i<16} w_0i·a2_i
 Head 1     q = sat(rhe(acc·M_1, S_1), -512, 511),                  HEAD
            acc = b_1 + Σ_{i<16} w_1i·a2_i
+Head 2     du = sat(rhe(acc·M_2, S_2), -512, 511),                 POS
+           acc = b_2 + Σ_{i<16} w_2i·a2_i
+Head 3     dv = sat(rhe(acc·M_3, S_3), -512, 511),                 POS
+           acc = b_3 + Σ_{i<16} w_3i·a2_i
 =========  ======================================================  =================
 
 *z* is the log correction in signed Q15 (-1 to 1 - 2^-15), and *q* the quality
-score. Flags of empty slots are never raised.
+score. *du* and *dv* are the position corrections of the centroid, signed
+10-bit in units of 2^-6 cell, which is the resolution of ubar and vbar. A clip
+of *du* or *dv*, or of both, sets the cluster's POS flag once. Flags of empty
+slots are never raised, and *du* and *dv* of an empty slot are zero.
+
+The network of release 1.0 was 24-32-16-2, with head outputs 0 and 1 only.
+Outputs 2 and 3 take their weights, biases, multipliers and shifts from
+offsets that release 1.0 leaves unused (see Bank space), and these reset to
+zero. With zero weights and biases *du* and *dv* are zero whatever *M* and *S*
+are, so a bank at its reset values, or a release 1.0 bank image padded with
+zeros, gives the output words of release 1.0. The head forms its 64 products
+per cluster on the 32 multipliers of release 1.0 in two beats, outputs 0 and
+1 first (see Internal schedule), so the block keeps its 352 multipliers.
 
 Energy correction
 -----------------
@@ -487,17 +511,34 @@ Cluster word
 Bits   Field               Meaning
 =====  ==================  ============================================================
 31:16  ENERGY              corrected energy Eout
-15:10  U                   centroid u, 3 integer and 3 fraction bits
-9:4    V                   centroid v
-3      LAYER_SAT           FEAT, L1, L2, HEAD or OUT saturation of this cluster
+15:10  U                   corrected centroid u, 3 integer and 3 fraction bits
+9:4    V                   corrected centroid v
+3      LAYER_SAT           FEAT, L1, L2, HEAD, POS or OUT saturation of this cluster
 2      EXP_CLAMP           the log correction saturated
 1      SEED_OVERFLOW       seed overflow of the crossing
 0      LINK_ERROR          the footprint holds a cell of a bad link
 =====  ==================  ============================================================
 
+The centroid is corrected by the position outputs of the network:
+
+* U = sat(floor((ubar + du) / 8), 0, 63)
+* V = sat(floor((vbar + dv) / 8), 0, 63)
+
+The floor rounds toward minus infinity, as an arithmetic shift right by three
+does, so ubar + du = -1 gives -1 before the clip. With du = dv = 0 the rule
+gives ``ubar >> 3`` and ``vbar >> 3``, the centroid of release 1.0. A clip of U
+or V at 0 or 63 raises no flag and is not counted. It is a limit of the field
+and not an arithmetic fault, because a corrected centroid outside the grid is
+normal for a shower at the edge of the module, and flagging it would set
+LAYER_SAT on a large share of the clusters along two edges in normal running.
+A clip of *du* or *dv* in its requantization sets the POS flag and with it
+LAYER_SAT, of the cluster word and of the header, and is counted in
+``CNT_POS_SAT``.
+
 A valid cluster is kept when q >= ``QTHR`` and cut otherwise. Kept clusters are
 sent in words 1 upward in order of decreasing Eout, equal Eout by lower rank.
-The remaining words are zero. A cut cluster sets ``QUALITY_CUT``.
+The remaining words are zero. A cut cluster sets ``QUALITY_CUT``. The order,
+the cut and Eout never depend on *du*, *dv*, U or V.
 
 Temporal triple sampling
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -763,6 +804,27 @@ returns the snapshot until the next low-byte read, and a read of another
 counter's high byte returns its live value. A counter read low byte first is
 therefore consistent.
 
+Revisions
+^^^^^^^^^
+
+``REVISION`` tells you which later features a block has. Each feature raises
+it by one and takes only registers and bank offsets that the revisions before
+it leave unused, so every register and offset keeps its address and reset
+value. At the reset values of its new constants a block of any revision sends
+the output words of release 1.0. A block of a lower revision reads zero at the
+addresses of a later feature, which looks like a result that is not ready
+yet, so read ``REVISION`` before you use a later feature.
+
+========  =======================================================================
+Value     Adds
+========  =======================================================================
+0x01      release 1.0
+0x02      CRC readback of the banks (``CRC_A`` and ``CRC_B``)
+0x03      cluster-position head: head outputs 2 and 3 (*du* and *dv*), the
+          corrected centroid of the cluster word, the POS flag, ``CNT_POS_SAT``
+          and bank offsets 0x09C0 to 0x09E9
+========  =======================================================================
+
 Control space
 ^^^^^^^^^^^^^
 
@@ -770,7 +832,7 @@ Control space
 Addr    Name                   Acc   Width   Reset    Description
 ======  =====================  ====  ======  =======  ==================================================
 0x0000  ID                     RO    8       0xA7     block identifier
-0x0001  REVISION               RO    8       0x02     register map revision
+0x0001  REVISION               RO    8       0x03     register map revision (see Revisions)
 0x0002  CTRL                   RW    2       0        bit 0 ARM (write 1 arms, 0 disarms, reads armed),
                                                       bit 1 TP_EN
 0x0003  STATUS                 RO    8       -        see below
@@ -796,7 +858,10 @@ STATUS bits: 0 LOCKED, 1 BC_SYNCED, 2 FILL_DONE, 3 ACTIVE_BANK, 4 ARMED,
 
 Counters are 16 bits, saturate at 0xFFFF and are cleared by ``CLEAR`` bit 0,
 by hardware reset, and for ``CNT_LINK`` also by link reset. Counter *k* sits
-at 0x0040 + 2k.
+at 0x0040 + 2k, so the last one, ``CNT_POS_SAT``, sits at 0x007C and 0x007D,
+and 0x007E and 0x007F are unused. Position clips have a counter of their own
+rather than a share of ``CNT_HEAD_SAT``, so that ``CNT_HEAD_SAT`` keeps its
+release 1.0 meaning, the quality clips alone.
 
 ====  ==================  ============================================================
 *k*   Name                Counts
@@ -820,16 +885,19 @@ at 0x0040 + 2k.
 27    CNT_UPSET_CTL       cycles with a copy disagreement in control state
 28    CNT_RESYNC          resync commands executed
 29    CNT_SWAP            swaps executed
+30    CNT_POS_SAT         valid clusters with POS saturation
 ====  ==================  ============================================================
 
-Counters 16 to 24 count only crossings whose output is sent with VALID set. They
-count when the output is sent, and the new value can be read from cycle 144 of
-the crossing, so the data of flushed crossings never reaches a counter.
+Counters 16 to 24 and 30 count only crossings whose output is sent with VALID
+set. They count when the output is sent, and the new value can be read from
+cycle 144 of the crossing, so the data of flushed crossings never reaches a
+counter. Like the other counters of valid clusters, ``CNT_POS_SAT`` counts cut
+clusters as well as kept ones, and up to three in one crossing.
 Counters 0 to 14, 28 and 29 count events of the strobe, the fast commands and
 the links, which are taken from the first lock on. ``CNT_REFUSED`` counts
 refused bank writes from the end of reset. Each of counters 0 to 15, 28 and 29
 counts within eight cycles of its event. Before the first lock, counters 0 to
-14 and 16 to 24, 28 and 29 therefore read zero. The upset counters 25 to 27
+14, 16 to 24 and 28 to 30 therefore read zero. The upset counters 25 to 27
 count from the end of reset, with the delay given under Redundancy and upsets.
 
 Bank space
@@ -859,11 +927,33 @@ HW       0x0980+16o+i            1      WH[o][i]              signed 8, 0
 HR       0x09A0+5o               5      BH[o], MH[o], SH[o]   as L1R
 OUT      0x09B0                  2      QTHR                  signed 10, 0
 OUT      0x09B2                  1      ESHIFT                unsigned 4, 0
+HW       0x09C0+i                1      WH[2][i]              signed 8, 0
+HW       0x09D0+i                1      WH[3][i]              signed 8, 0
+HR       0x09E0                  5      BH[2], MH[2], SH[2]   as L1R
+HR       0x09E5                  5      BH[3], MH[3], SH[3]   as L1R
 =======  ============  ========  =====  ====================  ==========================
 
 Both banks reset to these values, and bank A is active after reset. With the
-reset values the correction is exp(0) and the block reports cluster energies
-as calibrated.
+reset values the correction is exp(0), the position corrections are zero, and
+the block reports cluster energies as calibrated and the centroid
+``ubar >> 3``.
+
+The HW section holds the rows of head outputs 0 and 1 at 0x0980 + 16o + *i*
+and those of outputs 2 and 3 (*du* and *dv*) at 0x09C0 + 16(o - 2) + *i*. The
+HR section holds entry *o* at 0x09A0 + 5o for outputs 0 and 1 and at
+0x09E0 + 5(o - 2) for outputs 2 and 3. The rows of outputs 2 and 3 sit above
+OUT, and not next to those of outputs 0 and 1, so that every constant of
+release 1.0 keeps its offset. Offsets 0x09B3 to 0x09BF and from 0x09EA to the
+end of the bank are unused, and the last offset of the bank map is 0x09E9.
+Each section is still read at one stage (see Internal schedule), whatever
+offsets its constants occupy.
+
+A bank image written for ``REVISION`` 0x01 or 0x02 ends at offset 0x09B2.
+Before you load it into a block of ``REVISION`` 0x03, pad it with zeros to
+offset 0x09E9 and write it whole. If you write only its own bytes, the
+position rows keep whatever the bank held before, so U and V are corrected
+by weights of another network, and the CRC of the bank covers bytes that the
+image does not have. Zero position rows give the output words of release 1.0.
 
 A bank byte is refused when it addresses the active bank, when a swap is
 armed, or when it is judged inside the blocked window after a swap. The cycle
@@ -1027,7 +1117,7 @@ the test pattern. An upset in data can corrupt only the crossing that holds
 it, so data is held once.
 Control is every other flop: configuration, counters, FSMs, lock and fill
 state, the phase, the command and strobe decisions, holding registers and
-pointers, and event flops that feed counters. Counters 16 to 24 take their events from the result registers of the
+pointers, and event flops that feed counters. Counters 16 to 24 and 30 take their events from the result registers of the
 sent crossing, which are data, so an upset there can change the count of that
 crossing together with its words and nothing beyond it.
 
@@ -1037,8 +1127,9 @@ logic driven by the voted value, so a single upset is outvoted at once
 and repaired at the next edge. The copies agree again within one cycle. A write
 replaces all three copies. Where a control signal can be decoded from the voted
 phase (the load enables of the pipeline stages), it is decoded and not stored.
-The operand selects of the MAC arrays in aa_l1 and aa_l23 (the beat, the
-cluster of layer one and the first requantization group) are the exception.
+The operand selects of the MAC arrays in aa_l1 and aa_l23 (the beat of each
+layer and of the head, the cluster of layer one and the first requantization
+group) are the exception.
 They are decoded one cycle ahead and registered, so that no phase decode lies
 in front of a multiplier, and are therefore held in three copies like any
 other control state.
@@ -1162,6 +1253,12 @@ Read of ``CRC_X`` while ``CRC_Y`` publishes        ``CRC_X`` and its snapshot ar
 Hardware reset in mid-pass                         the pass is dropped, both CRCs and FRESH bits
                                                    clear, the walker restarts at bank A offset 0
 Swap, resync, relock or link reset in mid-pass     no effect on the walker, the CRCs or FRESH
+Swap between crossings *n* and *n* + 1 that        crossing *n* takes all four head outputs and
+changes the position rows and ``ESHIFT``           ``ESHIFT`` from the old bank, crossing *n* + 1
+                                                   from the new one, in every cluster
+Clip of *du* and of *dv* in one cluster            one POS flag, one count in ``CNT_POS_SAT``
+Clip of *du* and clip of U in one cluster          POS flag and count from the *du* clip, nothing
+                                                   from the U clip
 =================================================  ===================================================
 
 Internal schedule
@@ -1181,23 +1278,57 @@ aa_clus        35                   49              ring labels, sums, counts, u
 aa_feat        62                   76              3 x 24 features, flags, sideband
 aa_l1          74 + 4c              78 + 4c         32 activations and flags of cluster c
 aa_l23         94 + 4c              98 + 4c         z, q and flags of cluster c
-aa_exp         116 + 4c             130 + 4c        Eout, q and flags of cluster c
-aa_out         132                  143             packing inputs
+aa_l23         95 + 4c              99 + 4c         du, dv and position clip of cluster c
+aa_exp         116 + 4c             130 + 4c        Eout, q, du, dv and flags of cluster c
+aa_out         132                  143             packing inputs, U and V
 staging        136, 137, 138        150, 151, 152   three staging copies
 output regs    139                  153             voted to the port
 =============  ===================  ==============  =============================================
 
 Layer one reads the operands of beat *b* of cluster *c* in cycle 63 + 4c + b
 and multiplies them in the next cycle. Layer two reads its operands in cycle
-75 + 4c + b and the head in cycle 87 + 4c, each one cycle ahead of its
+75 + 4c + b and the head in cycle 87 + 4c + b, each one cycle ahead of its
 multiply. The requantization multipliers and shifts of a group of lanes are
 read one cycle ahead of the group's multiply as well, in cycles 69 + 4c and
-70 + 4c for layer one, 81 + 4c and 82 + 4c for layer two, and 90 + 4c for the
-head. The per-cluster sideband
-(raw energy, centroid, link-error flag, slot valid, overflow, BC and status)
-leaves aa_feat with the features and reaches aa_exp (valid cycles 91 to 104) and
-aa_out (valid cycles 119 to 132) through a delay line in aa_top that shifts at
-phase 6.
+70 + 4c for layer one, 81 + 4c and 82 + 4c for layer two, and 90 + 4c + b for
+the head.
+
+The head has two beats per cluster on its 32 multipliers, one per pair of
+outputs:
+
+======  ==========  =============  ==========  ===========  ============
+Beat    Outputs     HW rows and    Products    *M* and *S*  Registered
+                    biases read                read         at end
+======  ==========  =============  ==========  ===========  ============
+0       z, q        87 + 4c        88 + 4c     90 + 4c      94 + 4c
+1       du, dv      88 + 4c        89 + 4c     91 + 4c      95 + 4c
+======  ==========  =============  ==========  ===========  ============
+
+Beat 0 is the head of release 1.0 to the cycle, so the log correction, the
+quality and the flags of layers one and two reach aa_exp in the same cycles
+as before, and the energy path keeps its schedule, its section reads and
+their margins inside the windows. The beats are split by output pair and not
+by input half for this reason. A split by input half would delay every head
+result by one cycle and the exponential stage with it. The sideband read and
+the ``ESHIFT`` read of cluster 2 would then move to cycles 104 and 124, the
+last cycles of their windows, and any further delay out of them. Only *du*
+and *dv* arrive one cycle later, and aa_exp and aa_out have room for them.
+Both beats of all three clusters lie inside the windows of the HW section and
+of the head multipliers and shifts, so a crossing uses one bank for all four
+head outputs. The head uses its multipliers in six of the fourteen cycles of
+a crossing.
+
+aa_exp carries *du*, *dv* and the position clip one cycle behind *z* and *q*
+and loads them with the cluster at the end of cycle 116 + 4c. aa_out takes
+*du* and *dv* with the energies at the end of cycle 129, takes ubar and vbar
+from the sideband in cycle 132 and registers U and V at the end of that cycle
+in place of the centroid, so the packing logic and everything after it are
+those of release 1.0.
+
+The per-cluster sideband (raw energy, ubar and vbar, link-error flag, slot
+valid, overflow, BC and status) leaves aa_feat with the features and reaches
+aa_exp (valid cycles 91 to 104) and aa_out (valid cycles 119 to 132) through a
+delay line in aa_top that shifts at phase 6.
 
 Each bank section is read by one unit inside one window of at most fourteen
 cycles. During the window the section bus carries the bank of the crossing
@@ -1232,7 +1363,11 @@ Builds
 The default build has every feature. The define ``AA_NO_EXP`` replaces the
 exponential stage by the linear factor given above, and ``AA_NO_SHAPE`` removes
 the moments and ring fractions and drives the six shape features to zero. Both
-keep every port, register, address and the 140-cycle latency.
+keep every port, register, address and the 140-cycle latency, and both keep
+the position head with its outputs *du* and *dv*, the corrected centroid, the
+POS flag and ``CNT_POS_SAT``. The position outputs never pass through the
+exponential stage, and ubar and vbar are not shape features, so neither
+define has a reason to touch them.
 
 Layout sizes
 ^^^^^^^^^^^^
@@ -1252,7 +1387,7 @@ aa_seed  24 cells, 2 cells per broadcast beat
 aa_clus  8 cells, 2 links
 aa_feat  24 cells, cluster slot 0, features 0 and 6
 aa_l1    4 neurons
-aa_l23   2 layer-two neurons, head of 2 inputs
+aa_l23   2 layer-two neurons, four head outputs of 2 inputs
 aa_wts   one word per section, two layer-one weights, one
          neighbor row of 48 bits
 =======  ====================================================
@@ -1271,9 +1406,10 @@ Define                  Effect
 ======================  ==============================================================
 
 A feature outside ``AA_FEAT_KEPT`` is zero, and the saturation flag is taken
-from the kept features only. A dropped mean feature also drops its centroid
-from the sideband, and the projections, weighted sums and ratios that no kept
-feature reads are not built. The layout keeps features 0 and 6
+from the kept features only. A dropped mean feature also drops its mean
+(ubar or vbar) from the sideband, and the projections, weighted sums and
+ratios that no kept feature reads are not built. The layout keeps features 0
+and 6
 (``AA_FEAT_KEPT=65``, log_e and var_u). It therefore holds the whole
 reciprocal, the widest ratio multiply (SUU), one log and two standardization
 lanes at full width and depth, and the column projection and the SU and SUU
@@ -1298,7 +1434,7 @@ Size checks
 ^^^^^^^^^^^
 
 A build of the block has its own sizes only: 12 links, 48 cells, 24 features
-and the 24-32-16-2 network, with the ``AA_WTS_`` and ``AA_FEAT_`` defines at
+and the 24-32-16-4 network, with the ``AA_WTS_`` and ``AA_FEAT_`` defines at
 their defaults. A reduced size is legal only in a build of the one unit it is
 meant for, and only where the unit's rules below hold. Every rule is checked
 at elaboration.
@@ -1338,9 +1474,10 @@ aa_l23)                     8 lanes has a multiple of 8, and the neurons are a m
 aa_wts                      every ``AA_WTS_`` count is at least 1 and at most its
                             shared size, so no section runs into the next one
 aa_top                      every ``AA_WTS_`` count equals its shared size, the layer
-                            sizes fill the weight sections of the bank map (768, 512
-                            and 32 weights), and ``AA_FEAT_CLUSTERS`` and
-                            ``AA_FEAT_KEPT`` keep their defaults
+                            sizes fill the weight sections of the bank map (768 and
+                            512 weights, and 32 for each pair of head outputs), and
+                            ``AA_FEAT_CLUSTERS`` and ``AA_FEAT_KEPT`` keep their
+                            defaults
 ==========================  ==========================================================
 
 The rules of one unit are checked in the order of the table row, and the
