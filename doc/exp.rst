@@ -34,10 +34,12 @@ Value           Bits   Meaning
 *Eout*          16     corrected energy, unsigned
 ==============  =====  ==================================================================
 
-The quality score and the valid bit pass through unchanged, and so do the
-flags, except ``AA_FLAG_OUT_SAT``. That flag belongs to this stage: it is set
+The quality score, the position corrections *du* and *dv* and the valid bit
+pass through unchanged, and so do the flags, except ``AA_FLAG_OUT_SAT`` and
+``AA_FLAG_POS_SAT``. ``AA_FLAG_OUT_SAT`` belongs to this stage: it is set
 when *Eout* clips and cleared otherwise, whatever value arrives with the
-cluster.
+cluster. ``AA_FLAG_POS_SAT`` is the position clip of the head's second beat,
+which arrives one cycle after the other flags (see Pipeline).
 
 Iterations
 ----------
@@ -127,8 +129,8 @@ Note that no exact tie reaches the rounding in this build. *X_19* has at most
 has at most 41 trailing zero bits, while a tie at 45 + *k* needs exactly 44 + *k*.
 The half-to-even rule therefore decides a result only in the AA_NO_EXP build.
 
-For an empty slot (valid bit clear) *Eout* is zero and all six flags are zero,
-whatever *Z* and *E* are.
+For an empty slot (valid bit clear) *Eout*, *du*, *dv* and all seven flags
+are zero, whatever *Z*, *E* and the position inputs are.
 
 Merged stage
 ------------
@@ -255,7 +257,11 @@ in cycle 95 + 4c, and *E* is taken from the sideband in the same cycle. *E*
 waits in a delay line until cycle 108 + 4c, while the iterations run. *k* is
 read in cycle 115 + 4c, inside the OUT section window. The outputs of cluster
 *c* are held in their own registers from the end of cycle 116 + 4c until the
-end of cycle 130 + 4c, when the next crossing replaces them.
+end of cycle 130 + 4c, when the next crossing replaces them. *du*, *dv* and
+the position clip of cluster *c* are sampled one cycle later, in cycle
+96 + 4c, because the head forms them in its second beat. They wait in a delay
+line one stage shorter than that of the other inputs and are loaded with the
+cluster's outputs at the end of cycle 116 + 4c.
 
 The stage holds no control state. The choice of the entering cluster's energy
 and the load of each cluster's output registers are decoded from the voted
