@@ -584,12 +584,16 @@ are named by their make target.
 Later features
 --------------
 
-The CRC readback of the banks was reviewed before its RTL was written, in the
-same way as the architecture. The cases were worked through its plan with the
-requirements, the architecture and the release 1.0 specification as the only
-input, and cases 56 to 59 failed on that plan as first written. Each fix is
-now part of the specification (Aachen-MLP interface specification, CRC
-readback).
+The CRC readback of the banks and the cluster-position head were each
+reviewed before their RTL was written, in the same way as the architecture.
+The cases were worked through the plan of the feature with the requirements,
+the architecture and the release 1.0 specification as the only input. Cases
+56 to 59 failed on the plan of the CRC readback as first written, and cases 60
+to 63 on that of the position head. Each fix is now part of the specification
+(Aachen-MLP interface specification, CRC readback for cases 56 to 59, and
+Network, Cluster word, Bank space and Internal schedule for cases 60 to 63).
+The tests named for cases 60 to 63 are those of the position head, and their
+results are recorded with the other runs, not here.
 
 .. list-table::
    :header-rows: 1
@@ -655,3 +659,57 @@ readback).
        header gives the image length and ``aa_mlp_bank_mask``.
      - top_crc_masks, crc (zlib on the ``wide_bits`` set against
        ``random_s1`` and the model)
+   * - 60
+     - A cluster with ubar = 0 on the u = 0 edge of the grid, whose head gives
+       du = -1: ubar + du = -1, so U is clipped to 0. The plan raised
+       ``LAYER_SAT`` for every clip of U or V, so about half the clusters
+       along two edges of the module would carry the flag in normal running,
+       and the flag would no longer point to an arithmetic fault.
+     - serious
+     - Only a clip of *du* or *dv* in its requantization sets the cluster's
+       POS flag, which shows as ``LAYER_SAT`` in the cluster word and the
+       header and counts in ``CNT_POS_SAT``. A clip of U or V at 0 or 63 is a
+       limit of the field and raises nothing.
+     - top_pos_edges (clusters seeded on every edge of the grid, position
+       weights that push outward and inward, *du* and *dv* at both
+       requantization limits, U and V clipped at 0 and 63, flags and
+       ``CNT_POS_SAT`` against the model), model
+   * - 61
+     - A second head beat that splits the 16 inputs delays every head result
+       by one cycle, and the exponential stage with it. Worked through the
+       plan, the ``ESHIFT`` read of cluster 2 then fell one cycle after its
+       bank window, and a swap between crossings *n* and *n* + 1 rounded the
+       third cluster of crossing *n* with the shift of the new bank. On the
+       windows of the specification the delayed read lands in cycle 124, the
+       last cycle of the window, so the energy path would keep no margin.
+     - serious
+     - The beats are split by output pair. Beat 0 forms *z* and *q* from all
+       16 inputs in the cycles of release 1.0, and beat 1 forms *du* and *dv*
+       one cycle later, so the energy path keeps its schedule and windows.
+       Both beats of all three clusters lie inside the windows of the HW
+       section and of the head multipliers and shifts.
+     - top_pos_swap (a swap between adjacent crossings that changes the
+       position rows and ``ESHIFT`` together, all three clusters valid,
+       compared with the model), mac (the two-beat head cases)
+   * - 62
+     - aa_out was to add *du* to the 6-bit centroid, but the rule needs ubar
+       with six fraction bits. ubar = 7 with *du* = 1 gives U = 1 by the rule
+       and 0 from the coarse centroid.
+     - minor
+     - ubar and vbar travel in the sideband as 9-bit values with six fraction
+       bits in place of the 6-bit centroid, and aa_out forms U and V from
+       them.
+     - top_pos_carry (ubar and *du* chosen so that the low three bits carry
+       into U, and vbar and *dv* into V, compared with the model), model
+   * - 63
+     - A release 1.0 bank image loaded into a bank that once held position
+       weights leaves the position rows as they were, so U and V are
+       corrected by weights of another network. The CRC of the bank no longer
+       matches that of the image either, because it covers the new bytes.
+     - minor
+     - A bank image of ``REVISION`` 0x03 runs to offset 0x09E9. An older
+       image is padded with zeros to that offset and written whole, and zero
+       position rows give the words of release 1.0.
+     - top_pos_padded (a swap from a bank with position weights to a padded
+       release 1.0 image, the words of release 1.0 and the CRC of the padded
+       image against the model), top_pos_zero
