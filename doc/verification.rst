@@ -778,6 +778,119 @@ fetched in the publishing cycle, each of which hits its register's
 2 to 13 and 11. One plain run of it alone on commit 2893910 passed with 27
 probes in 271 s of CPU time. No run with coverage counted those hits.
 
+Position head
+^^^^^^^^^^^^^
+
+The position tests check the head outputs *du* and *dv*, the corrected
+centroid U and V, the POS flag and ``CNT_POS_SAT`` against the model, crossing
+by crossing, through the scoreboard that every top-level test uses. They are
+written in ``dv/top/aa_tb_tests_pos.svh``, and ``dv/top/pos.mk`` gives their
+make targets. Each test is aimed at its case. It reads the model's *du*,
+*dv*, ubar, vbar and POS flag of every slot, counts how often its case was
+reached (for example *du* at -512 and at 511, U clipped at 0 and at 63, a
+carry into U and into V), prints the counts with the number of crossings and
+clusters compared, and fails when a case it needs was never reached.
+
+The weight sets with position rows come from ``dv/scripts/gen_weights.py``,
+which writes them to ``dv/tests/cases`` on fixed seeds. The bank files of
+release 1.0 are left as they are. They have no position rows, so every test
+written before the position head still expects the words of release 1.0 with
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Test
+     - Stimulus
+     - Compared
+   * - top_pos_zero
+     - ``random_s1``, which has no position rows, so they stay at zero, in
+       shower traffic
+     - every word equal to the expectation of release 1.0 (U = ubar >> 3),
+       no POS flag, ``CNT_POS_SAT`` zero
+   * - top_pos_random
+     - the ``random_s1`` network with random position rows, in traffic with
+       three clusters per crossing
+     - every word, the POS flag in the cluster words and the header
+   * - top_pos_pm127
+     - every weight at plus or minus 127, the position rows included
+     - every word
+   * - top_pos_edges
+     - clusters seeded on every edge of the grid, position rows that push
+       outward and inward, biases that take *du* and *dv* to both
+       requantization limits (design review case 60)
+     - U and V clipped at 0 and at 63 with no flag, the POS flag and
+       ``LAYER_SAT`` only for a clip of *du* or *dv*, ``CNT_POS_SAT``
+   * - top_pos_swap
+     - an armed swap between adjacent crossings that changes the position
+       rows and ``ESHIFT`` together, with all three clusters valid in both
+       crossings (design review case 61)
+     - every word of both crossings, each computed wholly with its own bank
+   * - top_pos_carry
+     - ubar and *du* chosen so that the low three bits carry into U, and
+       vbar and *dv* into V (design review case 62)
+     - U and V of every cluster, carries into U and into V counted
+   * - top_pos_padded
+     - a bank with position weights active, then a release 1.0 image padded
+       with zeros to 0x09E9 written whole into the other bank and a swap to
+       it (design review case 63)
+     - the words of release 1.0 after the swap, and the CRC of the padded
+       image in the CRC register of that bank against the model
+   * - top_pos_counter
+     - position clips in kept, cut and empty slots, ``CNT_POS_SAT`` driven to
+       0xFFFF, then ``CLEAR``
+     - ``CNT_POS_SAT`` counting one per valid cluster with a clip, kept or
+       cut, saturating and cleared, empty slots never counted, and the
+       other counters of valid clusters unchanged by the position
+   * - top_pos_accuracy
+     - the accuracy run with the fitted position weights (``pos_fit.bank``)
+     - U and V exact against the model and against the NumPy reference on
+       every cluster, the energy target of ``top_accuracy`` unchanged, and
+       the RMS position residual of U and V printed with the head and with
+       the plain centroid
+
+Fitted weight set
+"""""""""""""""""
+
+``dv/tests/cases/pos_fit.bank`` is a generated weight set, committed with its
+generator, which the file names. The generator takes the network of the
+accuracy run and fits the position rows (head outputs 2 and 3) by least
+squares on layer-two activations of the C model for generated showers, with
+a fixed seed, against the true shower position minus ubar and vbar in units
+of 2^-6 cell. It then quantizes the rows to signed 8-bit weights, a 16-bit
+bias, a 12-bit multiplier and a shift.
+
+``make position-residual`` measures the RMS residual of U and of V against
+the true shower position, once with the head and once with the plain
+centroid (ubar >> 3), on showers generated with a seed that the fit did not
+use. The figure shows that the head corrects the position. It is not a target
+of the requirements, so no threshold is set on it, and wherever it is quoted
+it names this make target.
+
+Position cases of the unit benches and the model
+""""""""""""""""""""""""""""""""""""""""""""""""
+
+The MAC bench (``mac``) drives the head with both beats in every cluster and
+compares *z*, *q*, *du*, *dv* and the position clip with its own C reference
+(``dv/unit/mac/mac_ref.c``), which is written from the specification and not
+from the RTL. Its head cases are random weights, all weights at plus or minus
+127, *du* and *dv* clipped at -512 and at 511, and rounding ties of the head
+requantization. As in its other cases, every section bus carries random
+values outside its window, so a row, bias, multiplier or shift of either beat
+read outside the HW window (87 to 100) or the head multiplier window (89 to
+102) gives a wrong result. Beat 0 must give *z* and *q* in the cycles of
+release 1.0, and beat 1 must register *du*, *dv* and the clip at the end of
+cycle 95 + 4c.
+
+The model self-test (``model``) adds hand-worked cases of the position head:
+*du* and *dv* at both limits, rounding ties of their requantization, U and V
+at 0 and 63, the carry of the low three bits (ubar = 7 with *du* = 1 gives
+U = 1), zero position rows giving ``ubar >> 3``, the POS flag of valid slots
+only and ``CNT_POS_SAT``. The NumPy reference ``dv/scripts/accuracy.py``
+evaluates all four head outputs and checks U and V exactly against the words,
+with the energy check unchanged.
+
 Unit benches
 ------------
 
@@ -807,7 +920,8 @@ aa_feat   feat,          single cells, power-of-two sums, the whole grid    the 
           feat_no_shape  at full scale, clips at both ends, shifts 0 and    ``AA_NO_SHAPE`` in the second build
                          31, garbage in empty slots
 aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
-aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
+aa_l23                   saturating requantization, both head beats with    ``dv/unit/mac/mac_ref.c``
+                         *du* and *dv* at both limits and on ties
 aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its own C reference and C library
           exp_no_exp     energies from 1 to 2^24 - 1, the exact product,    exp, ``dv/unit/exp/exp_ref.c``
                          sticky roundings, clips and empty slots, the
