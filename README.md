@@ -4,9 +4,10 @@ Aachen-MLP is the radiation-tolerant digital core of a calorimeter trigger
 concentrator. Every bunch crossing (one strobe every fourteen cycles of a
 560 MHz clock) it takes twelve 32-bit link words carrying 48 compressed cell
 energies, calibrates them, finds up to three clusters on a hexagonal cell grid,
-computes 24 features per cluster, evaluates a 24-32-16-2 integer network on 352
+computes 24 features per cluster, evaluates a 24-32-16-4 integer network on 352
 multipliers, corrects the cluster energy through a hyperbolic-CORDIC
-exponential and sends four 32-bit words exactly ten crossings later.
+exponential and the cluster centroid through the network's position outputs,
+and sends four 32-bit words exactly ten crossings later.
 Configuration and control state are triplicated and voted, slow control is an
 I2C target, and fast commands arrive with every crossing.
 
@@ -46,6 +47,14 @@ two changed units, gate-level run, campaign and sweep (see Measured results).
 At reset values it changes no release 1.0 output word. Its CI run missed the
 CI time limits on a shared machine (see Known issues).
 
+The tree also holds the second later feature, the cluster-position head
+(`REVISION` 0x03), with its specification, design review cases and tests. It
+turns the network into 24-32-16-4, whose two new head outputs correct the
+centroid in the cluster word, flags a clip of those outputs in `LAYER_SAT` and
+counts it in `CNT_POS_SAT`. At the reset values of its constants, and with a
+release 1.0 bank image padded with zeros, it changes no release 1.0 output
+word. Each row of the measured results names the tree it ran on.
+
 ## Features
 
 | Feature | Unit |
@@ -54,16 +63,17 @@ CI time limits on a shared machine (see Known issues).
 | Exponent-mantissa decode, 12-bit gains, thresholds, 18-bit saturation, crossing total | aa_cal |
 | Local maxima on a programmable neighbor table, ranking, three seeds, overflow | aa_seed |
 | Three-ring footprints, ownership by seed rank, 24-bit sums and counts | aa_clus |
-| 24 features per cluster through one pipelined reciprocal, standardization | aa_feat |
+| 24 features per cluster through one pipelined reciprocal, standardization, the means ubar and vbar with six fraction bits in the sideband | aa_feat |
 | Layer one on 192 multipliers, requantization with round half to even and ReLU | aa_l1 |
-| Layer two on 128 and the head on 32 multipliers, log correction and quality | aa_l23 |
+| Layer two of the 24-32-16-4 network on 128 multipliers, and the head on 32 in two beats: log correction and quality, then the position corrections du and dv | aa_l23 |
 | Hyperbolic CORDIC exponential with merged early iterations, CORDIC gain folded into the raw energy, one energy multiply | aa_exp |
 | Ordering, quality cut, header, temporal triple sampling of the output | aa_out |
+| Cluster-position head: the centroid U = sat(floor((ubar + du) / 8), 0, 63) and V likewise, a clip of du or dv in `LAYER_SAT` and `CNT_POS_SAT`, the head rows at new bank offsets up to 0x09E9, `REVISION` 0x03 | aa_l23, aa_out, aa_wts, aa_ctl |
 | Two triplicated banks of every constant, swap arming, ten-entry bank history | aa_wts |
-| I2C target from the end of reset, register file, 30 counters, fast commands, phase lock and relock | aa_ctl |
+| I2C target from the end of reset, register file, 31 counters, fast commands, phase lock and relock | aa_ctl |
 | CRC-32 of both banks by a background walker in the store cycles that I2C leaves free, `CRC_A` and `CRC_B` with their FRESH bits and byte-0 snapshots, `REVISION` 0x02 | aa_wts, aa_ctl |
 | Three reset synchronizers of two chains each, voted for every reset tree | aa_top |
-| Reduced builds AA_NO_EXP (linear correction) and AA_NO_SHAPE | all |
+| Reduced builds AA_NO_EXP (linear correction) and AA_NO_SHAPE, both with the position head | all |
 
 ## Building and testing
 
