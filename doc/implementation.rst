@@ -96,6 +96,30 @@ before), with a routing step of 35 minutes and 9.3 GB. The reduced layout sizes
 of aa_wts keep the whole walker, because the pass length comes from the bank
 map and not from the size defines.
 
+Position head
+^^^^^^^^^^^^^
+
+The head of aa_l23 keeps its 32 multipliers, 16 inputs by two outputs, and
+runs them in two beats per cluster. Beat 0 multiplies the rows of outputs 0
+and 1 in cycle 88 + 4c, as in release 1.0, and beat 1 multiplies the rows of
+outputs 2 and 3 in the next cycle. The row and bias select of the head is a
+beat select decoded one cycle ahead and registered in an aa_tmr_reg, like the
+operand selects of layer one and layer two, so no phase decode lies in front
+of a multiplier. Multiply and accumulate stay in separate stages in both
+beats, and the requantization of beat 1 runs one cycle behind that of beat 0.
+The multipliers are busy in six of the fourteen cycles of a crossing, so the
+block keeps its 352.
+
+The other additions are small. aa_exp carries *du*, *dv* and the position
+clip (21 bits) in a delay line one stage shorter than that of the quality,
+valid bit and flags. aa_out forms U and V in front of its centroid registers
+from the 9-bit sideband means and the captured *du* and *dv*, with one
+11-bit add, the drop of the three low bits and a clip per coordinate. The
+sideband delay lines of aa_top grow by three bits per mean and cluster, and
+the flags that travel with each cluster by one bit. None of these paths has been through ``make synth`` or
+``make pnr`` yet, and the figures of the verification plan and the README
+were taken before them.
+
 Layout
 ------
 
@@ -130,7 +154,10 @@ at full size, because their depths follow the reduced counts. The full depths
 are therefore timed only by ``make synth``, before placement. All six merge
 levels of aa_seed would need more than 32 cells, and 36 cells with 3 per beat
 gave 43,059 cells in the flow's synthesis step, so aa_seed is laid out at 24
-cells with 2 per beat and five merge levels. The reduced aa_feat keeps
+cells with 2 per beat and five merge levels. The reduced aa_l23 keeps both
+head beats with four head outputs of 2 inputs (``AA_HEAD_IN=2`` and
+``AA_HW_W=64``), so the beat select and the second requantization are laid
+out. The reduced aa_feat keeps
 features 0 and 6 and leaves out the stages that no kept feature reads, because
 those stages would take it past 35,000 cells.
 
