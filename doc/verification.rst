@@ -1053,7 +1053,7 @@ have zero energy, empty neighbor rows and columns and good links, so they can
 never be a candidate, a neighbor or part of a footprint, and the model's result
 is that of the reduced grid. For aa_feat the bench expects zero in every
 feature outside ``AA_FEAT_KEPT``, an empty result in every cluster slot past
-``AA_FEAT_CLUSTERS``, a zero centroid where its mean feature is dropped, and a
+``AA_FEAT_CLUSTERS``, a zero ubar or vbar where its mean feature is dropped, and a
 saturation flag from the kept features only, as the interface specification
 describes these defines.
 
