@@ -423,7 +423,7 @@ unit forms the centroid of the cluster word from them and from the position
 outputs of the network (see Cluster word). Release 1.0 sent ``ubar >> 3`` in
 the sideband instead. The six fraction bits are kept because a position
 correction of a fraction of a centroid step can carry into the centroid. With
-ubar = 7 and du = 1, for example, the rule gives U = 1, while a centroid
+ubar = 7 and *du* = 1, for example, the rule gives U = 1, while a centroid
 already rounded down to three fraction bits would give 0.
 
 Network
@@ -945,8 +945,8 @@ HR section holds entry *o* at 0x09A0 + 5o for outputs 0 and 1 and at
 OUT, and not next to those of outputs 0 and 1, so that every constant of
 release 1.0 keeps its offset. Offsets 0x09B3 to 0x09BF and from 0x09EA to the
 end of the bank are unused, and the last offset of the bank map is 0x09E9.
-Each section is still read at one stage (see Internal schedule), whatever
-offsets its constants occupy.
+The new rows and entries are read with those of outputs 0 and 1, on the same
+section buses and inside the same windows (see Internal schedule).
 
 A bank image written for ``REVISION`` 0x01 or 0x02 ends at offset 0x09B2.
 Before you load it into a block of ``REVISION`` 0x03, pad it with zeros to
@@ -1287,14 +1287,12 @@ output regs    139                  153             voted to the port
 
 Layer one reads the operands of beat *b* of cluster *c* in cycle 63 + 4c + b
 and multiplies them in the next cycle. Layer two reads its operands in cycle
-75 + 4c + b and the head in cycle 87 + 4c + b, each one cycle ahead of its
-multiply. The requantization multipliers and shifts of a group of lanes are
-read one cycle ahead of the group's multiply as well, in cycles 69 + 4c and
-70 + 4c for layer one, 81 + 4c and 82 + 4c for layer two, and 90 + 4c + b for
-the head.
-
-The head has two beats per cluster on its 32 multipliers, one per pair of
-outputs:
+75 + 4c + b, also one cycle ahead of its multiply. The requantization
+multipliers and shifts of a group of lanes are read one cycle ahead of the
+group's multiply as well, in cycles 69 + 4c and 70 + 4c for layer one and
+81 + 4c and 82 + 4c for layer two. The head has two beats per cluster on its
+32 multipliers, one per pair of outputs, and reads its operands in the cycles
+below:
 
 ======  ==========  =============  ==========  ===========  ============
 Beat    Outputs     HW rows and    Products    *M* and *S*  Registered
@@ -1305,7 +1303,7 @@ Beat    Outputs     HW rows and    Products    *M* and *S*  Registered
 ======  ==========  =============  ==========  ===========  ============
 
 Beat 0 is the head of release 1.0 to the cycle, so the log correction, the
-quality and the flags of layers one and two reach aa_exp in the same cycles
+quality and the flags reach aa_exp in the same cycles
 as before, and the energy path keeps its schedule, its section reads and
 their margins inside the windows. The beats are split by output pair and not
 by input half for this reason. A split by input half would delay every head
