@@ -838,8 +838,8 @@ them.
      - the words of release 1.0 after the swap, and the CRC of the padded
        image in the CRC register of that bank against the model
    * - top_pos_counter
-     - position clips in kept, cut and empty slots, ``CNT_POS_SAT`` driven to
-       0xFFFF, then ``CLEAR``
+     - position clips in kept, cut and empty slots, ``CNT_POS_SAT`` brought
+       to saturation, then ``CLEAR``
      - ``CNT_POS_SAT`` counting one per valid cluster with a clip, kept or
        cut, saturating and cleared, empty slots never counted, and the
        other counters of valid clusters unchanged by the position
@@ -878,10 +878,10 @@ from the RTL. Its head cases are random weights, all weights at plus or minus
 127, *du* and *dv* clipped at -512 and at 511, and rounding ties of the head
 requantization. As in its other cases, every section bus carries random
 values outside its window, so a row, bias, multiplier or shift of either beat
-read outside the HW window (87 to 100) or the head multiplier window (89 to
-102) gives a wrong result. Beat 0 must give *z* and *q* in the cycles of
-release 1.0, and beat 1 must register *du*, *dv* and the clip at the end of
-cycle 95 + 4c.
+read outside the windows of the HW section and of the head multipliers and
+shifts gives a wrong result. Beat 0 must give *z* and *q* in the cycles of
+release 1.0, and beat 1 must give *du*, *dv* and the clip one cycle later
+(Aachen-MLP interface specification, Internal schedule).
 
 The model self-test (``model``) adds hand-worked cases of the position head:
 *du* and *dv* at both limits, rounding ties of their requantization, U and V
