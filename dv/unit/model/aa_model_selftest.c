@@ -19,6 +19,12 @@ svBit aa_model_offphase_strobe(void *model, const svBitVecVal *links, const svBi
                                svBitVecVal *words);
 void *aa_shower_new(int seed, int mode);
 void aa_shower_next(void *gen, svBitVecVal *codes);
+int aa_model_slot_flags(void *model, int slot);
+void aa_model_slot_pos(void *model, int slot, int *ubar, int *vbar, int *du, int *dv, int *u, int *v,
+                       svBit *pos_sat);
+void aa_model_slot_pos_head(void *model, int slot, long long *du_product, int *du_shift, long long *dv_product,
+                            int *dv_shift);
+int aa_model_centroid(int mean, int delta);
 
 static int failures;
 static int checks;
@@ -1026,6 +1032,432 @@ static void test_crc_spoil(void) {
   aa_ref_free(m);
 }
 
+/* Store one constant of a bank at the start of its field */
+static void put_const(uint8_t *bank, int offset, int64_t value) {
+  aa_field f;
+  if (aa_bank_field(offset, &f)) aa_bank_put(bank, &f, (uint64_t)value);
+}
+
+/* Requantization group of one head output */
+static void put_head_group(uint8_t *bank, int output, int bias, int mult, int shift) {
+  int group = aa_head_group(output);
+  put_const(bank, group, bias);
+  put_const(bank, group + 2, mult);
+  put_const(bank, group + 4, shift);
+}
+
+/* One cluster of a seed cell and up to two neighbours, default neighbour table */
+static void run_cells(const uint8_t *bank, aa_crossing *x, int cell_a, int code_a, int cell_b, int code_b,
+                      int cell_c, int code_c) {
+  memset(x, 0, sizeof(*x));
+  x->code[cell_a] = (uint8_t)code_a;
+  if (cell_b >= 0) x->code[cell_b] = (uint8_t)code_b;
+  if (cell_c >= 0) x->code[cell_c] = (uint8_t)code_c;
+  aa_datapath(bank, x);
+}
+
+static void test_pos_layout(void) {
+  uint8_t bank[AA_BANK_SIZE];
+  aa_field f;
+  int offset, constants = 0;
+  printf("test: position rows in the bank map\n");
+  expect_eq("image length", AA_IMAGE_BYTES, 2538);
+  expect_eq("last offset", AA_OFS_LAST, AA_IMAGE_BYTES - 1);
+  expect_eq("row of output 0", aa_head_row(0), 0x0980);
+  expect_eq("row of output 1", aa_head_row(1), 0x0990);
+  expect_eq("row of output 2", aa_head_row(2), 0x09C0);
+  expect_eq("row of output 3", aa_head_row(3), 0x09D0);
+  expect_eq("group of output 1", aa_head_group(1), 0x09A5);
+  expect_eq("group of output 2", aa_head_group(2), 0x09E0);
+  expect_eq("group of output 3", aa_head_group(3), 0x09E5);
+  expect_eq("WH[2][0] signed 8", aa_bank_field(0x09C0, &f) && f.start == 0x09C0 && f.bytes == 1 && f.width == 8 &&
+                                     f.is_signed, 1);
+  expect_eq("WH[3][15] signed 8", aa_bank_field(0x09DF, &f) && f.start == 0x09DF && f.width == 8 && f.is_signed, 1);
+  expect_eq("BH[2] signed 16", aa_bank_field(0x09E1, &f) && f.start == 0x09E0 && f.bytes == 2 && f.width == 16 &&
+                                   f.is_signed, 1);
+  expect_eq("MH[3] unsigned 12", aa_bank_field(0x09E8, &f) && f.start == 0x09E7 && f.width == 12 && !f.is_signed, 1);
+  expect_eq("SH[3] unsigned 5", aa_bank_field(0x09E9, &f) && f.start == 0x09E9 && f.width == 5 && !f.is_signed, 1);
+  expect_eq("mask BH[2] high", aa_bank_byte_mask(0x09E1), 0xFF);
+  expect_eq("mask MH[2] high", aa_bank_byte_mask(0x09E3), 0x0F);
+  expect_eq("mask SH[3]", aa_bank_byte_mask(0x09E9), 0x1F);
+  expect_eq("mask WH[3][15]", aa_bank_byte_mask(0x09DF), 0xFF);
+  for (offset = 0x09AA; offset < 0x09B0; offset++) expect_eq("unused after HR", aa_bank_field(offset, &f), 0);
+  for (offset = 0x09B3; offset < 0x09C0; offset++) {
+    expect_eq("unused 0x09B3 to 0x09BF", aa_bank_field(offset, &f), 0);
+    expect_eq("unused 0x09B3 to 0x09BF reads zero", aa_bank_byte_mask(offset), 0);
+  }
+  expect_eq("0x09EA past the image", aa_bank_field(0x09EA, &f), 0);
+  for (offset = 0; offset < AA_BANK_SIZE; offset++)
+    if (aa_bank_field(offset, &f) && f.start == offset) constants++;
+  expect_eq("constants of a bank", constants, 1681 + 2 * AA_HEAD_IN + 2 * 3);
+  aa_bank_reset(bank);
+  for (offset = AA_OFS_HWP; offset <= AA_OFS_LAST; offset++) expect_eq("position rows reset to zero", bank[offset], 0);
+}
+
+/* du and dv from the bias alone: clips, limits and ties */
+static void test_pos_requant(void) {
+  static const struct {
+    int bias, mult, shift, want, clip;
+    const char *what;
+  } cases[] = {
+      {511, 1, 0, 511, 0, "511 exactly"},
+      {512, 1, 0, 511, 1, "512 clips"},
+      {-512, 1, 0, -512, 0, "-512 exactly"},
+      {-513, 1, 0, -512, 1, "-513 clips"},
+      {32767, 4095, 0, 511, 1, "largest product clips high"},
+      {-32768, 4095, 0, -512, 1, "smallest product clips low"},
+      {32767, 4095, 31, 0, 0, "shift 31"},
+      {1, 1, 1, 0, 0, "tie 0.5 to 0"},
+      {3, 1, 1, 2, 0, "tie 1.5 to 2"},
+      {5, 1, 1, 2, 0, "tie 2.5 to 2"},
+      {-1, 1, 1, 0, 0, "tie -0.5 to 0"},
+      {-3, 1, 1, -2, 0, "tie -1.5 to -2"},
+      {-5, 1, 1, -2, 0, "tie -2.5 to -2"},
+      {6, 1, 2, 2, 0, "tie 1.5 at shift 2"},
+      {7, 1, 2, 2, 0, "1.75 at shift 2"},
+      {1021, 1, 1, 510, 0, "tie 510.5 to 510"},
+      {1023, 1, 1, 511, 1, "tie 511.5 rounds to 512 and clips"},
+      {-1023, 1, 1, -512, 0, "tie -511.5 rounds to -512 without a clip"},
+      {-1025, 1, 1, -512, 0, "tie -512.5 rounds to -512 without a clip"},
+      {-1027, 1, 1, -512, 1, "tie -513.5 rounds to -514 and clips"},
+      {2046, 2, 3, 512 - 1, 1, "4092 / 8 = 511.5 to 512, clips"},
+  };
+  const int count = (int)(sizeof(cases) / sizeof(cases[0]));
+  uint8_t bank[AA_BANK_SIZE];
+  aa_crossing x;
+  int k;
+  char name[96];
+  printf("test: du and dv requantization, limits and ties\n");
+  for (k = 0; k < count; k++) {
+    int axis;
+    for (axis = 0; axis < 2; axis++) {
+      const aa_slot *s = &x.slot[0];
+      int got;
+      aa_bank_reset(bank);
+      put_head_group(bank, AA_HEAD_DU + axis, cases[k].bias, cases[k].mult, cases[k].shift);
+      run_cells(bank, &x, 20, 0x30, -1, 0, -1, 0);
+      got = axis ? s->dv : s->du;
+      snprintf(name, sizeof(name), "%s: %s", axis ? "dv" : "du", cases[k].what);
+      expect_eq(name, got, cases[k].want);
+      snprintf(name, sizeof(name), "%s: %s, POS_SAT", axis ? "dv" : "du", cases[k].what);
+      expect_eq(name, (s->flags & AA_FLAG_POS_SAT) != 0, cases[k].clip);
+      snprintf(name, sizeof(name), "%s: %s, the other output", axis ? "dv" : "du", cases[k].what);
+      expect_eq(name, axis ? s->du : s->dv, 0);
+      snprintf(name, sizeof(name), "%s: %s, product", axis ? "dv" : "du", cases[k].what);
+      expect_eq(name, s->pos_product[axis], (long long)cases[k].bias * cases[k].mult);
+      expect_eq("shift of the product", s->pos_shift[axis], cases[k].shift);
+      expect_eq("no other flag", s->flags & ~AA_FLAG_POS_SAT, 0);
+      expect_eq("word LAYER_SAT from POS_SAT only", (s->word >> 3) & 1, cases[k].clip);
+      expect_eq("header LAYER_SAT from POS_SAT only", (x.words[0] >> AA_HDR_LAYER_SAT) & 1, cases[k].clip);
+      expect_eq("z and q untouched", s->z | s->q, 0);
+      expect_eq("energy untouched", s->word >> 16, 256);
+    }
+  }
+}
+
+/* Rows at 0x09C0 and 0x09D0 multiply the layer-two activations */
+static void test_pos_rows(void) {
+  uint8_t bank[AA_BANK_SIZE];
+  aa_crossing x;
+  const aa_slot *s = &x.slot[0];
+  int a;
+  printf("test: position rows on the activations\n");
+
+  /* Pass plog(E) through feature 0, neuron 0 of layer one and neuron 0 of layer two */
+  aa_bank_reset(bank);
+  put_const(bank, AA_OFS_FEAT + 2, 1);
+  put_const(bank, AA_OFS_L1W, 1);
+  put_const(bank, AA_OFS_L1R + 2, 1);
+  put_const(bank, AA_OFS_L2W, 1);
+  put_const(bank, AA_OFS_L2R + 2, 1);
+  run_cells(bank, &x, 20, 0x1E, 21, 0x07, -1, 0);
+  a = s->act2[0];
+  expect_eq("activation plog(63)", a, 111);
+
+  /* du = (3 + 2a) rhe /4, dv = (-5 - a) exactly, z and q stay zero */
+  put_const(bank, aa_head_row(AA_HEAD_DU), 2);
+  put_head_group(bank, AA_HEAD_DU, 3, 1, 2);
+  put_const(bank, aa_head_row(AA_HEAD_DV), -1);
+  put_head_group(bank, AA_HEAD_DV, -5, 1, 0);
+  run_cells(bank, &x, 20, 0x1E, 21, 0x07, -1, 0);
+  expect_eq("du from row 2", s->du, (int)aa_rhe(3 + 2 * a, 2));
+  expect_eq("dv from row 3", s->dv, -5 - a);
+  expect_eq("z from rows 0 only", s->z, 0);
+  expect_eq("q from row 1 only", s->q, 0);
+  expect_eq("no flag", s->flags, 0);
+
+  /* 127 and -127 on activation 111 clip both */
+  put_const(bank, aa_head_row(AA_HEAD_DU), 127);
+  put_head_group(bank, AA_HEAD_DU, 0, 1, 0);
+  put_const(bank, aa_head_row(AA_HEAD_DV) + 15, -127);
+  put_const(bank, AA_OFS_L2W + 32 * 15, 1);
+  put_const(bank, AA_OFS_L2R + 5 * 15 + 2, 1);
+  run_cells(bank, &x, 20, 0x1E, 21, 0x07, -1, 0);
+  expect_eq("du clipped at 511", s->du, 511);
+  expect_eq("dv clipped at -512", s->dv, -512);
+  expect_eq("product of dv", s->pos_product[1], -5 - a - 127 * a);
+  expect_eq("POS_SAT", (s->flags & AA_FLAG_POS_SAT) != 0, 1);
+
+  /* A clip of z or q raises no POS_SAT */
+  aa_bank_reset(bank);
+  put_head_group(bank, AA_HEAD_CORR, 32767, 4095, 0);
+  put_head_group(bank, AA_HEAD_QUAL, 32767, 4095, 0);
+  run_cells(bank, &x, 20, 0x30, -1, 0, -1, 0);
+  expect_eq("clamp and HEAD without POS_SAT", s->flags, AA_FLAG_EXP_CLAMP | AA_FLAG_HEAD_SAT);
+}
+
+/* U and V from the 9-bit means, cells at u = 0 and 1 of row 0 */
+static void test_pos_centroid(void) {
+  static const struct {
+    int mean, delta, want;
+  } rule[] = {{7, 1, 1},   {7, 0, 0},     {8, -1, 0},   {0, 0, 0},      {0, -1, 0},   {7, -8, 0},
+              {0, -512, 0}, {448, 511, 63}, {504, 7, 63}, {503, 8, 63},   {511, 0, 63}, {511, -1, 63},
+              {448, 63, 63}, {448, 64, 63}, {100, 4, 13}, {100, -101, 0}, {100, -5, 11}, {260, -5, 31}};
+  uint8_t bank[AA_BANK_SIZE];
+  aa_crossing x;
+  const aa_slot *s = &x.slot[0];
+  int k, total = 0;
+  printf("test: U and V from the means and the corrections\n");
+  for (k = 0; k < (int)(sizeof(rule) / sizeof(rule[0])); k++) {
+    char name[64];
+    snprintf(name, sizeof(name), "centroid(%d, %d)", rule[k].mean, rule[k].delta);
+    expect_eq(name, aa_centroid(rule[k].mean, rule[k].delta), rule[k].want);
+  }
+
+  /* Seed 56 in cell 0 and 7 in cell 1 give ubar = 7, and 7 in cell 4 gives vbar = 7 */
+  aa_bank_reset(bank);
+  run_cells(bank, &x, 0, 0x1E, 1, 0x07, -1, 0);
+  expect_eq("ubar 7", s->ubar, 7);
+  expect_eq("vbar 0", s->vbar, 0);
+  expect_eq("U 0 without correction", (s->word >> 10) & 63, 0);
+  put_head_group(bank, AA_HEAD_DU, 1, 1, 0);
+  run_cells(bank, &x, 0, 0x1E, 1, 0x07, -1, 0);
+  expect_eq("du 1", s->du, 1);
+  expect_eq("ubar 7 and du 1 carry into U", (s->word >> 10) & 63, 1);
+  expect_eq("U of the slot", s->u, 1);
+  expect_eq("no flag for the carry", s->flags, 0);
+  aa_bank_reset(bank);
+  put_head_group(bank, AA_HEAD_DV, 1, 1, 0);
+  run_cells(bank, &x, 0, 0x1E, 4, 0x07, -1, 0);
+  expect_eq("vbar 7", s->vbar, 7);
+  expect_eq("ubar 0", s->ubar, 0);
+  expect_eq("vbar 7 and dv 1 carry into V", (s->word >> 4) & 63, 1);
+  expect_eq("U stays 0", (s->word >> 10) & 63, 0);
+
+  /* Clip at 0 on the lower edges and at 63 on the upper ones, with no flag */
+  aa_bank_reset(bank);
+  put_head_group(bank, AA_HEAD_DU, -100, 1, 0);
+  put_head_group(bank, AA_HEAD_DV, -1, 1, 0);
+  run_cells(bank, &x, 0, 0x30, -1, 0, -1, 0);
+  expect_eq("U clipped at 0", (s->word >> 10) & 63, 0);
+  expect_eq("V clipped at 0", (s->word >> 4) & 63, 0);
+  expect_eq("no flag for U or V at 0", s->flags, 0);
+  aa_bank_reset(bank);
+  put_head_group(bank, AA_HEAD_DU, 511, 1, 0);
+  put_head_group(bank, AA_HEAD_DV, 8, 1, 0);
+  run_cells(bank, &x, 47, 0x30, -1, 0, -1, 0);
+  expect_eq("seed at u 7", s->ubar, 448);
+  expect_eq("seed at v 7", s->vbar, 448);
+  expect_eq("U clipped at 63", (s->word >> 10) & 63, 63);
+  expect_eq("V 57", (s->word >> 4) & 63, 57);
+  expect_eq("no flag for U at 63", s->flags, 0);
+  put_head_group(bank, AA_HEAD_DV, 127, 1, 0);
+  run_cells(bank, &x, 47, 0x30, -1, 0, -1, 0);
+  expect_eq("V clipped at 63", (s->word >> 4) & 63, 63);
+
+  /* Ordering, cut and energy do not depend on the position */
+  aa_bank_reset(bank);
+  put_const(bank, AA_OFS_QTHR, 1);
+  put_head_group(bank, AA_HEAD_DU, 600, 1, 0);
+  run_cells(bank, &x, 0, 0x30, 47, 0x38, -1, 0);
+  expect_eq("both cut by QTHR", x.words[1] | x.words[2], 0);
+  expect_eq("header QUALITY_CUT", (x.words[0] >> AA_HDR_QCUT) & 1, 1);
+  expect_eq("header LAYER_SAT from a cut cluster", (x.words[0] >> AA_HDR_LAYER_SAT) & 1, 1);
+  for (k = 0; k < AA_NUM_CLUS; k++) total += x.slot[k].valid && (x.slot[k].flags & AA_FLAG_POS_SAT);
+  expect_eq("POS_SAT on both valid clusters", total, 2);
+  expect_eq("empty slot without flag", x.slot[2].flags, 0);
+  expect_eq("empty slot du", x.slot[2].du | x.slot[2].dv | x.slot[2].u | x.slot[2].v, 0);
+}
+
+/* Zero position weights give the release 1.0 centroid on every cluster */
+static void test_pos_zero(void) {
+  static const char *names[] = {"zero", "random_s1", "random_s2", "pm127"};
+  static uint8_t bank[AA_BANK_SIZE];
+  int set, event, k;
+  char path[128];
+  printf("test: zero position rows give ubar >> 3\n");
+  for (set = 0; set < 4; set++) {
+    aa_shower *g = aa_shower_create(91, set == 3 ? 1 : 0);
+    int clusters = 0, bad = 0, flagged = 0;
+    snprintf(path, sizeof(path), "dv/tests/cases/%s.bank", names[set]);
+    expect_eq("release 1.0 bank file loads", aa_bank_load_file(bank, path), 1681);
+    for (event = 0; event < 2000; event++) {
+      aa_crossing x;
+      memset(&x, 0, sizeof(x));
+      aa_shower_codes(g, x.code);
+      aa_datapath(bank, &x);
+      for (k = 0; k < AA_NUM_CLUS; k++) {
+        const aa_slot *s = &x.slot[k];
+        if (!s->valid) {
+          bad += s->du != 0 || s->dv != 0 || s->u != 0 || s->v != 0 || s->flags != 0;
+          continue;
+        }
+        clusters++;
+        bad += s->du != 0 || s->dv != 0;
+        bad += s->u != s->ubar >> 3 || s->v != s->vbar >> 3;
+        bad += s->ubar < 0 || s->ubar >= 1 << AA_UBAR_W || s->vbar < 0 || s->vbar >= 1 << AA_UBAR_W;
+        if (s->kept) bad += ((s->word >> 10) & 63) != (uint32_t)(s->ubar >> 3) || ((s->word >> 4) & 63) != (uint32_t)(s->vbar >> 3);
+        flagged += (s->flags & AA_FLAG_POS_SAT) != 0;
+      }
+    }
+    printf("  %-9s %d clusters\n", names[set], clusters);
+    expect_eq("U = ubar >> 3 and V = vbar >> 3", bad, 0);
+    expect_eq("no POS_SAT", flagged, 0);
+    aa_shower_destroy(g);
+  }
+}
+
+/* CNT_POS_SAT: valid clusters, kept or cut, counted when sent */
+static void test_pos_counter(void) {
+  aa_ref *m = aa_ref_new();
+  aa_shower *g = aa_shower_create(5, 1);
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  int k, group;
+  printf("test: CNT_POS_SAT\n");
+  memset(codes, 0, sizeof(codes));
+  make_links(0, codes, links);
+  aa_ref_offphase_strobe(m, links, 0x80, words);
+  expect_eq("REVISION 0x03", aa_ref_i2c_read(m, AA_ADDR_REVISION), 0x03);
+
+  /* Bank B clips du of every cluster and cuts every cluster */
+  group = AA_BANK_B_BASE + aa_head_group(AA_HEAD_DU);
+  aa_ref_i2c_write(m, group, 0x58);
+  aa_ref_i2c_write(m, group + 1, 0x02);
+  aa_ref_i2c_write(m, group + 2, 0x01);
+  aa_ref_i2c_write(m, group + 3, 0x00);
+  aa_ref_i2c_write(m, group + 4, 0x00);
+  expect_eq("BH[2] written over I2C", aa_bank_const(m->bank[1], aa_head_group(AA_HEAD_DU)), 600);
+  expect_eq("MH[2] written over I2C", aa_bank_const(m->bank[1], aa_head_group(AA_HEAD_DU) + 2), 1);
+  expect_eq("BH[2] reads back", aa_ref_i2c_read(m, group + 1), 0x02);
+  expect_eq("unused 0x09B5 refused in the active bank",
+            aa_ref_i2c_write(m, AA_BANK_A_BASE + 0x09B5, 0x12), 0);
+  expect_eq("unused 0x09B5 taken in bank B and dropped", aa_ref_i2c_write(m, AA_BANK_B_BASE + 0x09B5, 0x12), 1);
+  expect_eq("unused 0x09B5 reads zero", aa_ref_i2c_read(m, AA_BANK_B_BASE + 0x09B5), 0);
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_QTHR, 0x01);
+  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_QTHR + 1, 0x00);
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+
+  /* Three valid clusters in the swap crossing, then empty crossings */
+  aa_shower_codes(g, codes);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("three clusters", m->last.n_seeds, 3);
+  expect_eq("every cluster cut", (words[0] >> AA_HDR_NCLUS_LSB) & 3, 0);
+  expect_eq("header LAYER_SAT of cut clusters", (words[0] >> AA_HDR_LAYER_SAT) & 1, 1);
+  for (k = 0; k < 9; k++) {
+    run_empty(m, 1, words);
+    expect_eq("CNT_POS_SAT before the send", m->counter[AA_CNT_POS_SAT], 0);
+  }
+  run_empty(m, 1, words);
+  expect_eq("CNT_POS_SAT counts three cut clusters", m->counter[AA_CNT_POS_SAT], 3);
+  expect_eq("CNT_HEAD_SAT unchanged", m->counter[AA_CNT_HEAD_SAT], 0);
+  expect_eq("CNT_QCUT counts the cut", m->counter[AA_CNT_QCUT], 3);
+  expect_eq("empty crossing after it counts nothing", m->counter[AA_CNT_POS_SAT], 3);
+  run_empty(m, 12, words);
+  expect_eq("empty slots count nothing", m->counter[AA_CNT_POS_SAT], 3);
+
+  /* Low byte at 0x007C captures the high byte at 0x007D */
+  m->counter[AA_CNT_POS_SAT] = 0x12FE;
+  expect_eq("counter 30 at 0x007C", AA_ADDR_COUNTERS + 2 * AA_CNT_POS_SAT, 0x007C);
+  expect_eq("CNT_POS_SAT low", aa_ref_i2c_read(m, 0x007C), 0xFE);
+  m->counter[AA_CNT_POS_SAT] = 0x3400;
+  expect_eq("CNT_POS_SAT high from the snapshot", aa_ref_i2c_read(m, 0x007D), 0x12);
+  expect_eq("0x007E reads zero", aa_ref_i2c_read(m, 0x007E), 0);
+  expect_eq("0x007F reads zero", aa_ref_i2c_read(m, 0x007F), 0);
+
+  /* Saturation at 0xFFFF */
+  m->counter[AA_CNT_POS_SAT] = 0xFFFD;
+  for (k = 0; k < 2; k++) {
+    aa_shower_codes(g, codes);
+    make_links(m->bc + 1, codes, links);
+    aa_ref_crossing(m, links, 0x80, 1, words);
+  }
+  run_empty(m, 10, words);
+  expect_eq("CNT_POS_SAT saturates", m->counter[AA_CNT_POS_SAT], 0xFFFF);
+  expect_eq("saturated low byte", aa_ref_i2c_read(m, 0x007C), 0xFF);
+  expect_eq("saturated high byte", aa_ref_i2c_read(m, 0x007D), 0xFF);
+
+  /* CLEAR bit 0 clears it, bit 1 does not */
+  aa_ref_i2c_write(m, AA_ADDR_CLEAR, 2);
+  expect_eq("CLEAR bit 1 leaves it", m->counter[AA_CNT_POS_SAT], 0xFFFF);
+  aa_ref_i2c_write(m, AA_ADDR_CLEAR, 1);
+  expect_eq("CLEAR bit 0 clears it", aa_ref_i2c_read(m, 0x007C), 0);
+
+  /* A relock drops the crossings in flight */
+  aa_shower_codes(g, codes);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, 0x80, 1, words);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_strobe_at_phase(m, links, fcmd_word(AA_FCMD_RESYNC), 5, words);
+  run_empty(m, 20, words);
+  expect_eq("flushed crossing not counted, relock crossing counted", m->counter[AA_CNT_POS_SAT], 3);
+
+  /* Hardware reset clears it */
+  aa_ref_reset(m);
+  expect_eq("reset clears it", aa_ref_i2c_read(m, 0x007C), 0);
+  aa_shower_destroy(g);
+  aa_ref_free(m);
+}
+
+/* Position query of the DPI layer */
+static void test_pos_dpi(void) {
+  void *model = aa_model_new();
+  svBitVecVal links[12], fcmd[1], words[4];
+  uint8_t cells[AA_NUM_CELLS];
+  uint32_t link_words[AA_NUM_LINKS];
+  int ubar, vbar, du, dv, u, v, shift_u, shift_v, k;
+  long long product_u, product_v;
+  svBit pos_sat;
+  aa_ref *m = (aa_ref *)model;
+  printf("test: DPI position queries\n");
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DU), 0x01);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DU) + 2, 0x01);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DV), 0x00);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DV) + 1, 0xFC);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DV) + 2, 0x03);
+  aa_ref_backdoor_write(m, AA_BANK_A_BASE + aa_head_group(AA_HEAD_DV) + 4, 0x01);
+  memset(cells, 0, sizeof(cells));
+  cells[0] = 0x1E;
+  cells[1] = 0x07;
+  make_links(0, cells, link_words);
+  for (k = 0; k < 12; k++) links[k] = link_words[k];
+  fcmd[0] = 0x80;
+  aa_model_offphase_strobe(model, links, fcmd, words);
+  aa_model_slot_pos(model, 0, &ubar, &vbar, &du, &dv, &u, &v, &pos_sat);
+  expect_eq("DPI ubar", ubar, 7);
+  expect_eq("DPI vbar", vbar, 0);
+  expect_eq("DPI du", du, 1);
+  expect_eq("DPI dv", dv, -512);
+  expect_eq("DPI U", u, 1);
+  expect_eq("DPI V", v, 0);
+  expect_eq("DPI POS_SAT", pos_sat, 1);
+  expect_eq("DPI word", (words[1] >> 4) & 0xFFF, (1 << 6) | 0);
+  expect_eq("DPI flags bit 6", aa_model_slot_flags(model, 0), AA_FLAG_POS_SAT);
+  aa_model_slot_pos_head(model, 0, &product_u, &shift_u, &product_v, &shift_v);
+  expect_eq("DPI du product", product_u, 1);
+  expect_eq("DPI du shift", shift_u, 0);
+  expect_eq("DPI dv product", product_v, -1024LL * 3);
+  expect_eq("DPI dv shift", shift_v, 1);
+  aa_model_slot_pos(model, 1, &ubar, &vbar, &du, &dv, &u, &v, &pos_sat);
+  expect_eq("DPI empty slot", ubar | vbar | du | dv | u | v | pos_sat, 0);
+  aa_model_slot_pos(model, 3, &ubar, &vbar, &du, &dv, &u, &v, &pos_sat);
+  expect_eq("DPI slot out of range", ubar | vbar | du | dv | u | v | pos_sat, 0);
+  expect_eq("DPI centroid rule", aa_model_centroid(7, 1), 1);
+  expect_eq("DPI centroid clip", aa_model_centroid(0, -9), 0);
+  aa_model_free(model);
+}
+
 static int write_accuracy_csv(const char *path, const char *bank_path, int clusters) {
   static uint8_t bank[AA_BANK_SIZE];
   aa_shower *g = aa_shower_create(2026, 0);
@@ -1094,6 +1526,13 @@ int main(int argc, char **argv) {
   test_crc_image();
   test_crc_walker();
   test_crc_spoil();
+  test_pos_layout();
+  test_pos_requant();
+  test_pos_rows();
+  test_pos_centroid();
+  test_pos_zero();
+  test_pos_counter();
+  test_pos_dpi();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     printf("FAIL model\n");
