@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Corrected-energy accuracy against a float64 evaluation of the quantized network."""
+"""Corrected-energy accuracy and exact U and V against a float64 evaluation of the quantized network."""
 
 import argparse
 import csv
@@ -14,14 +14,49 @@ MAX_MISSES_PRINTED = 200
 NUM_FEAT = 24
 L1_N, L1_IN = 32, 24
 L2_N, L2_IN = 16, 32
-HEAD_N, HEAD_IN = 2, 16
+HEAD_N, HEAD_IN = 4, 16
+HEAD_PAIR = 2
+HEAD_CORR, HEAD_QUAL, HEAD_DU, HEAD_DV = 0, 1, 2, 3
 OFS_L1W, OFS_L1R = 0x0300, 0x0600
 OFS_L2W, OFS_L2R = 0x0700, 0x0900
 OFS_HW, OFS_HR = 0x0980, 0x09A0
+OFS_HWP, OFS_HRP = 0x09C0, 0x09E0
+REQ_STRIDE = 5
+
+POS_MIN, POS_MAX = -512, 511
+MEAN_MAX = (1 << 9) - 1
+CENTROID_MAX = 63
+
+ENERGY_COLUMNS = ["rtl_eout", "raw_energy", "eshift"] + [f"f{i}" for i in range(NUM_FEAT)]
+POSITION_COLUMNS = ["rtl_u", "rtl_v", "ubar", "vbar"]
 
 
 def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
+
+
+def head_row(output):
+    """Offset of WH[output][0]; the position outputs sit above OUT."""
+    if output < HEAD_PAIR:
+        return OFS_HW + HEAD_IN * output
+    return OFS_HWP + HEAD_IN * (output - HEAD_PAIR)
+
+
+def head_group(output):
+    """Offset of BH[output], followed by MH and SH."""
+    if output < HEAD_PAIR:
+        return OFS_HR + REQ_STRIDE * output
+    return OFS_HRP + REQ_STRIDE * (output - HEAD_PAIR)
+
+
+def position_offsets():
+    """First offsets of every constant of the position rows and entries."""
+    offsets = []
+    for output in range(HEAD_PAIR, HEAD_N):
+        offsets += [head_row(output) + i for i in range(HEAD_IN)]
+        group = head_group(output)
+        offsets += [group, group + 2, group + 4]
+    return offsets
 
 
 def load_bank(path):
@@ -43,6 +78,19 @@ class Network:
     """Weights and requantization constants of one bank."""
 
     def __init__(self, constants):
+        # A bank file of an older revision has no position constants. It is read
+        # as the image padded with zeros, which is what the block holds after
+        # such an image is written whole.
+        present = [offset in constants for offset in position_offsets()]
+        if any(present) and not all(present):
+            missing = [f"{offset:04X}" for offset, found in zip(position_offsets(), present) if not found]
+            raise ValueError(f"bank file lists only part of the position constants, missing {', '.join(missing[:8])}")
+        self.padded = not any(present)
+        constants = dict(constants)
+        if self.padded:
+            for offset in position_offsets():
+                constants[offset] = 0
+
         def get(offset):
             if offset not in constants:
                 raise ValueError(f"bank file has no constant at offset {offset:04X}")
@@ -53,18 +101,30 @@ class Network:
                              for j in range(rows)], dtype=np.int64)
 
         def requant(base, rows):
-            return np.array([(signed(get(base + 5 * j), 16), get(base + 5 * j + 2), get(base + 5 * j + 4))
+            return np.array([(signed(get(base + REQ_STRIDE * j), 16), get(base + REQ_STRIDE * j + 2) & 0xFFF,
+                              get(base + REQ_STRIDE * j + 4) & 0x1F)
                              for j in range(rows)], dtype=np.int64)
 
         self.w1, self.r1 = weights(OFS_L1W, L1_N, L1_IN), requant(OFS_L1R, L1_N)
         self.w2, self.r2 = weights(OFS_L2W, L2_N, L2_IN), requant(OFS_L2R, L2_N)
-        self.wh, self.rh = weights(OFS_HW, HEAD_N, HEAD_IN), requant(OFS_HR, HEAD_N)
+        self.wh = np.vstack([weights(head_row(output), 1, HEAD_IN) for output in range(HEAD_N)])
+        self.rh = np.vstack([requant(head_group(output), 1) for output in range(HEAD_N)])
+
+    def head(self, features):
+        """z, q, du and dv of every row, and the clips of du and dv."""
+        act1 = np.maximum(requantize(features, self.w1, self.r1, -512, 511), 0)
+        act2 = np.maximum(requantize(act1, self.w2, self.r2, -512, 511), 0)
+        z = requantize(act2, self.wh[HEAD_CORR:HEAD_CORR + 1], self.rh[HEAD_CORR:HEAD_CORR + 1], -32768, 32767)
+        q = requantize(act2, self.wh[HEAD_QUAL:HEAD_QUAL + 1], self.rh[HEAD_QUAL:HEAD_QUAL + 1], -512, 511)
+        pos = requantize(act2, self.wh[HEAD_DU:HEAD_DV + 1], self.rh[HEAD_DU:HEAD_DV + 1], None, None)
+        clip = (pos < POS_MIN) | (pos > POS_MAX)
+        pos = np.clip(pos, POS_MIN, POS_MAX)
+        return {"z": z[:, 0], "q": q[:, 0], "du": pos[:, 0], "dv": pos[:, 1],
+                "du_clip": clip[:, 0], "dv_clip": clip[:, 1]}
 
     def log_correction(self, features):
         """z of every row, signed Q15, with the integer rules of the network."""
-        act1 = np.maximum(requantize(features, self.w1, self.r1, -512, 511), 0)
-        act2 = np.maximum(requantize(act1, self.w2, self.r2, -512, 511), 0)
-        return requantize(act2, self.wh[0:1], self.rh[0:1], -32768, 32767)[:, 0]
+        return self.head(features)["z"]
 
 
 def rhe(p, shift):
@@ -79,10 +139,20 @@ def rhe(p, shift):
 
 
 def requantize(inputs, weights, table, lo, hi):
+    """Rounded outputs, saturated unless lo and hi are None."""
     acc = inputs @ weights.T + table[:, 0]
     if np.abs(acc).max(initial=0) >= 1 << 23:
         raise ValueError("an accumulator leaves the signed 24-bit range")
-    return np.clip(rhe(acc * table[:, 1], table[:, 2]), lo, hi)
+    rounded = rhe(acc * table[:, 1], table[:, 2])
+    if lo is None:
+        return rounded
+    return np.clip(rounded, lo, hi)
+
+
+def centroid(mean, delta):
+    """sat(floor((mean + delta) / 8), 0, 63); >> on int64 is the floor."""
+    total = np.asarray(mean, dtype=np.int64) + np.asarray(delta, dtype=np.int64)
+    return np.clip(total >> 3, 0, CENTROID_MAX)
 
 
 def reference(network, features, raw_energy, eshift, linear):
@@ -94,13 +164,19 @@ def reference(network, features, raw_energy, eshift, linear):
 
 
 def read_csv(path):
-    columns = ["rtl_eout", "raw_energy", "eshift"] + [f"f{i}" for i in range(NUM_FEAT)]
-    rows = []
+    """Columns by name; the position columns are present or absent together."""
     with open(path, encoding="ascii", newline="") as handle:
         reader = csv.reader(handle)
         header = next(reader, None)
-        if header is None or [name.strip() for name in header] != columns:
-            raise ValueError(f"{path}: header must be {','.join(columns)}")
+        header = [name.strip() for name in header] if header is not None else None
+        if header == ENERGY_COLUMNS + POSITION_COLUMNS:
+            columns = header
+        elif header == ENERGY_COLUMNS:
+            columns = header
+        else:
+            raise ValueError(f"{path}: header must be {','.join(ENERGY_COLUMNS)}, "
+                             f"optionally followed by {','.join(POSITION_COLUMNS)}")
+        rows = []
         for number, row in enumerate(reader, 2):
             if len(row) != len(columns):
                 raise ValueError(f"{path}:{number}: expected {len(columns)} fields, got {len(row)}")
@@ -111,7 +187,9 @@ def read_csv(path):
     if not rows:
         raise ValueError(f"{path}: no clusters")
     data = np.array(rows, dtype=np.int64)
-    return data[:, 0], data[:, 1], data[:, 2], data[:, 3:]
+    table = {name: data[:, index] for index, name in enumerate(columns) if not name.startswith("f")}
+    table["features"] = data[:, 3:3 + NUM_FEAT]
+    return table
 
 
 def compare(rtl, expected, raw_energy, z, quiet=False):
@@ -136,8 +214,57 @@ def compare(rtl, expected, raw_energy, z, quiet=False):
     return passed
 
 
+def compare_position(table, head, quiet=False):
+    """U and V of every row exactly; returns True when all match."""
+    want_u = centroid(table["ubar"], head["du"])
+    want_v = centroid(table["vbar"], head["dv"])
+    bad = np.nonzero((table["rtl_u"] != want_u) | (table["rtl_v"] != want_v))[0]
+    if quiet:
+        return len(bad) == 0
+    total = len(want_u)
+    du, dv = head["du"], head["dv"]
+    print(f"position: du from {int(du.min())} to {int(du.max())}, dv from {int(dv.min())} to {int(dv.max())}")
+    print(f"position: du at -512 / 511 on {int((du == POS_MIN).sum())} / {int((du == POS_MAX).sum())} clusters, "
+          f"dv on {int((dv == POS_MIN).sum())} / {int((dv == POS_MAX).sum())}, "
+          f"POS_SAT on {int((head['du_clip'] | head['dv_clip']).sum())}")
+    print(f"position: U at 0 / 63 on {int((want_u == 0).sum())} / {int((want_u == CENTROID_MAX).sum())} clusters, "
+          f"V on {int((want_v == 0).sum())} / {int((want_v == CENTROID_MAX).sum())}, "
+          f"U differs from ubar >> 3 on {int((want_u != table['ubar'] >> 3).sum())}, "
+          f"V from vbar >> 3 on {int((want_v != table['vbar'] >> 3).sum())}")
+    print(f"position: {total} clusters, {total - len(bad)} with U and V exact")
+    for index in bad[:MAX_MISSES_PRINTED]:
+        print(f"  mismatch row {index}: rtl U {table['rtl_u'][index]} V {table['rtl_v'][index]}, "
+              f"reference U {want_u[index]} V {want_v[index]} "
+              f"(ubar {table['ubar'][index]} du {du[index]}, vbar {table['vbar'][index]} dv {dv[index]})")
+    if len(bad) > MAX_MISSES_PRINTED:
+        print(f"  ... {len(bad) - MAX_MISSES_PRINTED} more mismatches, {len(bad)} in all")
+    print(f"{'PASS' if len(bad) == 0 else 'FAIL'} position: U and V exact on every cluster")
+    return len(bad) == 0
+
+
+def empty_constants():
+    """Every constant of the network at zero, position rows included."""
+    constants = {}
+    for j in range(L1_N):
+        for i in range(L1_IN):
+            constants[OFS_L1W + L1_IN * j + i] = 0
+        for k in (0, 2, 4):
+            constants[OFS_L1R + REQ_STRIDE * j + k] = 0
+    for j in range(L2_N):
+        for i in range(L2_IN):
+            constants[OFS_L2W + L2_IN * j + i] = 0
+        for k in (0, 2, 4):
+            constants[OFS_L2R + REQ_STRIDE * j + k] = 0
+    for output in range(HEAD_N):
+        for i in range(HEAD_IN):
+            constants[head_row(output) + i] = 0
+        for k in (0, 2, 4):
+            constants[head_group(output) + k] = 0
+    return constants
+
+
 def selftest():
-    """Hand-worked values and a planted miss, without a CSV."""
+    """Hand-worked values and planted misses, without a CSV."""
     failures = 0
 
     def check(what, got, want):
@@ -151,19 +278,7 @@ def selftest():
           [2, 4, -2, -4, 2, 2, -2, 2, 3])
     check("rhe shift 0", rhe([-3], [0]).tolist(), [-3])
 
-    constants = {}
-    for j in range(L1_N):
-        for i in range(L1_IN):
-            constants[OFS_L1W + 24 * j + i] = 0
-        constants[OFS_L1R + 5 * j], constants[OFS_L1R + 5 * j + 2], constants[OFS_L1R + 5 * j + 4] = 0, 0, 0
-    for j in range(L2_N):
-        for i in range(L2_IN):
-            constants[OFS_L2W + 32 * j + i] = 0
-        constants[OFS_L2R + 5 * j], constants[OFS_L2R + 5 * j + 2], constants[OFS_L2R + 5 * j + 4] = 0, 0, 0
-    for o in range(HEAD_N):
-        for i in range(HEAD_IN):
-            constants[OFS_HW + 16 * o + i] = 0
-        constants[OFS_HR + 5 * o], constants[OFS_HR + 5 * o + 2], constants[OFS_HR + 5 * o + 4] = 0, 0, 0
+    constants = empty_constants()
     network = Network(constants)
     features = np.zeros((5, NUM_FEAT), dtype=np.int64)
     energy = np.array([1000, 5, 7, 70000, 123457], dtype=np.int64)
@@ -190,6 +305,66 @@ def selftest():
     ref[4] -= 3
     check("two misses in 100 fail", compare(rtl, ref, rtl, np.zeros(100), quiet=True), False)
 
+    # Position rule, the carry of the low three bits and the clips at 0 and 63
+    check("U rule", centroid([7, 7, 8, 0, 7, 448, 504, 511, 100, 100, 0],
+                             [1, 0, -1, -1, -8, 511, 7, 0, -5, -101, -512]).tolist(),
+          [1, 0, 0, 0, 0, 63, 63, 63, 11, 0, 0])
+
+    # du and dv from the biases of outputs 2 and 3: limits, clips and ties
+    cases = [(511, 1, 0), (512, 1, 0), (-512, 1, 0), (-513, 1, 0), (1023, 1, 1), (-1025, 1, 1),
+             (-1027, 1, 1), (5, 1, 1), (-3, 1, 1), (6, 1, 2)]
+    want = [511, 511, -512, -512, 511, -512, -512, 2, -2, 2]
+    clips = [False, True, False, True, True, False, True, False, False, False]
+    for output, key in ((HEAD_DU, "du"), (HEAD_DV, "dv")):
+        other = "dv" if key == "du" else "du"
+        got, got_clip, leaks = [], [], 0
+        for bias, mult, shift in cases:
+            constants = empty_constants()
+            group = head_group(output)
+            constants[group], constants[group + 2], constants[group + 4] = bias & 0xFFFF, mult, shift
+            head = Network(constants).head(np.zeros((1, NUM_FEAT), dtype=np.int64))
+            got.append(int(head[key][0]))
+            got_clip.append(bool(head[key + "_clip"][0]))
+            leaks += int(head[other][0] != 0 or head[other + "_clip"][0] or head["z"][0] != 0 or head["q"][0] != 0)
+        check(f"{key} limits and ties", got, want)
+        check(f"{key} clips", got_clip, clips)
+        check(f"{key} bias reaches no other output", leaks, 0)
+
+    # Row 2 and row 3 read at 0x09C0 and 0x09D0 on the activation of neuron 0
+    constants = empty_constants()
+    constants[OFS_L1W] = 1
+    constants[OFS_L1R + 2] = 1
+    constants[OFS_L2W] = 1
+    constants[OFS_L2R + 2] = 1
+    constants[0x09C0] = 2
+    constants[0x09E0], constants[0x09E2], constants[0x09E4] = 3, 1, 2
+    constants[0x09D0] = 0x81
+    constants[0x09E5], constants[0x09E7], constants[0x09E9] = 0xFFFB, 1, 0
+    head = Network(constants).head(np.array([[111] + [0] * (NUM_FEAT - 1), [3] + [0] * (NUM_FEAT - 1)]))
+    check("du from row 2", head["du"].tolist(), [56, 2])
+    check("dv from row 3", head["dv"].tolist(), [-512, -386])
+    check("dv clip", head["dv_clip"].tolist(), [True, False])
+    check("z and q untouched", (head["z"].tolist(), head["q"].tolist()), ([0, 0], [0, 0]))
+
+    # A bank without position constants reads as padded, one with part of them fails
+    constants = empty_constants()
+    for offset in position_offsets():
+        del constants[offset]
+    network = Network(constants)
+    check("older bank read as padded", network.padded, True)
+    table = {"ubar": np.array([7, 448, 0]), "vbar": np.array([300, 9, 63]),
+             "rtl_u": np.array([0, 56, 0]), "rtl_v": np.array([37, 1, 7])}
+    head = network.head(np.zeros((3, NUM_FEAT), dtype=np.int64))
+    check("zero rows give ubar >> 3", compare_position(table, head, quiet=True), True)
+    table["rtl_u"] = np.array([1, 56, 0])
+    check("a planted U mismatch fails", compare_position(table, head, quiet=True), False)
+    constants[position_offsets()[0]] = 0
+    try:
+        Network(constants)
+        check("part of the position constants fails", False, True)
+    except ValueError:
+        check("part of the position constants fails", True, True)
+
     print(f"{'PASS' if failures == 0 else 'FAIL'} accuracy self-test")
     return failures == 0
 
@@ -199,6 +374,8 @@ def main():
     parser.add_argument("csv", nargs="?", help="clusters from the accuracy test")
     parser.add_argument("bank", nargs="?", help="bank image in use (.bank)")
     parser.add_argument("--no-exp", action="store_true", help="linear correction of the AA_NO_EXP build")
+    parser.add_argument("--position", action="store_true",
+                        help="require the position columns and check U and V")
     parser.add_argument("--selftest", action="store_true", help="run the self-check without a CSV")
     args = parser.parse_args()
 
@@ -210,16 +387,33 @@ def main():
     try:
         print(f"accuracy: reading {args.bank}")
         network = Network(load_bank(args.bank))
+        if network.padded:
+            print("accuracy: the bank file has no position constants, read as zero")
         print(f"accuracy: reading {args.csv}")
-        rtl, raw_energy, eshift, features = read_csv(args.csv)
+        table = read_csv(args.csv)
+        features = table["features"]
         if features.min() < -512 or features.max() > 511:
             raise ValueError("a feature lies outside -512 to 511")
+        has_position = "rtl_u" in table
+        if args.position and not has_position:
+            raise ValueError(f"{args.csv} has no position columns {','.join(POSITION_COLUMNS)}")
+        if has_position:
+            for name in ("ubar", "vbar"):
+                if table[name].min() < 0 or table[name].max() > MEAN_MAX:
+                    raise ValueError(f"{name} lies outside 0 to {MEAN_MAX}")
         print("accuracy: evaluating the network")
-        expected, z = reference(network, features, raw_energy, eshift, args.no_exp)
+        expected, z = reference(network, features, table["raw_energy"], table["eshift"], args.no_exp)
+        head = network.head(features) if has_position else None
     except (OSError, ValueError) as error:
         print(f"FAIL accuracy: {error}")
         return 1
-    return 0 if compare(rtl, expected, raw_energy, z) else 1
+
+    passed = compare(table["rtl_eout"], expected, table["raw_energy"], z)
+    if has_position:
+        passed = compare_position(table, head) and passed
+    else:
+        print("accuracy: the table has no position columns, so U and V are not checked in this run")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

@@ -723,6 +723,10 @@ static int compare_int(const void *a, const void *b) {
   return (*(const int *)a > *(const int *)b) - (*(const int *)a < *(const int *)b);
 }
 
+static int compare_int64(const void *a, const void *b) {
+  return (*(const int64_t *)a > *(const int64_t *)b) - (*(const int64_t *)a < *(const int64_t *)b);
+}
+
 /* Weight sets on physics-like showers: ranges used, clipping rare */
 static void test_weight_sets(void) {
   static const char *names[] = {"zero", "pm127", "random_s1", "random_s2"};
@@ -1469,7 +1473,7 @@ static int write_accuracy_csv(const char *path, const char *bank_path, int clust
   }
   fprintf(file, "rtl_eout,raw_energy,eshift");
   for (i = 0; i < AA_NUM_FEAT; i++) fprintf(file, ",f%d", i);
-  fprintf(file, "\n");
+  fprintf(file, ",rtl_u,rtl_v,ubar,vbar\n");
   while (written < clusters) {
     aa_crossing x;
     memset(&x, 0, sizeof(x));
@@ -1480,13 +1484,98 @@ static int write_accuracy_csv(const char *path, const char *bank_path, int clust
       if (!s->valid) continue;
       fprintf(file, "%d,%lld,%lld", s->eout, (long long)s->energy, (long long)aa_bank_const(bank, AA_OFS_ESHIFT));
       for (i = 0; i < AA_NUM_FEAT; i++) fprintf(file, ",%d", s->feat[i]);
-      fprintf(file, "\n");
+      fprintf(file, ",%d,%d,%d,%d\n", s->u, s->v, s->ubar, s->vbar);
       written++;
     }
   }
   fclose(file);
   aa_shower_destroy(g);
   printf("model: wrote %d clusters to %s\n", written, path);
+  return 0;
+}
+
+static unsigned pos_random(unsigned *state) {
+  *state = *state * 1103515245u + 12345u;
+  return *state >> 8;
+}
+
+/* Write every constant of a bank as a bank file */
+static int write_bank_file(const uint8_t *bank, const char *path, const char *note) {
+  FILE *file = fopen(path, "w");
+  int offset;
+  if (!file) return 1;
+  fprintf(file, "# %s\n", note);
+  for (offset = 0; offset < AA_IMAGE_BYTES; offset++) {
+    aa_field f;
+    if (!aa_bank_field(offset, &f) || f.start != offset) continue;
+    fprintf(file, "%04X %llX\n", offset,
+            (unsigned long long)(aa_bank_get(bank, offset, f.bytes) & ((((uint64_t)1) << f.width) - 1)));
+  }
+  fclose(file);
+  return 0;
+}
+
+/*
+ * Check bank for the float64 reference: a bank file with random position rows
+ * added. The shift of each output is chosen from the 95th percentile of its
+ * accumulator on physics-like showers, which maps to 640 for du, so that some
+ * clusters clip du at both limits, and to 320 for dv, which spreads over the
+ * range.
+ */
+static int write_position_bank(const char *in_path, const char *out_path, unsigned seed) {
+  static uint8_t bank[AA_BANK_SIZE];
+  static int64_t acc[2][3 * 1500];
+  unsigned state = seed;
+  int output, i, k, event, clusters = 0;
+  char note[256];
+  if (aa_bank_load_file(bank, in_path) < 0) {
+    printf("FAIL model: cannot read bank file %s\n", in_path);
+    return 1;
+  }
+  for (output = AA_HEAD_DU; output <= AA_HEAD_DV; output++) {
+    for (i = 0; i < AA_HEAD_IN; i++) put_const(bank, aa_head_row(output) + i, (int)(pos_random(&state) % 255) - 127);
+    put_head_group(bank, output, (int)(pos_random(&state) % 4001) - 2000, 2048 + (int)(pos_random(&state) % 2048), 0);
+  }
+
+  /* Accumulators of outputs 2 and 3 with the bias */
+  {
+    aa_shower *g = aa_shower_create(seed, 0);
+    for (event = 0; event < 1500; event++) {
+      aa_crossing x;
+      memset(&x, 0, sizeof(x));
+      aa_shower_codes(g, x.code);
+      aa_datapath(bank, &x);
+      for (k = 0; k < AA_NUM_CLUS; k++) {
+        const aa_slot *s = &x.slot[k];
+        if (!s->valid) continue;
+        for (output = 0; output < 2; output++) {
+          int64_t a = s->pos_product[output] / aa_bank_const(bank, aa_head_group(AA_HEAD_DU + output) + 2);
+          acc[output][clusters] = a < 0 ? -a : a;
+        }
+        clusters++;
+      }
+    }
+    aa_shower_destroy(g);
+  }
+  for (output = 0; output < 2; output++) {
+    int group = aa_head_group(AA_HEAD_DU + output);
+    int64_t mult = aa_bank_const(bank, group + 2);
+    int64_t reach;
+    int shift = 0;
+    qsort(acc[output], (size_t)clusters, sizeof(int64_t), compare_int64);
+    reach = acc[output][clusters * 95 / 100] * mult;
+    while (shift < 31 && reach >> shift > (output == 0 ? 640 : 320)) shift++;
+    put_const(bank, group + 4, shift);
+  }
+  snprintf(note, sizeof(note), "Written by the model self-test from %s with random position rows, seed %u", in_path,
+           seed);
+  if (write_bank_file(bank, out_path, note)) {
+    printf("FAIL model: cannot write %s\n", out_path);
+    return 1;
+  }
+  printf("model: wrote %s with shifts %lld and %lld\n", out_path,
+         (long long)aa_bank_const(bank, aa_head_group(AA_HEAD_DU) + 4),
+         (long long)aa_bank_const(bank, aa_head_group(AA_HEAD_DV) + 4));
   return 0;
 }
 
@@ -1508,6 +1597,8 @@ int main(int argc, char **argv) {
   if (argc == 5 && strcmp(argv[1], "--accuracy-csv") == 0)
     return write_accuracy_csv(argv[2], argv[3], atoi(argv[4]));
   if (argc >= 3 && strcmp(argv[1], "--crc") == 0) return print_file_crcs(argc - 2, argv + 2);
+  if (argc == 5 && strcmp(argv[1], "--position-bank") == 0)
+    return write_position_bank(argv[2], argv[3], (unsigned)strtoul(argv[4], NULL, 10));
   printf("model self-test\n");
   test_decode();
   test_rounding();

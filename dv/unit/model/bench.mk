@@ -21,8 +21,15 @@ run-model:
 	    echo "model: $$build model against the float64 reference, $$set"; \
 	    $(MODEL_TEST_DIR)/selftest_$$build --accuracy-csv $(MODEL_TEST_DIR)/accuracy_$${build}_$$set.csv \
 	      dv/tests/cases/$$set.bank 10000; \
-	    python3 dv/scripts/accuracy.py $$exp_flag $(MODEL_TEST_DIR)/accuracy_$${build}_$$set.csv \
+	    python3 dv/scripts/accuracy.py --position $$exp_flag $(MODEL_TEST_DIR)/accuracy_$${build}_$$set.csv \
 	      dv/tests/cases/$$set.bank; \
+	    echo "model: $$build model against the float64 reference, $$set with random position rows"; \
+	    $(MODEL_TEST_DIR)/selftest_$$build --position-bank dv/tests/cases/$$set.bank \
+	      $(MODEL_TEST_DIR)/position_$${build}_$$set.bank 31; \
+	    $(MODEL_TEST_DIR)/selftest_$$build --accuracy-csv $(MODEL_TEST_DIR)/accuracy_$${build}_$${set}_position.csv \
+	      $(MODEL_TEST_DIR)/position_$${build}_$$set.bank 10000; \
+	    python3 dv/scripts/accuracy.py --position $$exp_flag \
+	      $(MODEL_TEST_DIR)/accuracy_$${build}_$${set}_position.csv $(MODEL_TEST_DIR)/position_$${build}_$$set.bank; \
 	  done; \
 	done
 	@python3 dv/scripts/accuracy.py --selftest
