@@ -164,18 +164,15 @@ def reference(network, features, raw_energy, eshift, linear):
 
 
 def read_csv(path):
-    """Columns by name; the position columns are present or absent together."""
+    """Columns by name; the position columns follow the features, all four in any order, or none."""
     with open(path, encoding="ascii", newline="") as handle:
         reader = csv.reader(handle)
         header = next(reader, None)
-        header = [name.strip() for name in header] if header is not None else None
-        if header == ENERGY_COLUMNS + POSITION_COLUMNS:
-            columns = header
-        elif header == ENERGY_COLUMNS:
-            columns = header
-        else:
+        columns = [name.strip() for name in header] if header is not None else None
+        if (columns is None or columns[:len(ENERGY_COLUMNS)] != ENERGY_COLUMNS
+                or sorted(columns[len(ENERGY_COLUMNS):]) not in ([], sorted(POSITION_COLUMNS))):
             raise ValueError(f"{path}: header must be {','.join(ENERGY_COLUMNS)}, "
-                             f"optionally followed by {','.join(POSITION_COLUMNS)}")
+                             f"optionally followed by {','.join(POSITION_COLUMNS)} in any order")
         rows = []
         for number, row in enumerate(reader, 2):
             if len(row) != len(columns):
