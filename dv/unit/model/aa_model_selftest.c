@@ -1414,6 +1414,72 @@ static void test_pos_counter(void) {
   aa_ref_free(m);
 }
 
+/* A release 1.0 image over a bank with position rows, unpadded and padded */
+static void test_pos_padded(void) {
+  static uint8_t image[AA_BANK_SIZE];
+  aa_ref *m = aa_ref_new();
+  aa_shower *g = aa_shower_create(17, 0);
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  int offset, event, k, differ = 0, clusters = 0;
+  printf("test: padded release 1.0 image over position rows\n");
+  expect_eq("random_s1 loads", aa_bank_load_file(image, "dv/tests/cases/random_s1.bank"), 1681);
+  memset(codes, 0, sizeof(codes));
+  make_links(0, codes, links);
+  aa_ref_offphase_strobe(m, links, 0x80, words);
+
+  /* Position rows in bank B, then the image's own bytes only */
+  for (offset = AA_OFS_HWP; offset <= AA_OFS_LAST; offset++)
+    aa_ref_i2c_write(m, AA_BANK_B_BASE + offset, 0x11 + (offset & 0x3F));
+  for (offset = 0; offset <= AA_OFS_ESHIFT; offset++) aa_ref_i2c_write(m, AA_BANK_B_BASE + offset, image[offset]);
+  expect_eq("unpadded image leaves the position rows", aa_bank_const(m->bank[1], aa_head_row(AA_HEAD_DU)),
+            0x11);
+  expect(aa_bank_crc(m->bank[1]) != aa_bank_crc(image), "unpadded image has another CRC", aa_bank_crc(m->bank[1]),
+         aa_bank_crc(image));
+
+  for (event = 0; event < 50; event++) {
+    aa_crossing with_rows, without_rows;
+    memset(&with_rows, 0, sizeof(with_rows));
+    aa_shower_codes(g, with_rows.code);
+    without_rows = with_rows;
+    aa_datapath(m->bank[1], &with_rows);
+    aa_datapath(image, &without_rows);
+    for (k = 1; k < 4; k++) differ += with_rows.words[k] != without_rows.words[k];
+  }
+  expect(differ > 0, "unpadded image changes the words", differ, 1);
+  differ = 0;
+
+  /* Padding written whole clears them */
+  for (offset = AA_OFS_ESHIFT + 1; offset <= AA_OFS_LAST; offset++) aa_ref_i2c_write(m, AA_BANK_B_BASE + offset, 0);
+  expect_eq("padded image reads back as the file", memcmp(m->bank[1], image, AA_IMAGE_BYTES), 0);
+  expect_eq("CRC of the padded image", aa_bank_crc(m->bank[1]), aa_bank_crc(image));
+
+  /* Swap to it: words of release 1.0 */
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  for (event = 0; event < 300; event++) {
+    aa_crossing x;
+    aa_shower_codes(g, codes);
+    make_links(m->bc + 1, codes, links);
+    aa_ref_crossing(m, links, fcmd_word(event == 0 ? AA_FCMD_BANK_SWAP : 0), 1, words);
+    memset(&x, 0, sizeof(x));
+    memcpy(x.code, codes, sizeof(codes));
+    x.bc = m->last.bc;
+    x.bank = 1;
+    aa_datapath(image, &x);
+    for (k = 1; k < 4; k++) differ += words[k] != x.words[k];
+    for (k = 0; k < AA_NUM_CLUS; k++) {
+      const aa_slot *s = &m->last.slot[k];
+      if (!s->valid) continue;
+      clusters++;
+      differ += s->u != s->ubar >> 3 || s->v != s->vbar >> 3 || (s->flags & AA_FLAG_POS_SAT) != 0;
+    }
+  }
+  printf("  %d clusters after the swap\n", clusters);
+  expect_eq("words of release 1.0 from the padded image", differ, 0);
+  aa_shower_destroy(g);
+  aa_ref_free(m);
+}
+
 /* Position query of the DPI layer */
 static void test_pos_dpi(void) {
   void *model = aa_model_new();
@@ -1623,6 +1689,7 @@ int main(int argc, char **argv) {
   test_pos_centroid();
   test_pos_zero();
   test_pos_counter();
+  test_pos_padded();
   test_pos_dpi();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
