@@ -21,7 +21,7 @@ longint late_valid_cycle;
 bit [127:0] last_data;
 int csv_file;
 int csv_eshift;
-int pos_csv_file;
+bit csv_position;
 
 // Port values the model expects in the current cycle, for the check at the edge
 bit edge_check;
@@ -43,7 +43,7 @@ function automatic void score_init();
   csv_lines = 0;
   csv_file = 0;
   csv_eshift = 0;
-  pos_csv_file = 0;
+  csv_position = 0;
   edge_check = $test$plusargs("edge_check");
   edge_samples = 0;
   edge_errors = 0;
@@ -102,7 +102,7 @@ function automatic void expect_crossing(longint due, longint index, bit [127:0] 
       slot_raw[4*due+slot] = raw;
       slot_valid[4*due+slot] = valid;
       slot_word[4*due+slot] = word;
-      if (pos_csv_file != 0) begin
+      if (csv_position) begin
         int ubar, vbar, du, dv, u, v;
         bit pos_sat;
         aa_model_slot_pos(model, slot, ubar, vbar, du, dv, u, v, pos_sat);
@@ -133,15 +133,15 @@ function automatic void write_slots(longint due);
         line = {line, $sformatf(",%0d", value)};
         features = features >> 10;
       end
+
+      // Add the means and the sent centroid when asked
+      if (csv_position) begin
+        bit [31:0] sent = m_data[32*word+:32];
+        line = {line, $sformatf(",%0d,%0d,%0d,%0d", slot_mean[4*due+slot] & 16'hFFFF, slot_mean[4*due+slot] >> 16,
+                                sent[15:10], sent[9:4])};
+      end
       $fdisplay(csv_file, "%s", line);
       csv_lines++;
-
-      // Add the means and the sent centroid to the position table
-      if (pos_csv_file != 0) begin
-        bit [31:0] sent = m_data[32*word+:32];
-        $fdisplay(pos_csv_file, "%s,%0d,%0d,%0d,%0d", line, slot_mean[4*due+slot] & 16'hFFFF,
-                  slot_mean[4*due+slot] >> 16, sent[15:10], sent[9:4]);
-      end
     end
   end
   for (int slot = 0; slot < 3; slot++) begin
