@@ -278,7 +278,8 @@ module aa_top #(
         (`AA_WTS_FEAT_N != `AA_NUM_FEAT) ||
         (`AA_WTS_L1_N != `AA_L1_N) || (`AA_WTS_L1_IN != `AA_L1_IN) ||
         (`AA_WTS_L2_N != `AA_L2_N) || (`AA_WTS_L2_IN != `AA_L2_IN) ||
-        (`AA_WTS_HEAD_N != `AA_HEAD_N) || (`AA_WTS_HEAD_IN != `AA_HEAD_IN)) begin : g_check_wts
+        (`AA_WTS_HEAD_N != `AA_HEAD_N) || (`AA_WTS_HEAD_POS != `AA_HEAD_N - `AA_HEAD_PAIR) ||
+        (`AA_WTS_HEAD_IN != `AA_HEAD_IN)) begin : g_check_wts
       aa_error_AA_WTS_defines_set_in_a_top_level_build u_error ();
     end else if ((`AA_L1_N * `AA_L1_IN != `AA_OFS_L1R - `AA_OFS_L1W) ||
                  (`AA_L2_N * `AA_L2_IN != `AA_OFS_L2R - `AA_OFS_L2W) ||

@@ -24,7 +24,7 @@
 #define AA_MLP_CRC(bank)          (0x0080u + 8u * (bank))
 
 #define AA_MLP_ID_VALUE           0xA7u
-#define AA_MLP_REVISION_VALUE     0x02u
+#define AA_MLP_REVISION_VALUE     0x03u
 #define AA_MLP_NUM_LINKS          12u
 #define AA_MLP_ORBIT_LAST_RESET   3563u
 
@@ -75,7 +75,8 @@ enum aa_mlp_counter {
   AA_MLP_CNT_UPSET_CTL = 27,
   AA_MLP_CNT_RESYNC = 28,
   AA_MLP_CNT_SWAP = 29,
-  AA_MLP_NUM_COUNTERS = 30
+  AA_MLP_CNT_POS_SAT = 30,
+  AA_MLP_NUM_COUNTERS = 31
 };
 
 /* Bank space */
@@ -95,16 +96,27 @@ enum aa_mlp_counter {
 #define AA_MLP_B2(neuron)         (0x0900u + 5u * (neuron))
 #define AA_MLP_M2(neuron)         (0x0902u + 5u * (neuron))
 #define AA_MLP_S2(neuron)         (0x0904u + 5u * (neuron))
-#define AA_MLP_WH(output, input)  (0x0980u + 16u * (output) + (input))
-#define AA_MLP_BH(output)         (0x09A0u + 5u * (output))
-#define AA_MLP_MH(output)         (0x09A2u + 5u * (output))
-#define AA_MLP_SH(output)         (0x09A4u + 5u * (output))
 #define AA_MLP_QTHR               0x09B0u
 #define AA_MLP_ESHIFT             0x09B2u
-#define AA_MLP_BANK_SIZE          0x09B3u
 
-/* CRC image: AA_MLP_BANK_IMAGE_BYTES bytes from offset 0, each masked as read back */
-#define AA_MLP_BANK_IMAGE_BYTES   0x09B3u
+/* Head outputs 0 and 1 below OUT, outputs 2 and 3 (du and dv) above it */
+#define AA_MLP_HEAD_Z             0u
+#define AA_MLP_HEAD_Q             1u
+#define AA_MLP_HEAD_DU            2u
+#define AA_MLP_HEAD_DV            3u
+#define AA_MLP_WH(output, input)  \
+  (((output) < 2u) ? (0x0980u + 16u * (output) + (input)) : (0x09C0u + 16u * ((output) - 2u) + (input)))
+#define AA_MLP_BH(output)         \
+  (((output) < 2u) ? (0x09A0u + 5u * (output)) : (0x09E0u + 5u * ((output) - 2u)))
+#define AA_MLP_MH(output)         (AA_MLP_BH(output) + 2u)
+#define AA_MLP_SH(output)         (AA_MLP_BH(output) + 4u)
+#define AA_MLP_BANK_SIZE          0x09EAu
+
+/* CRC image: AA_MLP_BANK_IMAGE_BYTES bytes from offset 0, each masked as read back
+   An image of REVISION 0x02 or older (AA_MLP_BANK_IMAGE_BYTES_R2 bytes) must be padded with
+   zeros to the full length and written whole, so that the head rows above OUT are cleared. */
+#define AA_MLP_BANK_IMAGE_BYTES   0x09EAu
+#define AA_MLP_BANK_IMAGE_BYTES_R2 0x09B3u
 #define AA_MLP_CRC_POLY           0xEDB88320u
 
 /* Mask of the bank byte at an offset, zero at unused offsets */
@@ -141,6 +153,12 @@ static inline unsigned char aa_mlp_bank_mask(unsigned offset)
   if (offset == 0x09B0u) return 0xFFu;
   if (offset == 0x09B1u) return 0x03u;
   if (offset == 0x09B2u) return 0x0Fu;
+  if (offset < 0x09C0u) return 0x00u;
+  if (offset < 0x09E0u) return 0xFFu;
+  if (offset < 0x09EAu) {
+    k = (offset - 0x09E0u) % 5u;
+    return (k == 3u) ? 0x0Fu : (k == 4u) ? 0x1Fu : 0xFFu;
+  }
   return 0x00u;
 }
 

@@ -11,6 +11,7 @@ module aa_wts #(
     parameter integer L2_N = `AA_WTS_L2_N,
     parameter integer L2_IN = `AA_WTS_L2_IN,
     parameter integer HEAD_N = `AA_WTS_HEAD_N,
+    parameter integer HEAD_POS = `AA_WTS_HEAD_POS,
     parameter integer HEAD_IN = `AA_WTS_HEAD_IN
 ) (
     input wire clk,
@@ -208,13 +209,15 @@ module aa_wts #(
   endgenerate
 
   // Stop on a section that is empty or would run into the next one in the bank map
+  // The head outputs from HEAD_N - HEAD_POS on are the position rows and entries above OUT.
   generate
     if ((CAL_CELLS < 1) || (CAL_CELLS > `AA_NUM_CELLS) ||
         (NBR_ROWS < 1) || (NBR_ROWS > `AA_NUM_CELLS) ||
         (FEAT_N < 1) || (FEAT_N > `AA_NUM_FEAT) ||
         (L1_N < 1) || (L1_N > `AA_L1_N) || (L1_IN < 1) || (L1_IN > `AA_L1_IN) ||
         (L2_N < 1) || (L2_N > `AA_L2_N) || (L2_IN < 1) || (L2_IN > `AA_L2_IN) ||
-        (HEAD_N < 1) || (HEAD_N > `AA_HEAD_N) ||
+        (HEAD_N < 1) || (HEAD_N > `AA_HEAD_N) || (HEAD_POS < 1) || (HEAD_POS > HEAD_N) ||
+        (HEAD_POS > `AA_HEAD_N - `AA_HEAD_PAIR) || (HEAD_N - HEAD_POS > `AA_HEAD_PAIR) ||
         (HEAD_IN < 1) || (HEAD_IN > `AA_HEAD_IN)) begin : g_check_counts
       aa_error_AA_WTS_counts_outside_1_to_the_shared_sizes u_error ();
     end
@@ -230,6 +233,7 @@ module aa_wts #(
       .L2_N     (L2_N),
       .L2_IN    (L2_IN),
       .HEAD_N   (HEAD_N),
+      .HEAD_POS (HEAD_POS),
       .HEAD_IN  (HEAD_IN)
   ) u_store (
       .clk        (clk),

@@ -7,6 +7,8 @@ module aa_wts_array #(
     parameter integer WIDTH = 8,
     parameter [`AA_BANK_OFFSET_W-1:0] BASE = 0,
     parameter [`AA_BANK_OFFSET_W-1:0] STRIDE = 1,
+    parameter integer SPLIT = COUNT,
+    parameter [`AA_BANK_OFFSET_W-1:0] UPPER_BASE = 0,
     parameter [COUNT*WIDTH-1:0] RESET_VALUE = {(COUNT * WIDTH) {1'b0}}
 ) (
     input  wire                          clk,
@@ -42,11 +44,8 @@ module aa_wts_array #(
   localparam integer SPAN = STRIDE * COUNT;
   localparam integer LOW_W = 5;
   localparam integer LOW_SPAN = 1 << LOW_W;
-  localparam integer HIGH_SPAN = (SPAN + LOW_SPAN - 1) / LOW_SPAN;
+  localparam integer LOWER_SPAN = STRIDE * SPLIT;
 
-  wire [   OFFSET_W-1:0] relative;
-  wire [   LOW_SPAN-1:0] low_hit;
-  wire [  HIGH_SPAN-1:0] high_hit;
   wire [       SPAN-1:0] offset_hit;
   wire [      BYTES-1:0] position_hit;
   wire [      COUNT-1:0] last_hit;
@@ -58,24 +57,39 @@ module aa_wts_array #(
   wire [   PADDED_W-1:0] read_padded;
   wire [   PADDED_W-1:0] read_lanes;
 
-  // Locate the offset inside the array, where a lower offset wraps beyond the span
-  assign relative = offset - BASE;
-
-  // Decode the offset one-hot from a predecode of its low and high bits
+  // Decode the offset one-hot in each region
+  // Elements from SPLIT on sit at UPPER_BASE, and their hits follow those of the lower region.
   // A shift of a one-hot vector by the offset would build a barrel shifter as wide as the array.
+  genvar r;
   genvar b;
   genvar i;
   generate
-    for (i = 0; i < LOW_SPAN; i = i + 1) begin : g_low
-      localparam [LOW_W-1:0] LOW = i;
-      assign low_hit[i] = (relative[LOW_W-1:0] == LOW);
-    end
-    for (i = 0; i < HIGH_SPAN; i = i + 1) begin : g_high
-      localparam [OFFSET_W-LOW_W-1:0] HIGH = i;
-      assign high_hit[i] = (relative[OFFSET_W-1:LOW_W] == HIGH);
-    end
-    for (i = 0; i < SPAN; i = i + 1) begin : g_offset
-      assign offset_hit[i] = high_hit[i/LOW_SPAN] & low_hit[i%LOW_SPAN];
+    for (r = 0; r < 2; r = r + 1) begin : g_region
+      localparam [OFFSET_W-1:0] REGION_BASE = (r == 0) ? BASE : UPPER_BASE;
+      localparam integer REGION_FIRST = (r == 0) ? 0 : LOWER_SPAN;
+      localparam integer REGION_SPAN = (r == 0) ? LOWER_SPAN : SPAN - LOWER_SPAN;
+      localparam integer HIGH_SPAN = (REGION_SPAN + LOW_SPAN - 1) / LOW_SPAN;
+      if (REGION_SPAN > 0) begin : g_decode
+        wire [OFFSET_W-1:0] relative;
+        wire [LOW_SPAN-1:0] low_hit;
+        wire [HIGH_SPAN-1:0] high_hit;
+
+        // Locate the offset inside the region, where a lower offset wraps beyond the span
+        assign relative = offset - REGION_BASE;
+
+        // Predecode the low and high bits
+        for (i = 0; i < LOW_SPAN; i = i + 1) begin : g_low
+          localparam [LOW_W-1:0] LOW = i;
+          assign low_hit[i] = (relative[LOW_W-1:0] == LOW);
+        end
+        for (i = 0; i < HIGH_SPAN; i = i + 1) begin : g_high
+          localparam [OFFSET_W-LOW_W-1:0] HIGH = i;
+          assign high_hit[i] = (relative[OFFSET_W-1:LOW_W] == HIGH);
+        end
+        for (i = 0; i < REGION_SPAN; i = i + 1) begin : g_offset
+          assign offset_hit[REGION_FIRST+i] = high_hit[i/LOW_SPAN] & low_hit[i%LOW_SPAN];
+        end
+      end
     end
 
     // Collect the hits of each byte position over all constants

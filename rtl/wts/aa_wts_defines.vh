@@ -45,6 +45,9 @@
 `ifndef AA_WTS_HEAD_N
 `define AA_WTS_HEAD_N       `AA_HEAD_N
 `endif
+`ifndef AA_WTS_HEAD_POS
+`define AA_WTS_HEAD_POS     (`AA_HEAD_N - `AA_HEAD_PAIR)
+`endif
 `ifndef AA_WTS_HEAD_IN
 `define AA_WTS_HEAD_IN      `AA_HEAD_IN
 `endif

@@ -11,6 +11,7 @@ module aa_wts_store #(
     parameter integer L2_N = `AA_WTS_L2_N,
     parameter integer L2_IN = `AA_WTS_L2_IN,
     parameter integer HEAD_N = `AA_WTS_HEAD_N,
+    parameter integer HEAD_POS = `AA_WTS_HEAD_POS,
     parameter integer HEAD_IN = `AA_WTS_HEAD_IN
 ) (
     input  wire                                clk,
@@ -52,6 +53,7 @@ module aa_wts_store #(
   localparam integer NUM_L1W = L1_N * L1_IN;
   localparam integer NUM_L2W = L2_N * L2_IN;
   localparam integer NUM_HW = HEAD_N * HEAD_IN;
+  localparam integer HEAD_LOWER = HEAD_N - HEAD_POS;
 
   `include "aa_grid.vh"
 
@@ -457,12 +459,14 @@ module aa_wts_store #(
       .read_byte   (read_bytes[14*8+:8])
   );
 
-  // HW and HR sections
+  // HW and HR sections, the position rows and entries above OUT
   aa_wts_array #(
-      .COUNT (NUM_HW),
-      .WIDTH (`AA_WGT_W),
-      .BASE  (`AA_OFS_HW),
-      .STRIDE(1)
+      .COUNT     (NUM_HW),
+      .WIDTH     (`AA_WGT_W),
+      .BASE      (`AA_OFS_HW),
+      .STRIDE    (1),
+      .SPLIT     (HEAD_LOWER * HEAD_IN),
+      .UPPER_BASE(`AA_OFS_HWP)
   ) u_head_weight (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -479,10 +483,12 @@ module aa_wts_store #(
   );
 
   aa_wts_array #(
-      .COUNT (HEAD_N),
-      .WIDTH (`AA_BIAS_W),
-      .BASE  (`AA_OFS_HR),
-      .STRIDE(`AA_REQ_STRIDE)
+      .COUNT     (HEAD_N),
+      .WIDTH     (`AA_BIAS_W),
+      .BASE      (`AA_OFS_HR),
+      .STRIDE    (`AA_REQ_STRIDE),
+      .SPLIT     (HEAD_LOWER),
+      .UPPER_BASE(`AA_OFS_HRP)
   ) u_head_bias (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -499,10 +505,12 @@ module aa_wts_store #(
   );
 
   aa_wts_array #(
-      .COUNT (HEAD_N),
-      .WIDTH (`AA_MULT_W),
-      .BASE  (`AA_OFS_HR + `AA_REC_MULT),
-      .STRIDE(`AA_REQ_STRIDE)
+      .COUNT     (HEAD_N),
+      .WIDTH     (`AA_MULT_W),
+      .BASE      (`AA_OFS_HR + `AA_REC_MULT),
+      .STRIDE    (`AA_REQ_STRIDE),
+      .SPLIT     (HEAD_LOWER),
+      .UPPER_BASE(`AA_OFS_HRP + `AA_REC_MULT)
   ) u_head_mult (
       .clk         (clk),
       .rst_tree    (rst_tree),
@@ -519,10 +527,12 @@ module aa_wts_store #(
   );
 
   aa_wts_array #(
-      .COUNT (HEAD_N),
-      .WIDTH (`AA_SHIFT_W),
-      .BASE  (`AA_OFS_HR + `AA_REC_SHIFT),
-      .STRIDE(`AA_REQ_STRIDE)
+      .COUNT     (HEAD_N),
+      .WIDTH     (`AA_SHIFT_W),
+      .BASE      (`AA_OFS_HR + `AA_REC_SHIFT),
+      .STRIDE    (`AA_REQ_STRIDE),
+      .SPLIT     (HEAD_LOWER),
+      .UPPER_BASE(`AA_OFS_HRP + `AA_REC_SHIFT)
   ) u_head_shift (
       .clk         (clk),
       .rst_tree    (rst_tree),

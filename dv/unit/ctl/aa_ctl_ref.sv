@@ -2,7 +2,7 @@
 package aa_ctl_ref_pkg;
 
   localparam int NUM_LINKS = 12;
-  localparam int NUM_COUNTERS = 30;
+  localparam int NUM_COUNTERS = 31;
   localparam int CYCLES = 14;
   localparam int COUNTER_MAX = 'hFFFF;
 
@@ -29,7 +29,7 @@ package aa_ctl_ref_pkg;
   localparam int BANK_END = 'hC000;
 
   localparam bit [7:0] ID_VALUE = 8'hA7;
-  localparam bit [7:0] REVISION_VALUE = 8'h02;
+  localparam bit [7:0] REVISION_VALUE = 8'h03;
   localparam int ORBIT_LAST_RESET = 3563;
 
   // Counter indices
@@ -47,6 +47,7 @@ package aa_ctl_ref_pkg;
   localparam int CNT_UPSET_CTL = 27;
   localparam int CNT_RESYNC = 28;
   localparam int CNT_SWAP = 29;
+  localparam int CNT_POS_SAT = 30;
 
   // Fill window, in cycles after the restarting strobe. The staging copies sample the fill
   // state at the ends of cycles 122 to 124 for the last flushed slot and 136 to 138 for the
@@ -117,15 +118,22 @@ package aa_ctl_ref_pkg;
   localparam int FLAG_HEAD_SAT = 3;
   localparam int FLAG_EXP_CLAMP = 4;
   localparam int FLAG_OUT_SAT = 5;
+  localparam int FLAG_POS_SAT = 6;
+  localparam int FLAGS = 7;
+
+  // Cluster-word centroid: 6 bits from the 9-bit mean with 6 fraction bits
+  localparam int CENTROID_MAX = 63;
 
   // Results of one crossing as they reach the packer
   typedef struct {
     bit [15:0] energy[3];
     bit signed [9:0] quality[3];
     bit valid[3];
-    bit [5:0] flags[3];
-    bit [5:0] u[3];
-    bit [5:0] v[3];
+    bit [FLAGS-1:0] flags[3];
+    bit [8:0] ubar[3];
+    bit [8:0] vbar[3];
+    bit signed [9:0] du[3];
+    bit signed [9:0] dv[3];
     bit link_error[3];
     bit [11:0] bc;
     bit [7:0] status;
@@ -136,12 +144,21 @@ package aa_ctl_ref_pkg;
   typedef struct {
     bit [127:0] words;
     bit [1:0]   crossing_flags;
-    bit [13:0]  cluster_counts;
+    bit [15:0]  cluster_counts;
   } pack_out_t;
 
-  function automatic bit layer_saturated(bit [5:0] flags);
+  function automatic bit layer_saturated(bit [FLAGS-1:0] flags);
     return flags[FLAG_FEAT_SAT] | flags[FLAG_L1_SAT] | flags[FLAG_L2_SAT] | flags[FLAG_HEAD_SAT] |
-        flags[FLAG_OUT_SAT];
+        flags[FLAG_OUT_SAT] | flags[FLAG_POS_SAT];
+  endfunction
+
+  // Corrected centroid sat(floor((mean + correction) / 8), 0, 63), floor toward minus infinity
+  function automatic bit [5:0] corrected(bit [8:0] mean, bit signed [9:0] correction);
+    int sum = int'(mean) + int'(correction);
+    int floored = (sum >= 0) ? sum / 8 : -((-sum + 7) / 8);
+    if (floored < 0) return 6'd0;
+    if (floored > CENTROID_MAX) return 6'(CENTROID_MAX);
+    return 6'(floored);
   endfunction
 
   // Output words of a valid crossing and the counter events they raise
@@ -183,6 +200,7 @@ package aa_ctl_ref_pkg;
         cut_any = 1'b1;
         result.cluster_counts[12+:2] += 2'd1;
       end
+      result.cluster_counts[14+:2] += 2'(x.flags[slot][FLAG_POS_SAT]);
     end
 
     // Order kept clusters by energy, lower rank first on ties
@@ -218,8 +236,8 @@ package aa_ctl_ref_pkg;
       int slot = slot_of_word[word];
       result.words[32*(word+1)+:32] = {
         x.energy[slot],
-        x.u[slot],
-        x.v[slot],
+        corrected(x.ubar[slot], x.du[slot]),
+        corrected(x.vbar[slot], x.dv[slot]),
         layer_saturated(x.flags[slot]),
         x.flags[slot][FLAG_EXP_CLAMP],
         x.status[XST_SEED_OVF],
@@ -424,13 +442,14 @@ package aa_ctl_ref_pkg;
       count(CNT_SWAP);
     endfunction
 
-    // Events of one valid output crossing, counters 16 to 24 in register order
-    function void out_event(bit [1:0] crossing_flags, bit [13:0] cluster_counts);
+    // Events of one valid output crossing, counters 16 to 24 in register order, then counter 30
+    function void out_event(bit [1:0] crossing_flags, bit [15:0] cluster_counts);
       if (crossing_flags[0]) count(CNT_CELL_SAT);
       if (crossing_flags[1]) count(CNT_SEED_OVF);
       for (int kind = 0; kind < 7; kind++) begin
         count_by(CNT_FEAT_SAT + kind, int'(cluster_counts[2*kind+:2]));
       end
+      count_by(CNT_POS_SAT, int'(cluster_counts[14+:2]));
     endfunction
 
     // One correction event of a group (0 weights, 1 registers, 2 control)

@@ -79,7 +79,7 @@ module aa_ctl_tb;
   logic wts_upset = 1'b0;
   logic out_evt_valid_in = 1'b0;
   logic [1:0] out_evt_crossing_in = '0;
-  logic [13:0] out_evt_clusters_in = '0;
+  logic [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters_in = '0;
   logic [`AA_PIPE_UNITS-1:0] pipe_upset_in = '0;
   logic [`AA_CRC_W-1:0] wts_crc_a = '0;
   logic [`AA_CRC_W-1:0] wts_crc_b = '0;
@@ -91,8 +91,10 @@ module aa_ctl_tb;
   logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality = '0;
   logic [`AA_NUM_CLUS-1:0] exp_valid = '0;
   logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags = '0;
-  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u = '0;
-  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v = '0;
+  logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du = '0;
+  logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv = '0;
+  logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u = '0;
+  logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v = '0;
   logic [`AA_NUM_CLUS-1:0] sb_link_err = '0;
   logic [`AA_BC_W-1:0] sb_bc = '0;
   logic [`AA_XST_W-1:0] sb_status = '0;
@@ -135,7 +137,7 @@ module aa_ctl_tb;
   wire m_valid;
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
-  wire [13:0] out_evt_clusters;
+  wire [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
 
   aa_ctl #(
       .I2C_ADDR(DEVICE)
@@ -205,6 +207,8 @@ module aa_ctl_tb;
       .exp_quality     (exp_quality),
       .exp_valid       (exp_valid),
       .exp_flags       (exp_flags),
+      .exp_du          (exp_du),
+      .exp_dv          (exp_dv),
       .sb_u            (sb_u),
       .sb_v            (sb_v),
       .sb_link_err     (sb_link_err),
@@ -683,9 +687,11 @@ module aa_ctl_tb;
       x.energy[slot] = exp_energy[16*slot+:16];
       x.quality[slot] = exp_quality[10*slot+:10];
       x.valid[slot] = exp_valid[slot];
-      x.flags[slot] = exp_flags[6*slot+:6];
-      x.u[slot] = sb_u[6*slot+:6];
-      x.v[slot] = sb_v[6*slot+:6];
+      x.flags[slot] = exp_flags[`AA_FLAG_W*slot+:`AA_FLAG_W];
+      x.ubar[slot] = sb_u[`AA_UBAR_W*slot+:`AA_UBAR_W];
+      x.vbar[slot] = sb_v[`AA_UBAR_W*slot+:`AA_UBAR_W];
+      x.du[slot] = exp_du[`AA_POS_W*slot+:`AA_POS_W];
+      x.dv[slot] = exp_dv[`AA_POS_W*slot+:`AA_POS_W];
       x.link_error[slot] = sb_link_err[slot];
     end
     x.bc = sb_bc;
@@ -1088,12 +1094,12 @@ module aa_ctl_tb;
 
     // Events count only when valid
     out_evt_crossing_in = 2'b11;
-    out_evt_clusters_in = 14'h3FFF;
+    out_evt_clusters_in = 16'hFFFF;
     wait_cycles(1);
     out_evt_valid_in = 1'b1;
     wait_cycles(1);
     out_evt_valid_in = 1'b0;
-    out_evt_clusters_in = 14'b01_10_11_00_01_10_11;
+    out_evt_clusters_in = 16'b10_01_10_11_00_01_10_11;
     out_evt_crossing_in = 2'b01;
     out_evt_valid_in = 1'b1;
     wait_cycles(1);
@@ -1107,6 +1113,7 @@ module aa_ctl_tb;
     expect_counter(`AA_CNT_OUT_SAT, "CNT_OUT_SAT");
     expect_counter(`AA_CNT_EXP_CLAMP, "CNT_EXP_CLAMP");
     expect_counter(`AA_CNT_QCUT, "CNT_QCUT");
+    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT");
 
     // Upset group events and swaps
     rx_upset = 1'b1;
@@ -1195,6 +1202,29 @@ module aa_ctl_tb;
            ));
     else $display("[%0d] counter read low byte first: %0d", cyc, {high, low});
     expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after snapshot");
+
+    // Saturate the position counter at three per event, then clear it
+    out_evt_crossing_in = 2'b00;
+    out_evt_clusters_in = 16'hC000;
+    out_evt_valid_in = 1'b1;
+    wait_cycles(21846);
+    out_evt_valid_in = 1'b0;
+    if (ref_model.counter[`AA_CNT_POS_SAT] != 16'hFFFF) fail("model position counter did not saturate");
+    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT saturated");
+    expect_counter(`AA_CNT_QCUT, "CNT_QCUT beside a saturated CNT_POS_SAT");
+    out_evt_valid_in = 1'b1;
+    wait_cycles(3);
+    out_evt_valid_in = 1'b0;
+    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT held at saturation");
+    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after clear");
+    out_evt_clusters_in = 16'h4000;
+    out_evt_valid_in = 1'b1;
+    wait_cycles(1);
+    out_evt_valid_in = 1'b0;
+    out_evt_clusters_in = '0;
+    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after one event");
+    check_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_POS_SAT, 4);
   endtask
 
   // Strobes that meet the relock decision at its edges
@@ -1447,24 +1477,54 @@ module aa_ctl_tb;
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
     sb_status = 8'b0010_0101;
-    sb_u = {6'd33, 6'd22, 6'd11};
-    sb_v = {6'd3, 6'd2, 6'd1};
+    sb_u = {9'(33 * 8), 9'(22 * 8), 9'(11 * 8)};
+    sb_v = {9'(3 * 8), 9'(2 * 8), 9'(1 * 8)};
     sb_link_err = 3'b100;
     out_bank = 1'b1;
     out_qthr = 10'h3F0;
     exp_valid = 3'b111;
     exp_energy = {16'd900, 16'd300, 16'd300};
     exp_quality = {10'h3F0, 10'd5, 10'd7};
-    exp_flags = {6'b010000, 6'b000000, 6'b000100};
+    exp_flags = {7'b0010000, 7'b0000000, 7'b0000100};
     check_packing("ties keep slot order");
     exp_quality = {10'h3EF, 10'd5, 10'd7};
     exp_energy  = {16'd900, 16'd301, 16'd300};
     check_packing("cut and reorder");
     exp_valid = 3'b010;
-    exp_flags = {6'b111111, 6'b100000, 6'b111111};
+    exp_flags = {7'b1111111, 7'b0100000, 7'b1111111};
     check_packing("single cluster");
     exp_valid = 3'b000;
     check_packing("empty crossing");
+
+    // Corrected centroid: carries out of the fraction bits, floor below zero, clips at 0 and 63
+    exp_valid = 3'b111;
+    exp_quality = {10'd20, 10'd30, 10'd40};
+    exp_energy = {16'd100, 16'd200, 16'd300};
+    exp_flags = '0;
+    sb_u = {9'd0, 9'd7, 9'd511};
+    exp_du = {-10'sd1, 10'sd1, 10'sd511};
+    sb_v = {9'd15, 9'd255, 9'd8};
+    exp_dv = {10'sd1, -10'sd512, -10'sd9};
+    check_packing("position carries and clips");
+    sb_u = {9'd504, 9'd500, 9'd3};
+    exp_du = {10'sd7, 10'sd3, -10'sd3};
+    sb_v = {9'd64, 9'd9, 9'd1};
+    exp_dv = {-10'sd1, -10'sd2, -10'sd2};
+    check_packing("position at the field edges");
+
+    // A position clip raises LAYER_SAT and counts for kept and cut clusters alike
+    exp_quality = {10'd20, 10'h3F0, 10'd40};
+    out_qthr = 10'd10;
+    exp_flags = {7'b1000000, 7'b1000000, 7'b0000000};
+    check_packing("position saturation kept");
+    out_qthr = 10'd30;
+    check_packing("position saturation cut");
+    exp_valid = 3'b011;
+    exp_flags = {7'b1000000, 7'b1000000, 7'b1000000};
+    check_packing("position flag of an empty slot");
+    exp_du = '0;
+    exp_dv = '0;
+    exp_flags = '0;
   endtask
 
   // Glitch the packed words for one cycle at each sampling edge

@@ -6,7 +6,7 @@ package aa_wts_ref_pkg;
   localparam int BLOCK_CROSSINGS = 10;
   localparam int NUM_CELLS = 48;
   localparam int GAIN_ONE = 2048;
-  localparam int IMAGE_LAST = 'h09B2;
+  localparam int IMAGE_LAST = 'h09E9;
   localparam bit [31:0] CRC_POLY = 32'hEDB88320;
 
   // CRC-32 of IEEE 802.3, one byte at a time, bit-serial as in the textbook form
@@ -20,13 +20,15 @@ package aa_wts_ref_pkg;
     return value;
   endfunction
 
-  // Constant groups of the bank space table
+  // Constant groups of the bank space table, whose constants from index split on lie at upper
   typedef struct {
     int base;
     int stride;
     int count;
     int bytes;
     int width;
+    int split;
+    int upper;
   } group_t;
 
   localparam int GROUPS = 21;
@@ -56,27 +58,27 @@ package aa_wts_ref_pkg;
 
   function automatic group_t group(int index);
     case (index)
-      G_GAIN:        return '{'h0000, 2, 48, 2, 12};
-      G_THR:         return '{'h0060, 3, 48, 3, 18};
-      G_SEED_THR:    return '{'h00F0, 3, 1, 3, 18};
-      G_NBR:         return '{'h0100, 6, 48, 6, 48};
-      G_FEAT_OFFSET: return '{'h0220, 5, 24, 2, 16};
-      G_FEAT_SCALE:  return '{'h0222, 5, 24, 2, 12};
-      G_FEAT_SHIFT:  return '{'h0224, 5, 24, 1, 5};
-      G_L1W:         return '{'h0300, 1, 768, 1, 8};
-      G_L1_BIAS:     return '{'h0600, 5, 32, 2, 16};
-      G_L1_MULT:     return '{'h0602, 5, 32, 2, 12};
-      G_L1_SHIFT:    return '{'h0604, 5, 32, 1, 5};
-      G_L2W:         return '{'h0700, 1, 512, 1, 8};
-      G_L2_BIAS:     return '{'h0900, 5, 16, 2, 16};
-      G_L2_MULT:     return '{'h0902, 5, 16, 2, 12};
-      G_L2_SHIFT:    return '{'h0904, 5, 16, 1, 5};
-      G_HW:          return '{'h0980, 1, 32, 1, 8};
-      G_HEAD_BIAS:   return '{'h09A0, 5, 2, 2, 16};
-      G_HEAD_MULT:   return '{'h09A2, 5, 2, 2, 12};
-      G_HEAD_SHIFT:  return '{'h09A4, 5, 2, 1, 5};
-      G_QTHR:        return '{'h09B0, 2, 1, 2, 10};
-      default:       return '{'h09B2, 1, 1, 1, 4};
+      G_GAIN:        return '{'h0000, 2, 48, 2, 12, 48, 0};
+      G_THR:         return '{'h0060, 3, 48, 3, 18, 48, 0};
+      G_SEED_THR:    return '{'h00F0, 3, 1, 3, 18, 1, 0};
+      G_NBR:         return '{'h0100, 6, 48, 6, 48, 48, 0};
+      G_FEAT_OFFSET: return '{'h0220, 5, 24, 2, 16, 24, 0};
+      G_FEAT_SCALE:  return '{'h0222, 5, 24, 2, 12, 24, 0};
+      G_FEAT_SHIFT:  return '{'h0224, 5, 24, 1, 5, 24, 0};
+      G_L1W:         return '{'h0300, 1, 768, 1, 8, 768, 0};
+      G_L1_BIAS:     return '{'h0600, 5, 32, 2, 16, 32, 0};
+      G_L1_MULT:     return '{'h0602, 5, 32, 2, 12, 32, 0};
+      G_L1_SHIFT:    return '{'h0604, 5, 32, 1, 5, 32, 0};
+      G_L2W:         return '{'h0700, 1, 512, 1, 8, 512, 0};
+      G_L2_BIAS:     return '{'h0900, 5, 16, 2, 16, 16, 0};
+      G_L2_MULT:     return '{'h0902, 5, 16, 2, 12, 16, 0};
+      G_L2_SHIFT:    return '{'h0904, 5, 16, 1, 5, 16, 0};
+      G_HW:          return '{'h0980, 1, 64, 1, 8, 32, 'h09C0};
+      G_HEAD_BIAS:   return '{'h09A0, 5, 4, 2, 16, 2, 'h09E0};
+      G_HEAD_MULT:   return '{'h09A2, 5, 4, 2, 12, 2, 'h09E2};
+      G_HEAD_SHIFT:  return '{'h09A4, 5, 4, 1, 5, 2, 'h09E4};
+      G_QTHR:        return '{'h09B0, 2, 1, 2, 10, 1, 0};
+      default:       return '{'h09B2, 1, 1, 1, 4, 1, 0};
     endcase
   endfunction
 
@@ -86,14 +88,25 @@ package aa_wts_ref_pkg;
     index = -1;
     for (int g = 0; g < GROUPS; g++) begin
       group_t entry = group(g);
-      int relative = offset - entry.base;
-      if (relative < 0 || relative >= entry.stride * entry.count) continue;
-      if (relative % entry.stride >= entry.bytes) continue;
-      group_index = g;
-      index = relative / entry.stride;
-      return 1'b1;
+      for (int region = 0; region < 2; region++) begin
+        int first = region ? entry.split : 0;
+        int count = region ? entry.count - entry.split : entry.split;
+        int relative = offset - (region ? entry.upper : entry.base);
+        if (relative < 0 || relative >= entry.stride * count) continue;
+        if (relative % entry.stride >= entry.bytes) continue;
+        group_index = g;
+        index = first + relative / entry.stride;
+        return 1'b1;
+      end
     end
     return 1'b0;
+  endfunction
+
+  // First offset of a constant
+  function automatic int first_offset(int group_index, int index);
+    group_t entry = group(group_index);
+    if (index >= entry.split) return entry.upper + entry.stride * (index - entry.split);
+    return entry.base + entry.stride * index;
   endfunction
 
   // Grid coordinates of a cell, row by row
@@ -285,7 +298,7 @@ package aa_wts_ref_pkg;
       end
       if (locate(offset, group_index, index)) begin
         group_t entry = group(group_index);
-        int position = (offset - entry.base) % entry.stride;
+        int position = offset - first_offset(group_index, index);
         if (position < entry.bytes - 1) begin
           hold[position] = data;
         end else begin
@@ -304,8 +317,7 @@ package aa_wts_ref_pkg;
       int index;
       if (!locate(offset, group_index, index)) return 8'h00;
       begin
-        group_t entry = group(group_index);
-        int position = (offset - entry.base) % entry.stride;
+        int position = offset - first_offset(group_index, index);
         bit [47:0] stored = value[bank][group_index][index];
         return stored[8*position+:8];
       end
