@@ -46,16 +46,16 @@ module aa_wts_array #(
   localparam integer LOW_SPAN = 1 << LOW_W;
   localparam integer LOWER_SPAN = STRIDE * SPLIT;
 
-  wire [       SPAN-1:0] offset_hit;
-  wire [      BYTES-1:0] position_hit;
-  wire [      COUNT-1:0] last_hit;
-  wire [      COUNT-1:0] element_hit;
-  wire [    ARRAY_W-1:0] write_mask;
-  wire [    ARRAY_W-1:0] read_mask_a;
-  wire [    ARRAY_W-1:0] read_mask_b;
-  wire [      WIDTH-1:0] read_value;
-  wire [   PADDED_W-1:0] read_padded;
-  wire [   PADDED_W-1:0] read_lanes;
+  wire [    SPAN-1:0] offset_hit;
+  wire [   BYTES-1:0] position_hit;
+  wire [   COUNT-1:0] last_hit;
+  wire [   COUNT-1:0] element_hit;
+  wire [ ARRAY_W-1:0] write_mask;
+  wire [ ARRAY_W-1:0] read_mask_a;
+  wire [ ARRAY_W-1:0] read_mask_b;
+  wire [   WIDTH-1:0] read_value;
+  wire [PADDED_W-1:0] read_padded;
+  wire [PADDED_W-1:0] read_lanes;
 
   // Decode the offset one-hot in each region
   // Elements from SPLIT on sit at UPPER_BASE, and their hits follow those of the lower region.
@@ -70,8 +70,8 @@ module aa_wts_array #(
       localparam integer REGION_SPAN = (r == 0) ? LOWER_SPAN : SPAN - LOWER_SPAN;
       localparam integer HIGH_SPAN = (REGION_SPAN + LOW_SPAN - 1) / LOW_SPAN;
       if (REGION_SPAN > 0) begin : g_decode
-        wire [OFFSET_W-1:0] relative;
-        wire [LOW_SPAN-1:0] low_hit;
+        wire [ OFFSET_W-1:0] relative;
+        wire [ LOW_SPAN-1:0] low_hit;
         wire [HIGH_SPAN-1:0] high_hit;
 
         // Locate the offset inside the region, where a lower offset wraps beyond the span

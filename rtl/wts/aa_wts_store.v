@@ -53,7 +53,9 @@ module aa_wts_store #(
   localparam integer NUM_L1W = L1_N * L1_IN;
   localparam integer NUM_L2W = L2_N * L2_IN;
   localparam integer NUM_HW = HEAD_N * HEAD_IN;
-  localparam integer HEAD_LOWER = HEAD_N - HEAD_POS;
+  // Clamp a split outside the head, so that the count check of aa_wts is the error reported
+  localparam integer HEAD_LOWER = (HEAD_POS < 0) ? HEAD_N :
+      (HEAD_POS > HEAD_N) ? 0 : HEAD_N - HEAD_POS;
 
   `include "aa_grid.vh"
 
