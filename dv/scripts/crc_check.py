@@ -2,12 +2,13 @@
 """Bank CRC of weight sets from zlib, compared with the reference model's."""
 
 import argparse
+import random
 import re
 import subprocess
 import sys
 import zlib
 
-IMAGE_BYTES = 0x09B3
+IMAGE_BYTES = 0x09EA
 
 # Byte masks, lowest byte first, as the specification's CRC readback table gives them
 MASKS = {
@@ -47,7 +48,14 @@ SECTIONS = [
     (0x09A4, 5, 2, "SHIFT"),
     (0x09B0, 2, 1, "QTHR"),
     (0x09B2, 1, 1, "ESHIFT"),
+    (0x09C0, 1, 2 * 16, "WEIGHT"),
+    (0x09E0, 5, 2, "BIAS"),
+    (0x09E2, 5, 2, "MULT"),
+    (0x09E4, 5, 2, "SHIFT"),
 ]
+
+# Last offset of an image written for REVISION 0x02 or older, which is padded with zeros
+OLDER_LAST = 0x09B2
 
 LINE = re.compile(r"^([0-9A-Fa-f]{1,4})\s+([0-9A-Fa-f]{1,12})\s*$")
 
@@ -99,10 +107,16 @@ def read_bank(path, masks):
             print(f"crc_check: {path}:{number}: offset {offset:04X} given twice")
             return None
         values[offset] = value
-    if len(values) != len(masks):
-        print(f"crc_check: {path}: {len(values)} constants, the bank map has {len(masks)}")
-        return None
-    return values
+    # Take a file of the older bank map whole, padded with zeros to the last offset
+    older = [offset for offset in masks if offset <= OLDER_LAST]
+    if len(values) == len(masks):
+        return values
+    if sorted(values) == sorted(older):
+        print(f"crc_check: {path}: older bank map of {len(older)} constants, padded with zeros")
+        return values
+    print(f"crc_check: {path}: {len(values)} constants, the bank map has {len(masks)} "
+          f"and the older one {len(older)}")
+    return None
 
 
 def model_crcs(model, paths):
@@ -136,8 +150,23 @@ def self_check(masks):
     if max(offset + len(masks[offset]) for offset in masks) != IMAGE_BYTES:
         print("crc_check: the bank map does not end at the last byte of the image")
         ok = False
+    mult = masked_image({0x09E7: 0xFFFF, 0x09E4: 0xFF}, masks)
+    if mult[0x09E7:0x09E9] != bytes((0xFF, 0x0F)) or mult[0x09E4] != 0x1F:
+        print("crc_check: MH[3] and SH[2] written with every bit set do not read back as ff0f and 1f")
+        ok = False
     print(f"crc_check: bank map of {len(masks)} constants in {covered} of {IMAGE_BYTES} bytes")
     return ok
+
+
+def write_full_bank(path, masks, seed):
+    """Bank file of every constant of the map, position rows included, with random bytes."""
+    draw = random.Random(seed)
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write(f"# Written by dv/scripts/crc_check.py, every constant random, seed {seed}\n")
+        for offset in sorted(masks):
+            value = draw.getrandbits(8 * len(masks[offset]))
+            handle.write(f"{offset:04X} {value:X}\n")
+    print(f"crc_check: wrote {len(masks)} random constants to {path}")
 
 
 def main():
@@ -145,11 +174,15 @@ def main():
     parser.add_argument("--model", required=True, help="model self-test binary that prints CRCs with --crc")
     parser.add_argument("--same", nargs=2, action="append", default=[], metavar=("FILE", "OTHER"),
                         help="two files whose images must be equal")
+    parser.add_argument("--full", metavar="FILE", help="write a random bank of the whole map here and check it too")
     parser.add_argument("files", nargs="+", help="bank files")
     args = parser.parse_args()
 
     masks = constant_masks()
     failures = 0 if self_check(masks) else 1
+    if args.full:
+        write_full_bank(args.full, masks, 20263)
+        args.files.append(args.full)
 
     # zlib over the masked image of every file
     expected = {}
