@@ -11,8 +11,9 @@ module tb_wts;
   localparam longint WATCHDOG_CYCLES = 700_000;
   localparam longint REPLY_MAX = 8;
   localparam longint REPLY_CYCLES = 3;
-  localparam int OFFSET_LAST = 'h09B2;
+  localparam int OFFSET_LAST = 'h09E9;
   localparam int PASS_CYCLES = OFFSET_LAST + 1;
+  localparam longint CRC_BOUND = 7617;
   localparam longint UPSET_LATENCY = 5;
   localparam longint BLOCK_CYCLES = `AA_BLOCK_CROSSINGS * `AA_CYCLES;
   localparam int BANK_END = 'h2000;
@@ -196,7 +197,7 @@ module tb_wts;
   endfunction
 
   function automatic int first_of(int array, int index);
-    return group(array).base + group(array).stride * index;
+    return first_offset(array, index);
   endfunction
 
   // Load a whole constant into the model, as the backdoor does into the copies
@@ -554,9 +555,32 @@ module tb_wts;
     bank_read(bank, BANK_END - 1, data);
   endtask
 
+  // Head rows and entries at the offsets of the bank map, output o at index o of the buses
+  function automatic void check_head_map();
+    int group_index;
+    int index;
+    for (int o = 0; o < `AA_HEAD_N; o++) begin
+      int row = (o < 2) ? 'h0980 + 16 * o : 'h09C0 + 16 * (o - 2);
+      int entry = (o < 2) ? 'h09A0 + 5 * o : 'h09E0 + 5 * (o - 2);
+      for (int i = 0; i < `AA_HEAD_IN; i++) begin
+        if (!locate(row + i, group_index, index) || group_index != G_HW || index != `AA_HEAD_IN * o + i)
+          fail($sformatf("head weight %0d of output %0d not at %04h", i, o, row + i));
+      end
+      for (int b = 0; b < 5; b++) begin
+        int expected_group = (b < 2) ? G_HEAD_BIAS : (b < 4) ? G_HEAD_MULT : G_HEAD_SHIFT;
+        if (!locate(entry + b, group_index, index) || group_index != expected_group || index != o)
+          fail($sformatf("head entry byte %0d of output %0d not at %04h", b, o, entry + b));
+      end
+    end
+    for (int offset = 'h09B3; offset < 'h09C0; offset++) begin
+      if (locate(offset, group_index, index)) fail($sformatf("unused offset %04h holds a constant", offset));
+    end
+  endfunction
+
   // Defaults after reset, both banks and every bus
   task automatic test_defaults();
     $display("[%0d] defaults: reading both banks after reset", cycle);
+    check_head_map();
     read_bank_all(1'b0);
     read_bank_all(1'b1);
   endtask
@@ -588,8 +612,8 @@ module tb_wts;
     $display("[%0d] port load: %0d constants written", cycle, loaded);
 
     // Unused offsets take writes and read as zero
-    for (int k = 0; k < 8; k++) begin
-      int gaps[8] = '{'h0F3, 'h0FF, 'h298, 'h2FF, 'h6A0, 'h950, 'h9AA, 'h9B3};
+    for (int k = 0; k < 11; k++) begin
+      int gaps[11] = '{'h0F3, 'h0FF, 'h298, 'h2FF, 'h6A0, 'h950, 'h9AA, 'h9B3, 'h9B9, 'h9BF, 'h9EA};
       bank_write(target, gaps[k], 8'hA5, ack);
       if (!ack) fail($sformatf("write to unused offset %04h refused", gaps[k]));
       bank_read(target, gaps[k], data);
@@ -965,10 +989,10 @@ module tb_wts;
       fail($sformatf("%s: first walker read ends at B%0d, expected B3", what,
                      first_walk_edge - reset_edge + 1));
     if (fresh_rise[0] != reset_edge + PASS_CYCLES + 4)
-      fail($sformatf("%s: bank A published at B%0d, expected B2488", what,
+      fail($sformatf("%s: bank A published at B%0d, expected B2543", what,
                      fresh_rise[0] - reset_edge + 1));
     if (fresh_rise[1] != reset_edge + 2 * PASS_CYCLES + 4)
-      fail($sformatf("%s: bank B published at B%0d, expected B4971", what,
+      fail($sformatf("%s: bank B published at B%0d, expected B5081", what,
                      fresh_rise[1] - reset_edge + 1));
     for (int x = 0; x < 2; x++) begin
       if (crc_port(x[0]) !== ref_model.image_crc(x[0]) || fresh_port(x[0]) !== 1'b1)
@@ -1056,6 +1080,33 @@ module tb_wts;
         $display("[%0d] crc commits: commit at %s gives CRC %08h FRESH %0d", cycle, cases[k].name,
                  crc_port(target), fresh_port(target));
     end
+  endtask
+
+  // Worst case from a taken byte to its CRC: a commit at edge F - 1 of a pass, without traffic after it
+  task automatic test_crc_bound();
+    bit ack;
+    bit [7:0] unused;
+    bit target = !ref_model.active_bank;
+    int offset = first_of(G_HW, 2 * `AA_HEAD_IN + 5);
+    longint commit_edge;
+    longint rise_edge;
+    $display("[%0d] crc bound: commit at F - 1 of a pass over bank %0d", cycle, target);
+    wait_walker(target, 8);
+    wait_walker(!target, 4);
+    wait_walker(!target, OFFSET_LAST);
+    access_now(1'b1, (target ? 'hA000 : 'h8000) + offset, ~ref_model.read(target, offset), ack, unused);
+    if (!ack) fail("crc bound: commit refused");
+    commit_edge = ref_model.last_taken[target];
+    while (fresh_port(target) !== 1'b1 && cycle < commit_edge + 2 * CRC_BOUND) @(negedge clk);
+    rise_edge = cycle - 1;
+    if (fresh_port(target) !== 1'b1 || crc_port(target) !== ref_model.image_crc(target))
+      fail($sformatf("crc bound: no fresh CRC of the written image within %0d edges", 2 * CRC_BOUND));
+    else if (rise_edge - commit_edge != CRC_BOUND)
+      fail($sformatf("crc bound: published %0d edges after the commit, expected %0d",
+                     rise_edge - commit_edge, CRC_BOUND));
+    else
+      $display("[%0d] crc bound: commit at edge %0d, CRC %08h published at C + %0d", cycle,
+               commit_edge, crc_port(target), rise_edge - commit_edge);
   endtask
 
   // Commit into the inactive bank at the publishing edge of a clean pass and
@@ -1284,6 +1335,7 @@ module tb_wts;
     test_defaults();
     test_port_load();
     test_crc_commits();
+    test_crc_bound();
     test_crc_slip();
     test_readback();
     test_refusals();
