@@ -985,8 +985,8 @@ a loaded bank without reading every byte back, and a monitor can see a bank
 that no longer holds what was loaded. ``REVISION`` 0x02 identifies a block
 with this feature.
 
-The image of a bank is the sequence of 2,483 bytes that I2C reads from its
-offsets 0x0000 to 0x09B2, in increasing order. Unused offsets read as zero and
+The image of a bank is the sequence of 2,538 bytes that I2C reads from its
+offsets 0x0000 to 0x09E9, in increasing order. Unused offsets read as zero and
 every constant reads back masked to its width, so the image is formed from
 the written values with the byte masks below. A signed 10-bit ``QTHR``
 written as 0xFFFB, for example, reads back as 0xFB 0x03. The CRC is the
@@ -1013,7 +1013,7 @@ unused offset          0x00
 Walker
 """"""
 
-A walker in aa_wts reads bank A from offset 0 to offset 0x09B2, then bank B
+A walker in aa_wts reads bank A from offset 0 to offset 0x09E9, then bank B
 over the same offsets, then bank A again, without end. It reads through the
 request, read and response registers that serve I2C bank bytes, so every byte
 it folds is the voted value of the three copies. The store's request register
@@ -1041,10 +1041,10 @@ which ``i2c_scl`` is sampled high for the acknowledge bit before the read byte
 walker read samples the bank at the edge that ends its cycle, so it sees every
 byte committed at that edge or earlier.
 
-A pass over bank *X* is the 2,483 walker reads of offsets 0x0000 to 0x09B2 of
+A pass over bank *X* is the 2,538 walker reads of offsets 0x0000 to 0x09E9 of
 *X*, from the read that ends at edge *F* to the read that ends at edge *L*.
-Without I2C bank traffic *L* = *F* + 2,482, a pass pair takes 4,966 cycles
-(8.9 us) and the next pass over the other bank begins at edge *L* + 1.
+Without I2C bank traffic *L* = *F* + 2,537, a pass pair takes 5,076 cycles
+(9.1 us) and the next pass over the other bank begins at edge *L* + 1.
 
 Publication
 """""""""""
@@ -1067,17 +1067,17 @@ BC0, the lock and the loss of the strobe change neither the walker, nor a
 CRC, nor a FRESH bit. Hardware reset clears ``CRC_A``, ``CRC_B``,
 ``FRESH_A``, ``FRESH_B`` and both snapshots and restarts the walker at
 offset 0 of bank A, so a pass cut by reset is never published. Without I2C
-bank traffic the first pass over bank A publishes at edge B2488 and the first
-over bank B at edge B4971.
+bank traffic the first pass over bank A publishes at edge B2543 and the first
+over bank B at edge B5081.
 
 The worst case from a taken byte into *X* to its CRC is a byte that commits
 at edge *F* - 1 of a pass over *X*. That pass is spoiled, the walker passes
 over the other bank and then over *X* again, so ``CRC_X`` includes the byte,
-with ``FRESH_X`` set, from edge *C* + 7,452 + *R* at the latest. Here *C* is
+with ``FRESH_X`` set, from edge *C* + 7,617 + *R* at the latest. Here *C* is
 the commit edge of the last byte taken into *X*, and *R* is the smallest
 number such that exactly *R* I2C bank bytes have store cycles that end after
-*C* and no later than edge *C* + 7,452 + *R*. Without I2C bank traffic after
-the last byte the bound is 7,452 cycles (13.3 us). Note that at the shortest bus timing a
+*C* and no later than edge *C* + 7,617 + *R*. Without I2C bank traffic after
+the last byte the bound is 7,617 cycles (13.6 us). Note that at the shortest bus timing a
 read of a CRC register that follows a bank write needs about 7,660 cycles to
 fetch byte 0, which is longer than the bound, so you normally find
 ``FRESH_X`` set again. It stays clear while bank bytes keep arriving, because
@@ -1387,7 +1387,8 @@ aa_feat  24 cells, cluster slot 0, features 0 and 6
 aa_l1    4 neurons
 aa_l23   2 layer-two neurons, four head outputs of 2 inputs
 aa_wts   one word per section, two layer-one weights, one
-         neighbor row of 48 bits
+         neighbor row of 48 bits, one head output in the
+         position rows and entries
 =======  ====================================================
 
 The defines of the units themselves are listed below.
@@ -1426,7 +1427,13 @@ The other reduced units keep depths that follow their reduced sizes:
 * aa_wts shrinks only the word counts of its sections, so its byte-position
   and read folds are at most one level deep instead of ten (768 layer-one
   weights), and its copy comparison has a widest fan-in of 13 (the read bytes)
-  instead of 79 (a bank of layer-one weights).
+  instead of 79 (a bank of layer-one weights). Its one head output is placed
+  in the position rows and entries above OUT (``AA_WTS_HEAD_N=1``
+  ``AA_WTS_HEAD_POS=1``), so every head array keeps the decoder of the upper
+  region. The release 1.0 head rows use the same decoder as every other
+  array and are left out, which keeps the store at its release 1.0 layout
+  size. ``AA_WTS_HEAD_POS`` counts the head outputs placed above OUT, and the
+  others sit at the release 1.0 offsets.
 
 Size checks
 ^^^^^^^^^^^
