@@ -1431,9 +1431,9 @@ The other reduced units keep depths that follow their reduced sizes:
   in the position rows and entries above OUT (``AA_WTS_HEAD_N=1``
   ``AA_WTS_HEAD_POS=1``), so every head array keeps the decoder of the upper
   region. The release 1.0 head rows use the same decoder as every other
-  array and are left out, which keeps the store at its release 1.0 layout
-  size. ``AA_WTS_HEAD_POS`` counts the head outputs placed above OUT, and the
-  others sit at the release 1.0 offsets.
+  array and are left out, so the store holds as many bits as at its release
+  1.0 layout size. ``AA_WTS_HEAD_POS`` counts the head outputs placed above
+  OUT, and the others sit at the release 1.0 offsets.
 
 Size checks
 ^^^^^^^^^^^
