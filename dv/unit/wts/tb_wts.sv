@@ -863,6 +863,30 @@ module tb_wts;
       fail("neighbor row copy not repaired after one cycle");
     expect_upsets(1, 1, "bank B neighbor copy");
 
+    // Flip one position-row weight and one position multiplier bit, each in one copy
+    @(negedge clk);
+    begin
+      bit [`AA_HW_W-1:0] head_weights;
+      bit [`AA_HEAD_N*`AA_MULT_W-1:0] head_mults;
+      head_weights = u_dut.u_store.u_head_weight.u_bank_b.u_copy2.value_reg;
+      head_weights[8*(3*`AA_HEAD_IN+9)+4] = ~head_weights[8*(3*`AA_HEAD_IN+9)+4];
+      force u_dut.u_store.u_head_weight.u_bank_b.u_copy2.value_reg = head_weights;
+      release u_dut.u_store.u_head_weight.u_bank_b.u_copy2.value_reg;
+      mark_injection();
+      @(negedge clk);
+      if (u_dut.u_store.u_head_weight.u_bank_b.u_copy2.value_reg !==
+          u_dut.u_store.u_head_weight.u_bank_b.u_copy0.value_reg)
+        fail("position row copy not repaired after one cycle");
+      expect_upsets(1, 1, "bank B position row copy");
+      @(negedge clk);
+      head_mults = u_dut.u_store.u_head_mult.u_bank_a.u_copy0.value_reg;
+      head_mults[`AA_MULT_W*2+11] = ~head_mults[`AA_MULT_W*2+11];
+      force u_dut.u_store.u_head_mult.u_bank_a.u_copy0.value_reg = head_mults;
+      release u_dut.u_store.u_head_mult.u_bank_a.u_copy0.value_reg;
+      mark_injection();
+      expect_upsets(1, 1, "bank A position multiplier copy");
+    end
+
     // Flip control copies of the swap state
     wait_phase(5);
     history = u_dut.u_swap.u_history_reg.u_copy0.value_reg;
