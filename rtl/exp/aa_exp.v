@@ -63,25 +63,25 @@ module aa_exp (
   localparam integer ENERGY_DELAY = CORDIC_LATENCY - GAIN_LATENCY;
 `endif
 
-  reg  [             SUM_W-1:0] entry_energy;
-  wire [             SUM_W-1:0] energy_delayed;
-  wire [ENERGY_DELAY*SUM_W-1:0] unused_energy_taps;
-  wire [ SIDE_DELAY*SIDE_W-1:0] unused_side_taps;
-  wire [               X_W-1:0] factor;
-  wire [              EG_W-1:0] scale_energy;
-  wire [            SIDE_W-1:0] side_in;
-  wire [            SIDE_W-1:0] side_out;
-  wire [            QUAL_W-1:0] side_quality;
-  wire                          side_valid;
-  wire [            FLAG_W-1:0] side_flags;
-  wire [            EOUT_W-1:0] scaled_energy;
-  wire                          scaled_clip;
-  wire [        POS_SIDE_W-1:0] pos_in;
-  wire [        POS_SIDE_W-1:0] pos_out;
+  reg  [               SUM_W-1:0] entry_energy;
+  wire [               SUM_W-1:0] energy_delayed;
+  wire [  ENERGY_DELAY*SUM_W-1:0] unused_energy_taps;
+  wire [   SIDE_DELAY*SIDE_W-1:0] unused_side_taps;
+  wire [                 X_W-1:0] factor;
+  wire [                EG_W-1:0] scale_energy;
+  wire [              SIDE_W-1:0] side_in;
+  wire [              SIDE_W-1:0] side_out;
+  wire [              QUAL_W-1:0] side_quality;
+  wire                            side_valid;
+  wire [              FLAG_W-1:0] side_flags;
+  wire [              EOUT_W-1:0] scaled_energy;
+  wire                            scaled_clip;
+  wire [          POS_SIDE_W-1:0] pos_in;
+  wire [          POS_SIDE_W-1:0] pos_out;
   wire [POS_DELAY*POS_SIDE_W-1:0] unused_pos_taps;
-  wire [             POS_W-1:0] side_du;
-  wire [             POS_W-1:0] side_dv;
-  wire                          side_pos_clip;
+  wire [               POS_W-1:0] side_du;
+  wire [               POS_W-1:0] side_dv;
+  wire                            side_pos_clip;
 
   // Pick the raw energy of the cluster entering this cycle
   always @(*) begin

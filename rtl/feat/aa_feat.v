@@ -40,8 +40,8 @@ module aa_feat #(
     output wire [                  `AA_NUM_CLUS-1:0] feat_valid,
     output wire [                  `AA_NUM_CLUS-1:0] feat_sat,
     output wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
-    output wire [   `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
-    output wire [   `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
+    output wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    output wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     output wire [                  `AA_NUM_CLUS-1:0] sb_link_err,
     output wire [                      `AA_BC_W-1:0] sb_bc,
     output wire [                     `AA_XST_W-1:0] sb_status,
@@ -546,21 +546,21 @@ module aa_feat #(
     end
   endgenerate
 
-  // Drop the sideband mean (3 integer, 6 fraction bits) with its mean feature
-  wire [`AA_UBAR_W-1:0] centroid_u;
-  wire [`AA_UBAR_W-1:0] centroid_v;
+  // Drop the sideband mean with its mean feature
+  wire [`AA_UBAR_W-1:0] side_ubar;
+  wire [`AA_UBAR_W-1:0] side_vbar;
 
   generate
-    if (KEPT_FEATURES[F_U_MEAN]) begin : g_centroid_u
-      assign centroid_u = mean_u_q2_reg[MEAN_W-1-:`AA_UBAR_W];
-    end else begin : g_no_centroid_u
-      assign centroid_u = {`AA_UBAR_W{1'b0}};
+    if (KEPT_FEATURES[F_U_MEAN]) begin : g_side_ubar
+      assign side_ubar = mean_u_q2_reg[MEAN_W-1-:`AA_UBAR_W];
+    end else begin : g_no_side_ubar
+      assign side_ubar = {`AA_UBAR_W{1'b0}};
     end
 
-    if (KEPT_FEATURES[F_V_MEAN]) begin : g_centroid_v
-      assign centroid_v = mean_v_q2_reg[MEAN_W-1-:`AA_UBAR_W];
-    end else begin : g_no_centroid_v
-      assign centroid_v = {`AA_UBAR_W{1'b0}};
+    if (KEPT_FEATURES[F_V_MEAN]) begin : g_side_vbar
+      assign side_vbar = mean_v_q2_reg[MEAN_W-1-:`AA_UBAR_W];
+    end else begin : g_no_side_vbar
+      assign side_vbar = {`AA_UBAR_W{1'b0}};
     end
   endgenerate
 
@@ -578,8 +578,8 @@ module aa_feat #(
           slot_clip_reg[c] <= |lane_clip;
         end
         if (std_cluster == c) begin
-          slot_u_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= centroid_u;
-          slot_v_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= centroid_v;
+          slot_u_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= side_ubar;
+          slot_v_reg[`AA_UBAR_W*c+:`AA_UBAR_W] <= side_vbar;
         end
       end
     end

@@ -35,9 +35,10 @@ module aa_out (
   localparam integer POS_W = `AA_POS_W;
   localparam integer UBAR_W = `AA_UBAR_W;
   localparam integer CENTROID_W = `AA_CENTROID_W;
-  // ubar + du spans -512 to 959, and floor division by 8 keeps the top bits
+  // ubar + du spans -512 to 959
   localparam integer POS_SUM_W = POS_W + 1;
   localparam integer POS_FRAC = UBAR_W - CENTROID_W;
+  localparam integer CELL_SUM_W = POS_SUM_W - POS_FRAC;
   localparam [CENTROID_W-1:0] CENTROID_MAX = {CENTROID_W{1'b1}};
   localparam integer STATUS_W = `AA_XST_SEED_OVF + 1;
 
@@ -61,8 +62,8 @@ module aa_out (
   // Captured cluster results
   reg  [    NUM_CLUS*`AA_EOUT_W-1:0] energy_reg;
   reg  [    NUM_CLUS*`AA_FLAG_W-1:0] flags_reg;
-  reg  [       NUM_CLUS*`AA_POS_W-1:0] du_reg;
-  reg  [       NUM_CLUS*`AA_POS_W-1:0] dv_reg;
+  reg  [     NUM_CLUS*`AA_POS_W-1:0] du_reg;
+  reg  [     NUM_CLUS*`AA_POS_W-1:0] dv_reg;
   reg  [               NUM_CLUS-1:0] valid_reg;
   reg  [               NUM_CLUS-1:0] keep_reg;
   reg                                bank_reg;
@@ -137,29 +138,38 @@ module aa_out (
     end
   end
 
-  // Correct the centroid: sat(floor((ubar + du) / 8), 0, 63), and likewise for v.
-  // A clip at the field edge raises no flag.
+  // Correct the centroid by the head's offsets. The shift is a floor, and a clip
+  // at the field edge raises no flag.
   generate
     for (clus = 0; clus < NUM_CLUS; clus = clus + 1) begin : g_position
-      wire signed [POS_SUM_W-1:0] u_sum;
-      wire signed [POS_SUM_W-1:0] v_sum;
-      wire signed [POS_SUM_W-POS_FRAC-1:0] u_floor;
-      wire signed [POS_SUM_W-POS_FRAC-1:0] v_floor;
+      wire [ POS_SUM_W-1:0] u_mean;
+      wire [ POS_SUM_W-1:0] v_mean;
+      wire [ POS_SUM_W-1:0] u_offset;
+      wire [ POS_SUM_W-1:0] v_offset;
+      wire [ POS_SUM_W-1:0] u_sum;
+      wire [ POS_SUM_W-1:0] v_sum;
+      wire [CELL_SUM_W-1:0] u_cell;
+      wire [CELL_SUM_W-1:0] v_cell;
+      wire                  unused_fraction;
 
-      assign u_sum = $signed({{(POS_SUM_W - UBAR_W) {1'b0}}, sb_u[UBAR_W*clus+:UBAR_W]}) +
-          $signed({du_reg[POS_W*clus+POS_W-1], du_reg[POS_W*clus+:POS_W]});
-      assign v_sum = $signed({{(POS_SUM_W - UBAR_W) {1'b0}}, sb_v[UBAR_W*clus+:UBAR_W]}) +
-          $signed({dv_reg[POS_W*clus+POS_W-1], dv_reg[POS_W*clus+:POS_W]});
-      wire unused_fraction;
+      // Add in 11-bit two's complement
+      assign u_mean = {{(POS_SUM_W - UBAR_W) {1'b0}}, sb_u[UBAR_W*clus+:UBAR_W]};
+      assign v_mean = {{(POS_SUM_W - UBAR_W) {1'b0}}, sb_v[UBAR_W*clus+:UBAR_W]};
+      assign u_offset = {du_reg[POS_W*clus+POS_W-1], du_reg[POS_W*clus+:POS_W]};
+      assign v_offset = {dv_reg[POS_W*clus+POS_W-1], dv_reg[POS_W*clus+:POS_W]};
+      assign u_sum = u_mean + u_offset;
+      assign v_sum = v_mean + v_offset;
       assign unused_fraction = &{1'b0, u_sum[POS_FRAC-1:0], v_sum[POS_FRAC-1:0]};
-      assign u_floor = u_sum[POS_SUM_W-1:POS_FRAC];
-      assign v_floor = v_sum[POS_SUM_W-1:POS_FRAC];
+
+      // Drop the fraction and clamp to the 6-bit field
+      assign u_cell = u_sum[POS_SUM_W-1:POS_FRAC];
+      assign v_cell = v_sum[POS_SUM_W-1:POS_FRAC];
       assign u_next[CENTROID_W*clus+:CENTROID_W] =
-          u_floor[POS_SUM_W-POS_FRAC-1] ? {CENTROID_W{1'b0}} :
-          (|u_floor[POS_SUM_W-POS_FRAC-2:CENTROID_W]) ? CENTROID_MAX : u_floor[CENTROID_W-1:0];
+          u_cell[CELL_SUM_W-1] ? {CENTROID_W{1'b0}} :
+          (|u_cell[CELL_SUM_W-2:CENTROID_W]) ? CENTROID_MAX : u_cell[CENTROID_W-1:0];
       assign v_next[CENTROID_W*clus+:CENTROID_W] =
-          v_floor[POS_SUM_W-POS_FRAC-1] ? {CENTROID_W{1'b0}} :
-          (|v_floor[POS_SUM_W-POS_FRAC-2:CENTROID_W]) ? CENTROID_MAX : v_floor[CENTROID_W-1:0];
+          v_cell[CELL_SUM_W-1] ? {CENTROID_W{1'b0}} :
+          (|v_cell[CELL_SUM_W-2:CENTROID_W]) ? CENTROID_MAX : v_cell[CENTROID_W-1:0];
     end
   endgenerate
 
@@ -410,7 +420,8 @@ module aa_out (
   assign out_evt_valid = m_valid && m_data[`AA_HDR_VALID];
   assign out_evt_crossing = {m_data[`AA_HDR_SEED_OVF], m_data[`AA_HDR_CELL_SAT]};
 
-  // Count flagged clusters from the results, which hold the sent crossing until cycle 143
+  // Count flagged clusters from the results, which hold the sent crossing until
+  // cycle 143. Pair 6 counts the cut clusters and pair 7 the position clips.
   generate
     for (clus = 0; clus < EVT_CLUSTER_W / 2; clus = clus + 1) begin : g_event
       localparam integer FLAG = (clus == 0) ? `AA_FLAG_FEAT_SAT :
@@ -418,7 +429,8 @@ module aa_out (
                                 (clus == 2) ? `AA_FLAG_L2_SAT :
                                 (clus == 3) ? `AA_FLAG_HEAD_SAT :
                                 (clus == 4) ? `AA_FLAG_OUT_SAT :
-                                (clus == 5) ? `AA_FLAG_EXP_CLAMP : `AA_FLAG_POS_SAT;
+                                (clus == 5) ? `AA_FLAG_EXP_CLAMP :
+                                (clus == 7) ? `AA_FLAG_POS_SAT : 0;
       wire [NUM_CLUS-1:0] hit;
       if (clus == 6) begin : g_cut
         assign hit = cut;
