@@ -10,6 +10,12 @@ module aa_exp_chk (
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]    exp_quality,
     input logic [              `AA_NUM_CLUS-1:0] exp_valid,
     input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]    exp_flags,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0]     exp_du,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0]     exp_dv,
+    input logic                                  l23_valid,
+    input logic [                 `AA_POS_W-1:0] l23_du,
+    input logic [                 `AA_POS_W-1:0] l23_dv,
+    input logic                                  l23_pos_clip,
     input logic [                 `AA_SUM_W-1:0] energy_delayed,
     input logic [              `AA_EXP_EG_W-1:0] scale_energy,
     input logic [`AA_EXP_X_W+`AA_EXP_EG_W-1:0]   scale_product
@@ -81,6 +87,30 @@ module aa_exp_chk (
   else $error("exp energy product %0d differs from %0d x %0d", scale_product,
               $past(scale_energy, PROD_LATENCY), $past(factor, PROD_LATENCY));
 
+  // Keep the head results for as many cycles as a cluster spends in the stage,
+  // entry 0 holding the values of the current cycle
+  localparam int VALID_AGE = `AA_T_EXP + 1 - (`AA_T_L23 + 1);
+  localparam int POS_AGE = `AA_T_EXP + 1 - (`AA_T_L23_POS + 1);
+  localparam int POS_SIDE_W = 2 * `AA_POS_W + 1;
+
+  logic [VALID_AGE:0] valid_history;
+  logic [VALID_AGE:0][POS_SIDE_W-1:0] position_history;
+  logic [`AA_POS_W-1:0] past_du;
+  logic [`AA_POS_W-1:0] past_dv;
+  logic past_clip;
+
+  always_comb begin
+    valid_history[0] = l23_valid;
+    position_history[0] = {l23_du, l23_dv, l23_pos_clip};
+  end
+
+  always @(posedge clk) begin
+    valid_history[VALID_AGE:1] <= valid_history[VALID_AGE-1:0];
+    position_history[VALID_AGE:1] <= position_history[VALID_AGE-1:0];
+  end
+
+  assign {past_du, past_dv, past_clip} = position_history[POS_AGE];
+
   for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_clus
     localparam logic [`AA_PHASE_W-1:0] LOAD_PHASE = `AA_PHASE_W'((`AA_T_EXP + c * `AA_CLUS_STRIDE) % `AA_CYCLES);
 
@@ -88,10 +118,14 @@ module aa_exp_chk (
     logic [`AA_EOUT_W-1:0]  energy;
     logic [`AA_QUAL_W-1:0]  quality;
     logic [`AA_FLAG_W-1:0]  flags;
+    logic [ `AA_POS_W-1:0]  du;
+    logic [ `AA_POS_W-1:0]  dv;
 
     assign energy  = exp_energy[c*`AA_EOUT_W+:`AA_EOUT_W];
     assign quality = exp_quality[c*`AA_QUAL_W+:`AA_QUAL_W];
     assign flags   = exp_flags[c*`AA_FLAG_W+:`AA_FLAG_W];
+    assign du      = exp_du[c*`AA_POS_W+:`AA_POS_W];
+    assign dv      = exp_dv[c*`AA_POS_W+:`AA_POS_W];
 
     // Note when the cluster's registers have been written once
     initial loaded = 1'b0;
@@ -103,14 +137,24 @@ module aa_exp_chk (
     // Results change only at the end of the cluster's own cycle
     a_schedule :
     assert property (@(posedge clk) disable iff (!started)
-      $changed({energy, quality, exp_valid[c], flags}) |-> $past(phase) == LOAD_PHASE)
+      $changed({energy, quality, exp_valid[c], flags, du, dv}) |-> $past(phase) == LOAD_PHASE)
     else $error("exp cluster %0d outputs changed after phase %0d", c, $past(phase));
 
-    // Empty slots carry zero energy and no flag
+    // Empty slots carry zero energy, zero offsets and no flag
     a_empty :
     assert property (@(posedge clk) disable iff (!loaded)
-      !exp_valid[c] |-> energy == '0 && flags == '0)
-    else $error("exp cluster %0d empty with energy %0d flags %b", c, energy, flags);
+      !exp_valid[c] |-> energy == '0 && flags == '0 && du == '0 && dv == '0)
+    else $error("exp cluster %0d empty with energy %0d flags %b du %0d dv %0d", c, energy, flags,
+                $signed(du), $signed(dv));
+
+    // A valid cluster loads the offsets and the position clip of its head beat,
+    // one cycle behind its quality
+    a_position :
+    assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
+      $past(phase) == LOAD_PHASE && valid_history[VALID_AGE] |->
+        du == past_du && dv == past_dv && flags[`AA_FLAG_POS_SAT] == past_clip)
+    else $error("exp cluster %0d position du %0d dv %0d flag %b, expected %0d %0d %b", c, $signed(du),
+                $signed(dv), flags[`AA_FLAG_POS_SAT], $signed(past_du), $signed(past_dv), past_clip);
 
     // A saturated result sits at full scale
     a_saturated :
@@ -129,6 +173,12 @@ bind aa_exp aa_exp_chk u_exp_chk (
     .exp_quality   (exp_quality),
     .exp_valid     (exp_valid),
     .exp_flags     (exp_flags),
+    .exp_du        (exp_du),
+    .exp_dv        (exp_dv),
+    .l23_valid     (l23_valid),
+    .l23_du        (l23_du),
+    .l23_dv        (l23_dv),
+    .l23_pos_clip  (l23_pos_clip),
     .energy_delayed(energy_delayed),
     .scale_energy  (scale_energy),
     .scale_product (u_scale.product_reg)

@@ -9,8 +9,8 @@ module aa_feat_chk (
     input wire [               `AA_NUM_CLUS-1:0] feat_valid,
     input wire [               `AA_NUM_CLUS-1:0] feat_sat,
     input wire [     `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [    `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input wire [    `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input wire [               `AA_NUM_CLUS-1:0] sb_link_err,
     input wire [                   `AA_BC_W-1:0] sb_bc,
     input wire [                  `AA_XST_W-1:0] sb_status,
@@ -35,6 +35,10 @@ module aa_feat_chk (
   localparam int RATIO_LATENCY = 2;
   localparam int STD_W = `AA_RAW_FEAT_W + `AA_FEAT_SCALE_W + 2;
   localparam int STD_LATENCY = 2;
+
+  // The means of a valid cluster lie on the grid, at most 7 with 6 fraction bits
+  localparam int MEAN_FRAC = `AA_UBAR_W - `AA_COORD_W;
+  localparam int MEAN_MAX = ((1 << `AA_COORD_W) - 1) << MEAN_FRAC;
 
   int unsigned cycles_run;
   bit loaded;
@@ -63,8 +67,13 @@ module aa_feat_chk (
       assert property (@(posedge clk) disable iff (!loaded)
         !feat_valid[c] |-> (feat_x[`AA_FEATS_W*c+:`AA_FEATS_W] == '0) && !feat_sat[c] &&
           (sb_energy[`AA_SUM_W*c+:`AA_SUM_W] == '0) &&
-          (sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W] == '0) &&
-          (sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W] == '0) && !sb_link_err[c]);
+          (sb_u[`AA_UBAR_W*c+:`AA_UBAR_W] == '0) &&
+          (sb_v[`AA_UBAR_W*c+:`AA_UBAR_W] == '0) && !sb_link_err[c]);
+
+      a_mean_range :
+      assert property (@(posedge clk) disable iff (!loaded)
+        feat_valid[c] |-> (int'(sb_u[`AA_UBAR_W*c+:`AA_UBAR_W]) <= MEAN_MAX) &&
+          (int'(sb_v[`AA_UBAR_W*c+:`AA_UBAR_W]) <= MEAN_MAX));
 
       // The reciprocal of a valid cluster lies in [2^15, 2^16], 2^15 being reached for E = 2^(s+1) - 1
       // with s of 15 or more

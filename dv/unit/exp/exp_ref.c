@@ -14,6 +14,9 @@ typedef unsigned __int128 wide;
 #define FP_CORDIC 45
 #define FP_LINEAR 15
 #define EOUT_MAX 65535
+#define FLAG_OUT_SAT 5
+#define FLAG_POS_SAT 6
+#define POS_MAX 511
 
 /* Shifts and z constants of the iteration table, gain constant */
 static const int shifts[ITERS] = {1, 2, 3, 4, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15, 16, 17};
@@ -106,6 +109,22 @@ double exp_ref_relative_error(int word2, int word1, int word0, int energy, int z
   long double value = ldexpl((long double)p, -FP_CORDIC) / (long double)energy;
   long double error = value / (long double)exp_libm(z) - 1.0L;
   return (double)(error < 0 ? -error : error);
+}
+
+/* Flags of a loaded cluster: OUT_SAT from the energy clip and POS_SAT from the
+   position clip replace their incoming copies, and an empty slot carries none */
+int exp_ref_flags(int flags, int out_clip, int pos_clip, int valid) {
+  int mask = (1 << FLAG_OUT_SAT) | (1 << FLAG_POS_SAT);
+  if (!valid) return 0;
+  return (flags & ~mask) | (out_clip ? 1 << FLAG_OUT_SAT : 0) | (pos_clip ? 1 << FLAG_POS_SAT : 0);
+}
+
+/* du or dv of a loaded cluster, taken as a signed 10-bit value, and zero for
+   an empty slot */
+int exp_ref_position(int offset, int valid) {
+  int value = offset & 0x3FF;
+  if (value > POS_MAX) value -= 1024;
+  return valid ? value : 0;
 }
 
 #ifdef __cplusplus

@@ -14,6 +14,8 @@ module tb_exp;
   import "DPI-C" function int exp_ref_eout(input int energy, input int factor, input int linear, input int k);
   import "DPI-C" function int exp_ref_is_tie(input int energy, input int factor, input int linear, input int k);
   import "DPI-C" function int exp_ref_sticky_energy(input int factor, input int linear, input int k);
+  import "DPI-C" function int exp_ref_flags(input int flags, input int out_clip, input int pos_clip, input int valid);
+  import "DPI-C" function int exp_ref_position(input int offset, input int valid);
   import "DPI-C" function real exp_ref_relative_error(input int word2, input int word1, input int word0,
                                                       input int energy, input int z);
 
@@ -43,6 +45,7 @@ module tb_exp;
 
   // Schedule, cycles after cycle 0 of crossing 0
   localparam int L23_FIRST = `AA_T_L23 + 1;
+  localparam int POS_FIRST = `AA_T_L23_POS + 1;
   localparam int SB_FIRST = 91;
   localparam int K_FIRST = `AA_WIN_OUT_K;
   localparam int P_FIRST = 114;
@@ -55,6 +58,8 @@ module tb_exp;
   localparam int SB_W = `AA_NUM_CLUS * `AA_SUM_W;
   localparam int E_MAX = SUM_MAX;
   localparam int P_W = 71;
+  localparam int POS_MAX = (1 << (`AA_POS_W - 1)) - 1;
+  localparam int POS_MIN = -(1 << (`AA_POS_W - 1));
   localparam real ERROR_LIMIT = 2.0 ** -14;
 
   logic                                    clk;
@@ -69,6 +74,11 @@ module tb_exp;
   logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0]      exp_quality;
   logic [               `AA_NUM_CLUS-1:0]  exp_valid;
   logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]      exp_flags;
+  logic [                  `AA_POS_W-1:0]  l23_du;
+  logic [                  `AA_POS_W-1:0]  l23_dv;
+  logic                                    l23_pos_clip;
+  logic [ `AA_NUM_CLUS*`AA_POS_W-1:0]      exp_du;
+  logic [ `AA_NUM_CLUS*`AA_POS_W-1:0]      exp_dv;
   logic                                    upset;
 
   // Stimulus and expected results per cluster entry
@@ -77,10 +87,15 @@ module tb_exp;
   bit valid_in[ENTRIES];
   int quality_in[ENTRIES];
   int flags_in[ENTRIES];
+  int du_in[ENTRIES];
+  int dv_in[ENTRIES];
+  bit pos_clip_in[ENTRIES];
   int k_in[CROSSINGS];
   int factor_ref[ENTRIES];
   int energy_ref[ENTRIES];
   int flags_ref[ENTRIES];
+  int du_ref[ENTRIES];
+  int dv_ref[ENTRIES];
 
   // Tallies
   int edges;
@@ -93,6 +108,9 @@ module tb_exp;
   int clips = 0;
   int sticky_cases = 0;
   int empties = 0;
+  int pos_clips = 0;
+  int pos_dropped = 0;
+  int pos_limits = 0;
   int sweep_checks[ENERGIES];
   int above_limit[ENERGIES];
   int worst_z[ENERGIES];
@@ -113,12 +131,17 @@ module tb_exp;
       .l23_quality(l23_quality),
       .l23_valid  (l23_valid),
       .l23_flags  (l23_flags),
+      .l23_du     (l23_du),
+      .l23_dv     (l23_dv),
+      .l23_pos_clip(l23_pos_clip),
       .sb_energy  (sb_energy),
       .out_eshift (out_eshift),
       .exp_energy (exp_energy),
       .exp_quality(exp_quality),
       .exp_valid  (exp_valid),
       .exp_flags  (exp_flags),
+      .exp_du     (exp_du),
+      .exp_dv     (exp_dv),
       .upset      (upset)
   );
 
@@ -135,13 +158,31 @@ module tb_exp;
     return int'(value % int'(limit));
   endfunction
 
-  // Fill one cluster entry
+  // Draw a position offset, a quarter of them at a limit of the range
+  function automatic int random_offset();
+    case (random_below(8))
+      0: return POS_MIN;
+      1: return POS_MAX;
+      default: return random_below(POS_MAX - POS_MIN + 1) + POS_MIN;
+    endcase
+  endfunction
+
+  // Fill one cluster entry, with random position offsets and clip
   task automatic set_entry(int index, int z, int energy, bit valid, int flags);
-    z_in[index]       = z;
-    energy_in[index]  = energy;
-    valid_in[index]   = valid;
-    quality_in[index] = random_below(1 << `AA_QUAL_W);
-    flags_in[index]   = flags;
+    z_in[index]        = z;
+    energy_in[index]   = energy;
+    valid_in[index]    = valid;
+    quality_in[index]  = random_below(1 << `AA_QUAL_W);
+    flags_in[index]    = flags;
+    du_in[index]       = random_offset();
+    dv_in[index]       = random_offset();
+    pos_clip_in[index] = random_below(4) == 0;
+  endtask
+
+  task automatic set_position(int index, int du, int dv, bit clip);
+    du_in[index]       = du;
+    dv_in[index]       = dv;
+    pos_clip_in[index] = clip;
   endtask
 
   // Directed crossings: clamp edges, zero and full-scale energy, empty slots
@@ -172,6 +213,22 @@ module tb_exp;
     set_entry(21, -32768, 123456, 1, 0);
     set_entry(22, 32767, 24000, 1, 0);
     set_entry(23, -16384, 99999, 1, 0);
+
+    // Position offsets at both limits and zero, a clip on an empty slot, and
+    // an incoming POS_SAT copy with no clip
+    set_position(0, POS_MIN, POS_MAX, 1);
+    set_position(1, POS_MAX, POS_MIN, 0);
+    set_position(2, 0, 0, 0);
+    set_position(3, -1, 1, 1);
+    set_position(4, POS_MAX, POS_MAX, 1);
+    set_position(5, POS_MIN, POS_MIN, 0);
+    set_position(12, POS_MAX, POS_MIN, 1);
+    set_position(13, -1, -1, 1);
+    set_position(14, 0, 0, 0);
+    set_position(15, 7, -8, 0);
+    flags_in[15] = 1 << `AA_FLAG_POS_SAT;
+    set_position(16, -8, 7, 1);
+    flags_in[16] = (1 << `AA_FLAG_POS_SAT) | (1 << `AA_FLAG_OUT_SAT);
   endtask
 
   // Sweep every input once for each energy of the set, all slots valid
@@ -218,15 +275,19 @@ module tb_exp;
         end
       end
       result = exp_ref_eout(energy_in[index], factor_ref[index], int'(LINEAR), k);
+      flags_ref[index] = exp_ref_flags(flags_in[index], result >> 16, int'(pos_clip_in[index]), int'(valid_in[index]));
+      du_ref[index] = exp_ref_position(du_in[index], int'(valid_in[index]));
+      dv_ref[index] = exp_ref_position(dv_in[index], int'(valid_in[index]));
       if (valid_in[index]) begin
         energy_ref[index] = result & 32'hFFFF;
-        flags_ref[index]  = (flags_in[index] & ~(1 << `AA_FLAG_OUT_SAT)) | ((result >> 16) << `AA_FLAG_OUT_SAT);
         ties += exp_ref_is_tie(energy_in[index], factor_ref[index], int'(LINEAR), k);
         clips += result >> 16;
+        pos_clips += int'(pos_clip_in[index]);
+        if (du_in[index] == POS_MIN || du_in[index] == POS_MAX) pos_limits++;
         product_expected++;
       end else begin
         energy_ref[index] = 0;
-        flags_ref[index]  = 0;
+        pos_dropped += int'(pos_clip_in[index] || du_in[index] != 0 || dv_in[index] != 0);
         empties++;
       end
     end
@@ -242,6 +303,9 @@ module tb_exp;
     l23_flags   = `AA_FLAG_W'(next_random());
     sb_energy   = SB_W'({next_random(), next_random(), next_random()});
     out_eshift  = `AA_ESHIFT_W'(next_random());
+    l23_du      = `AA_POS_W'(next_random());
+    l23_dv      = `AA_POS_W'(next_random());
+    l23_pos_clip = 1'(next_random());
 
     u = t - L23_FIRST;
     if (u >= 0 && u / CYCLES < CROSSINGS && u % CYCLES < `AA_NUM_CLUS * STRIDE) begin
@@ -250,6 +314,15 @@ module tb_exp;
       l23_quality = `AA_QUAL_W'(quality_in[index]);
       l23_valid   = valid_in[index];
       l23_flags   = `AA_FLAG_W'(flags_in[index]);
+    end
+
+    // Position offsets follow one cycle behind
+    u = t - POS_FIRST;
+    if (u >= 0 && u / CYCLES < CROSSINGS && u % CYCLES < `AA_NUM_CLUS * STRIDE) begin
+      int index = (u / CYCLES) * `AA_NUM_CLUS + (u % CYCLES) / STRIDE;
+      l23_du       = `AA_POS_W'(du_in[index]);
+      l23_dv       = `AA_POS_W'(dv_in[index]);
+      l23_pos_clip = pos_clip_in[index];
     end
 
     u = t - SB_FIRST;
@@ -317,14 +390,17 @@ module tb_exp;
         int energy = int'(exp_energy[c*`AA_EOUT_W+:`AA_EOUT_W]);
         int quality = int'(exp_quality[c*`AA_QUAL_W+:`AA_QUAL_W]);
         int flags = int'(exp_flags[c*`AA_FLAG_W+:`AA_FLAG_W]);
+        int du = int'($signed(exp_du[c*`AA_POS_W+:`AA_POS_W]));
+        int dv = int'($signed(exp_dv[c*`AA_POS_W+:`AA_POS_W]));
         out_checks++;
         if (energy != energy_ref[index] || flags != flags_ref[index] || quality != quality_in[index] ||
-            exp_valid[c] != valid_in[index]) begin
+            exp_valid[c] != valid_in[index] || du != du_ref[index] || dv != dv_ref[index]) begin
           errors++;
           if (errors <= 10) begin
-            $display("ERROR entry %0d cycle %0d z %0d E %0d k %0d valid %0d: Eout %0d flags %b q %0d v %0d, expected %0d %b %0d %0d",
-                     index, t, z_in[index], energy_in[index], k_in[index/`AA_NUM_CLUS], valid_in[index], energy, flags[5:0],
-                     quality, exp_valid[c], energy_ref[index], flags_ref[index][5:0], quality_in[index], valid_in[index]);
+            $display("ERROR entry %0d cycle %0d z %0d E %0d k %0d valid %0d: Eout %0d flags %b q %0d v %0d du %0d dv %0d, expected %0d %b %0d %0d %0d %0d",
+                     index, t, z_in[index], energy_in[index], k_in[index/`AA_NUM_CLUS], valid_in[index], energy,
+                     flags[`AA_FLAG_W-1:0], quality, exp_valid[c], du, dv, energy_ref[index],
+                     flags_ref[index][`AA_FLAG_W-1:0], quality_in[index], valid_in[index], du_ref[index], dv_ref[index]);
           end
         end
       end
@@ -359,6 +435,8 @@ module tb_exp;
     build_expected();
     $display("%0s: expected values ready, %0d ties, %0d sticky roundings, %0d clips, %0d empty slots", NAME, ties,
              sticky_cases, clips, empties);
+    $display("%0s: %0d position clips, %0d du at a limit, %0d empty slots with position inputs to drop", NAME,
+             pos_clips, pos_limits, pos_dropped);
 
     for (int t = 0; t <= LAST_CYCLE; t++) begin
       @(negedge clk);
@@ -386,6 +464,9 @@ module tb_exp;
     end
     if (sticky_cases == 0 || clips == 0 || empties == 0) begin
       $fatal(1, "FAIL %0s: stimulus missed sticky roundings, clips or empty slots", NAME);
+    end
+    if (pos_clips == 0 || pos_limits == 0 || pos_dropped == 0) begin
+      $fatal(1, "FAIL %0s: stimulus missed position clips, limits or dropped position inputs", NAME);
     end
 
     // The default build can never see an exact tie, the linear build must

@@ -73,8 +73,8 @@ module tb_feat;
   wire [NC-1:0] feat_valid;
   wire [NC-1:0] feat_sat;
   wire [NC*`AA_SUM_W-1:0] sb_energy;
-  wire [NC*`AA_CENTROID_W-1:0] sb_u;
-  wire [NC*`AA_CENTROID_W-1:0] sb_v;
+  wire [NC*`AA_UBAR_W-1:0] sb_u;
+  wire [NC*`AA_UBAR_W-1:0] sb_v;
   wire [NC-1:0] sb_link_err;
   wire [`AA_BC_W-1:0] sb_bc;
   wire [`AA_XST_W-1:0] sb_status;
@@ -153,6 +153,8 @@ module tb_feat;
   int hits_shift_max;
   int hits_full_energy;
   int hits_single_cell;
+  int hits_mean_fraction;
+  int hits_mean_high;
   int clusters_checked;
   int errors;
 
@@ -219,8 +221,8 @@ module tb_feat;
 
     for (int c = 0; c < NC; c++) begin
       bit clipped = 1'b0;
-      expect_mean[n][c][0] = KEPT[F_U_MEAN] ? ubar[c] >> 3 : 0;
-      expect_mean[n][c][1] = KEPT[F_V_MEAN] ? vbar[c] >> 3 : 0;
+      expect_mean[n][c][0] = KEPT[F_U_MEAN] ? ubar[c] : 0;
+      expect_mean[n][c][1] = KEPT[F_V_MEAN] ? vbar[c] : 0;
       for (int f = 0; f < NF; f++) begin
         expect_feature[n][c][f] = KEPT[f] ? feat[NF*c+f] : 0;
         if (KEPT[f] && clip[NF*c+f] != 0) clipped = 1'b1;
@@ -244,6 +246,8 @@ module tb_feat;
       if (raw[NF*c+F_COV_UV] < 0) hits_negative_cov++;
       if (sum_all[n][c] == NCELL * E_MAX) hits_full_energy++;
       if (count_all[n][c] == 1) hits_single_cell++;
+      if ((ubar[c] & 7) != 0 && (vbar[c] & 7) != 0) hits_mean_fraction++;
+      if (ubar[c] >= 1 << 8 && vbar[c] >= 1 << 8) hits_mean_high++;
       for (int f = 0; f < NF; f++) begin
         if (NO_SHAPE && f >= `AA_SHAPE_FIRST && f <= `AA_SHAPE_LAST) continue;
         if (!KEPT[f]) continue;
@@ -531,12 +535,12 @@ module tb_feat;
       if (feat_valid[c] !== valid || feat_sat[c] !== expect_sat[n][c] ||
           sb_link_err[c] !== (valid & link_err[n][c]) ||
           sb_energy[`AA_SUM_W*c+:`AA_SUM_W] !== (valid ? 24'(sum_all[n][c]) : 24'd0) ||
-          sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W] !== 6'(expect_mean[n][c][0]) ||
-          sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W] !== 6'(expect_mean[n][c][1])) begin
+          sb_u[`AA_UBAR_W*c+:`AA_UBAR_W] !== `AA_UBAR_W'(expect_mean[n][c][0]) ||
+          sb_v[`AA_UBAR_W*c+:`AA_UBAR_W] !== `AA_UBAR_W'(expect_mean[n][c][1])) begin
         $display(
             "ERROR crossing %0d cluster %0d %s: valid %b sat %b link %b energy %0d u %0d v %0d", n,
             c, when, feat_valid[c], feat_sat[c], sb_link_err[c], sb_energy[`AA_SUM_W*c+:`AA_SUM_W],
-            sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W], sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W]);
+            sb_u[`AA_UBAR_W*c+:`AA_UBAR_W], sb_v[`AA_UBAR_W*c+:`AA_UBAR_W]);
         $display("      expected valid %b sat %b link %b energy %0d u %0d v %0d", valid,
                  expect_sat[n][c], valid & link_err[n][c], valid ? sum_all[n][c] : 0,
                  expect_mean[n][c][0], expect_mean[n][c][1]);
@@ -624,9 +628,12 @@ module tb_feat;
              hits_clip_low, hits_shift_zero, hits_shift_max);
     $display("tb_feat: R = 2^16 %0d, single cell %0d, full grid %0d, negative covariance %0d",
              hits_exact_recip, hits_single_cell, hits_full_energy, hits_negative_cov);
+    $display("tb_feat: means with bits below the centroid %0d, means with the top bit set %0d",
+             hits_mean_fraction, hits_mean_high);
     if (hits_clip_high == 0 || hits_clip_low == 0 || hits_shift_zero == 0 || hits_shift_max == 0 ||
         hits_exact_recip == 0 || hits_single_cell == 0 || hits_full_energy == 0 ||
-        (!NO_SHAPE && KEPT[F_COV_UV] && hits_negative_cov == 0) || hits_empty == 0)
+        (!NO_SHAPE && KEPT[F_COV_UV] && hits_negative_cov == 0) || hits_empty == 0 ||
+        (KEPT[F_U_MEAN] && KEPT[F_V_MEAN] && (hits_mean_fraction == 0 || hits_mean_high == 0)))
       $fatal(1, "FAIL: a directed case was not reached");
     if (upsets != 0) $fatal(1, "FAIL: upset raised in %0d cycles, none injected", upsets);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
