@@ -16,10 +16,18 @@ module aa_out_chk (
     input logic [  `AA_OUT_W-1:0] stage2,
     input logic [            2:0] stage_load,
     input logic [            2:0] word_load,
-    input logic                   out_evt_valid
+    input logic                   out_evt_valid,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] du_reg,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] dv_reg,
+    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] u_reg,
+    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] v_reg
 );
 
   localparam logic [`AA_PHASE_W-1:0] OUTREG_PHASE = `AA_PHASE_W'(`AA_T_OUTREG % `AA_CYCLES);
+  localparam logic [`AA_PHASE_W-1:0] SIDEBAND_PHASE = `AA_PHASE_W'(`AA_T_OUT % `AA_CYCLES);
+  localparam int CENTROID_SHIFT = `AA_UBAR_W - `AA_CENTROID_W;
 
   logic in_reset;
   logic settled;
@@ -221,6 +229,31 @@ module aa_out_chk (
   assert property (@(posedge clk) disable iff (in_reset || !checking) out_evt_valid |-> m_valid)
   else $error("output event without m_valid");
 
+  // A cluster without position offsets keeps the plain centroid, mean >> 3
+  for (genvar c = 0; c < `AA_NUM_CLUS; c++) begin : g_centroid
+    a_u_plain :
+    assert property (@(posedge clk) disable iff (in_reset || !checking || glitching)
+        (phase == SIDEBAND_PHASE) && (du_reg[`AA_POS_W*c+:`AA_POS_W] == '0) |=>
+        u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] ==
+        `AA_CENTROID_W'($past(sb_u[`AA_UBAR_W*c+:`AA_UBAR_W]) >> CENTROID_SHIFT))
+    else $error("cluster %0d centroid u %0d with no offset, mean %0d", c,
+                u_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W], $past(sb_u[`AA_UBAR_W*c+:`AA_UBAR_W]));
+
+    a_v_plain :
+    assert property (@(posedge clk) disable iff (in_reset || !checking || glitching)
+        (phase == SIDEBAND_PHASE) && (dv_reg[`AA_POS_W*c+:`AA_POS_W] == '0) |=>
+        v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W] ==
+        `AA_CENTROID_W'($past(sb_v[`AA_UBAR_W*c+:`AA_UBAR_W]) >> CENTROID_SHIFT))
+    else $error("cluster %0d centroid v %0d with no offset, mean %0d", c,
+                v_reg[`AA_CENTROID_W*c+:`AA_CENTROID_W], $past(sb_v[`AA_UBAR_W*c+:`AA_UBAR_W]));
+  end
+
+  // The centroid registers load at the sideband phase only
+  a_centroid_hold :
+  assert property (@(posedge clk) disable iff (in_reset || !checking || !settled || glitching)
+      $changed({u_reg, v_reg}) |-> ($past(phase) == SIDEBAND_PHASE))
+  else $error("centroid registers changed after phase %0d", $past(phase));
+
 endmodule
 
 bind aa_out aa_out_chk u_out_chk (
@@ -237,5 +270,11 @@ bind aa_out aa_out_chk u_out_chk (
     .stage2       (g_copy[2].stage_reg),
     .stage_load   ({g_copy[2].stage_load, g_copy[1].stage_load, g_copy[0].stage_load}),
     .word_load    ({g_copy[2].word_load, g_copy[1].word_load, g_copy[0].word_load}),
-    .out_evt_valid(out_evt_valid)
+    .out_evt_valid(out_evt_valid),
+    .sb_u         (sb_u),
+    .sb_v         (sb_v),
+    .du_reg       (du_reg),
+    .dv_reg       (dv_reg),
+    .u_reg        (u_reg),
+    .v_reg        (v_reg)
 );

@@ -9,15 +9,19 @@ module aa_out_prop (
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     input logic [`AA_NUM_CLUS-1:0] exp_valid,
     input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
-    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input logic [`AA_NUM_CLUS-1:0] sb_link_err,
     input logic [`AA_BC_W-1:0] sb_bc,
     input logic [`AA_XST_SEED_OVF:0] sb_status,
     input logic [`AA_QUAL_W-1:0] out_qthr,
     input logic out_bank,
     input logic [`AA_OUT_W-1:0] m_data,
-    input logic m_valid
+    input logic m_valid,
+    input logic out_evt_valid,
+    input logic [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters
 );
 
   localparam int CLUS = `AA_NUM_CLUS;
@@ -28,6 +32,36 @@ module aa_out_prop (
   localparam int SAMPLE_CYCLE = 128;
   localparam logic [`AA_PHASE_W-1:0] SAMPLE_PHASE = `AA_PHASE_W'(SAMPLE_CYCLE % `AA_CYCLES);
   localparam int SLOT_DELAY = `AA_LATENCY - SAMPLE_CYCLE;
+  localparam int CELL_MAX = (1 << `AA_CENTROID_W) - 1;
+  localparam int EVENTS = `AA_EVT_CLUSTERS_W / 2;
+
+  // Cell of a corrected mean: floor((mean + offset) / 8) held to the field.
+  // Integer division truncates toward zero, so negative sums are rounded down
+  // by hand.
+  function automatic logic [`AA_CENTROID_W-1:0] cell_of(logic [`AA_UBAR_W-1:0] mean,
+                                                         logic signed [`AA_POS_W-1:0] offset);
+    int sum;
+    int cell;
+    sum  = int'(mean) + int'(offset);
+    cell = (sum >= 0) ? sum / 8 : -((-sum + 7) / 8);
+    if (cell < 0) cell = 0;
+    if (cell > CELL_MAX) cell = CELL_MAX;
+    return `AA_CENTROID_W'(cell);
+  endfunction
+
+  // Flag of each event pair, -1 for the cut clusters
+  function automatic int event_flag(int pair);
+    case (pair)
+      0: return `AA_FLAG_FEAT_SAT;
+      1: return `AA_FLAG_L1_SAT;
+      2: return `AA_FLAG_L2_SAT;
+      3: return `AA_FLAG_HEAD_SAT;
+      4: return `AA_FLAG_OUT_SAT;
+      5: return `AA_FLAG_EXP_CLAMP;
+      7: return `AA_FLAG_POS_SAT;
+      default: return -1;
+    endcase
+  endfunction
 
   logic [`AA_PHASE_W-1:0] last_phase;
   int regular;
@@ -39,6 +73,8 @@ module aa_out_prop (
   logic [CLUS-1:0] valid;
   logic [CLUS-1:0] layer_sat;
   logic [CLUS-1:0] exp_clamp;
+  logic [CLUS-1:0][`AA_FLAG_W-1:0] held_flags;
+  logic [`AA_EVT_CLUSTERS_W-1:0] expect_events;
   logic [`AA_BC_W-1:0] bc;
   logic [`AA_XST_SEED_OVF:0] status;
   logic bank;
@@ -71,20 +107,21 @@ module aa_out_prop (
         logic [`AA_FLAG_W-1:0] flag;
         flag = exp_flags[`AA_FLAG_W*c+:`AA_FLAG_W];
         valid[c] <= exp_valid[c];
+        held_flags[c] <= flag;
         energy[c] <= exp_energy[EOUT_W*c+:EOUT_W];
         keep[c] <= exp_valid[c] &&
             ($signed(exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W]) >= $signed(out_qthr));
         layer_sat[c] <= exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
                                          flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
-                                         flag[`AA_FLAG_OUT_SAT]);
+                                         flag[`AA_FLAG_OUT_SAT] || flag[`AA_FLAG_POS_SAT]);
         exp_clamp[c] <= exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP];
         expect_word[c] <= {
           exp_energy[EOUT_W*c+:EOUT_W],
-          sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
-          sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W],
+          cell_of(sb_u[`AA_UBAR_W*c+:`AA_UBAR_W], exp_du[`AA_POS_W*c+:`AA_POS_W]),
+          cell_of(sb_v[`AA_UBAR_W*c+:`AA_UBAR_W], exp_dv[`AA_POS_W*c+:`AA_POS_W]),
           exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
                            flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
-                           flag[`AA_FLAG_OUT_SAT]),
+                           flag[`AA_FLAG_OUT_SAT] || flag[`AA_FLAG_POS_SAT]),
           exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP],
           sb_status[`AA_XST_SEED_OVF],
           sb_link_err[c]
@@ -123,6 +160,22 @@ module aa_out_prop (
         end
       end
       if (keep[c]) expect_slot[place] = expect_word[c];
+    end
+  end
+
+  // Count the valid clusters of each event: a flag of the pair's table, or a cut
+  always_comb begin
+    for (int pair = 0; pair < EVENTS; pair++) begin
+      int count;
+      count = 0;
+      for (int c = 0; c < CLUS; c++) begin
+        if (event_flag(pair) < 0) begin
+          if (valid[c] && !keep[c]) count++;
+        end else if (valid[c] && held_flags[c][event_flag(pair)]) begin
+          count++;
+        end
+      end
+      expect_events[2*pair+:2] = 2'(count);
     end
   end
 
@@ -172,6 +225,10 @@ module aa_out_prop (
       ((kept < 2) || (sent[1][WORD_W-1-:EOUT_W] >= sent[2][WORD_W-1-:EOUT_W])) &&
       ((kept < 3) || (sent[2][WORD_W-1-:EOUT_W] >= sent[3][WORD_W-1-:EOUT_W])));
 
+  // The sent crossing reports its flagged, cut and position-clipped clusters
+  p_events :
+  assert property (@(posedge clk) check |-> out_evt_valid && (out_evt_clusters == expect_events));
+
   // The header and the cluster words are exactly those of the reference order
   p_words :
   assert property (@(posedge clk) check |->
@@ -187,6 +244,8 @@ bind aa_out aa_out_prop u_out_prop (
     .exp_quality(exp_quality),
     .exp_valid  (exp_valid),
     .exp_flags  (exp_flags),
+    .exp_du     (exp_du),
+    .exp_dv     (exp_dv),
     .sb_u       (sb_u),
     .sb_v       (sb_v),
     .sb_link_err(sb_link_err),
@@ -195,5 +254,7 @@ bind aa_out aa_out_prop u_out_prop (
     .out_qthr   (out_qthr),
     .out_bank   (out_bank),
     .m_data     (m_data),
-    .m_valid    (m_valid)
+    .m_valid    (m_valid),
+    .out_evt_valid(out_evt_valid),
+    .out_evt_clusters(out_evt_clusters)
 );

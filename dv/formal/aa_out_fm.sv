@@ -8,8 +8,10 @@ module aa_out_fm (
     input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] any_quality,
     input wire [`AA_NUM_CLUS-1:0] any_valid,
     input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] any_flags,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] any_u,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] any_v,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] any_du,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] any_dv,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] any_u,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] any_v,
     input wire [`AA_NUM_CLUS-1:0] any_link_err,
     input wire [`AA_BC_W-1:0] any_bc,
     input wire [`AA_XST_W-1:0] any_status,
@@ -22,6 +24,11 @@ module aa_out_fm (
   localparam integer WORD_W = `AA_WORD_W;
   localparam integer EOUT_W = `AA_EOUT_W;
   localparam integer FLAG_W = `AA_FLAG_W;
+  localparam integer POS_W = `AA_POS_W;
+  localparam integer UBAR_W = `AA_UBAR_W;
+  localparam integer CELL_W = `AA_CENTROID_W;
+  localparam integer CELL_MAX = (1 << CELL_W) - 1;
+  localparam integer EVENTS = `AA_EVT_CLUSTERS_W / 2;
   localparam integer RESET_CYCLES = 2;
 
   // Windows of the packer inputs in cycles of crossing n, from the internal schedule
@@ -59,8 +66,10 @@ module aa_out_fm (
   (* anyconst *) reg [CLUS*`AA_QUAL_W-1:0] quality;
   (* anyconst *) reg [CLUS-1:0] valid;
   (* anyconst *) reg [CLUS*FLAG_W-1:0] flags;
-  (* anyconst *) reg [CLUS*`AA_CENTROID_W-1:0] sb_u;
-  (* anyconst *) reg [CLUS*`AA_CENTROID_W-1:0] sb_v;
+  (* anyconst *) reg [CLUS*POS_W-1:0] du;
+  (* anyconst *) reg [CLUS*POS_W-1:0] dv;
+  (* anyconst *) reg [CLUS*UBAR_W-1:0] sb_u;
+  (* anyconst *) reg [CLUS*UBAR_W-1:0] sb_v;
   (* anyconst *) reg [CLUS-1:0] sb_link_err;
   (* anyconst *) reg [`AA_BC_W-1:0] sb_bc;
   (* anyconst *) reg [`AA_XST_W-1:0] sb_status;
@@ -76,6 +85,8 @@ module aa_out_fm (
   reg [CLUS*`AA_QUAL_W-1:0] exp_quality;
   reg [CLUS-1:0] exp_valid;
   reg [CLUS*FLAG_W-1:0] exp_flags;
+  reg [CLUS*POS_W-1:0] exp_du;
+  reg [CLUS*POS_W-1:0] exp_dv;
   integer c;
 
   always @(*) begin
@@ -83,12 +94,16 @@ module aa_out_fm (
     exp_quality = any_quality;
     exp_valid   = any_valid;
     exp_flags   = any_flags;
+    exp_du      = any_du;
+    exp_dv      = any_dv;
     for (c = 0; c < CLUS; c = c + 1) begin
       if ((cycle >= EXP_FIRST + CLUSTER_STEP * c) && (cycle <= EXP_LAST + CLUSTER_STEP * c)) begin
         exp_energy[EOUT_W*c+:EOUT_W] = energy[EOUT_W*c+:EOUT_W];
         exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W] = quality[`AA_QUAL_W*c+:`AA_QUAL_W];
         exp_valid[c] = valid[c];
         exp_flags[FLAG_W*c+:FLAG_W] = flags[FLAG_W*c+:FLAG_W];
+        exp_du[POS_W*c+:POS_W] = du[POS_W*c+:POS_W];
+        exp_dv[POS_W*c+:POS_W] = dv[POS_W*c+:POS_W];
       end
     end
   end
@@ -97,7 +112,7 @@ module aa_out_fm (
   wire m_valid;
   wire evt_valid;
   wire [1:0] evt_crossing;
-  wire [13:0] evt_clusters;
+  wire [`AA_EVT_CLUSTERS_W-1:0] evt_clusters;
 
   aa_out u_out (
       .clk             (clk),
@@ -111,6 +126,8 @@ module aa_out_fm (
       .exp_quality     (exp_quality),
       .exp_valid       (exp_valid),
       .exp_flags       (exp_flags),
+      .exp_du          (exp_du),
+      .exp_dv          (exp_dv),
       .sb_u            (in_sb ? sb_u : any_u),
       .sb_v            (in_sb ? sb_v : any_v),
       .sb_link_err     (in_sb ? sb_link_err : any_link_err),
@@ -124,6 +141,24 @@ module aa_out_fm (
       .out_evt_crossing(evt_crossing),
       .out_evt_clusters(evt_clusters)
   );
+
+  // Cell of a corrected mean, counted as the number of cell edges 8k, k = 1 to 63,
+  // at or below mean + offset, which is floor((mean + offset) / 8) held to 0 to 63
+  function [CELL_W-1:0] cell_of;
+    input [UBAR_W-1:0] mean;
+    input [POS_W-1:0] offset;
+    reg signed [POS_W+2:0] sum;
+    integer edge_index;
+    begin
+      sum = $signed({3'b000, mean}) + $signed({{3{offset[POS_W-1]}}, offset});
+      cell_of = {CELL_W{1'b0}};
+      for (edge_index = 1; edge_index <= CELL_MAX; edge_index = edge_index + 1) begin
+        if (sum >= 8 * edge_index) begin
+          cell_of = cell_of + 1'b1;
+        end
+      end
+    end
+  endfunction
 
   // Cluster words and the kept set, formed from the field tables
   reg [CLUS*WORD_W-1:0] expect_word;
@@ -141,12 +176,12 @@ module aa_out_fm (
       kept = kept + {1'b0, keep[c]};
       layer_sat[c] = valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
                                   flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
-                                  flag[`AA_FLAG_OUT_SAT]);
+                                  flag[`AA_FLAG_OUT_SAT] || flag[`AA_FLAG_POS_SAT]);
       exp_clamp[c] = valid[c] && flag[`AA_FLAG_EXP_CLAMP];
       expect_word[WORD_W*c+:WORD_W] = {
         energy[EOUT_W*c+:EOUT_W],
-        sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
-        sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W],
+        cell_of(sb_u[UBAR_W*c+:UBAR_W], du[POS_W*c+:POS_W]),
+        cell_of(sb_v[UBAR_W*c+:UBAR_W], dv[POS_W*c+:POS_W]),
         layer_sat[c],
         exp_clamp[c],
         sb_status[`AA_XST_SEED_OVF],
@@ -223,6 +258,32 @@ module aa_out_fm (
     end
   end
 
+  // Event counts of the crossing: flagged valid clusters per pair, pair 6 the cut ones
+  reg [`AA_EVT_CLUSTERS_W-1:0] expect_events;
+  reg [FLAG_W-1:0] event_flags;
+  reg event_hit;
+  integer pair;
+
+  always @(*) begin
+    expect_events = {`AA_EVT_CLUSTERS_W{1'b0}};
+    for (pair = 0; pair < EVENTS; pair = pair + 1) begin
+      for (c = 0; c < CLUS; c = c + 1) begin
+        event_flags = flags[FLAG_W*c+:FLAG_W];
+        case (pair)
+          0: event_hit = event_flags[`AA_FLAG_FEAT_SAT];
+          1: event_hit = event_flags[`AA_FLAG_L1_SAT];
+          2: event_hit = event_flags[`AA_FLAG_L2_SAT];
+          3: event_hit = event_flags[`AA_FLAG_HEAD_SAT];
+          4: event_hit = event_flags[`AA_FLAG_OUT_SAT];
+          5: event_hit = event_flags[`AA_FLAG_EXP_CLAMP];
+          6: event_hit = !keep[c];
+          default: event_hit = event_flags[`AA_FLAG_POS_SAT];
+        endcase
+        expect_events[2*pair+:2] = expect_events[2*pair+:2] + {1'b0, valid[c] && event_hit};
+      end
+    end
+  end
+
   reg [`AA_OUT_W-1:0] last_data;
 
   always @(posedge clk) begin
@@ -235,7 +296,12 @@ module aa_out_fm (
       assert (m_valid);
       if (!fill_done) begin
         assert (m_data == {`AA_OUT_W{1'b0}});
+        assert (!evt_valid);
       end else begin
+        assert (evt_valid);
+        assert (evt_crossing == {sb_status[`AA_XST_SEED_OVF], sb_status[`AA_XST_CELL_SAT]});
+        assert (evt_clusters == expect_events);
+
         assert (m_data[0+:WORD_W] == expect_header);
 
         // Kept clusters first, the rest zero words
