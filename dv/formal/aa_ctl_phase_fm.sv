@@ -14,8 +14,10 @@ module aa_ctl_phase_fm (
     input wire [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     input wire [`AA_NUM_CLUS-1:0] exp_valid,
     input wire [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du,
+    input wire [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input wire [`AA_NUM_CLUS-1:0] sb_link_err,
     input wire [`AA_BC_W-1:0] sb_bc,
     input wire [`AA_XST_W-1:0] sb_status,
@@ -86,7 +88,7 @@ module aa_ctl_phase_fm (
   wire m_valid;
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
-  wire [13:0] out_evt_clusters;
+  wire [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
 
   aa_out u_out (
       .clk             (clk),
@@ -100,6 +102,8 @@ module aa_ctl_phase_fm (
       .exp_quality     (exp_quality),
       .exp_valid       (exp_valid),
       .exp_flags       (exp_flags),
+      .exp_du          (exp_du),
+      .exp_dv          (exp_dv),
       .sb_u            (sb_u),
       .sb_v            (sb_v),
       .sb_link_err     (sb_link_err),

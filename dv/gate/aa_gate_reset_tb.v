@@ -12,7 +12,7 @@ module aa_gate_reset_tb;
 
   // Register defaults of the specification
   localparam [7:0] ID_RESET = 8'hA7;
-  localparam [7:0] REVISION_RESET = 8'h01;
+  localparam [7:0] REVISION_RESET = 8'h03;
   localparam [7:0] STATUS_UNLOCKED = 8'h00;
   localparam [7:0] STATUS_LOCKED_FILLED = 8'h05;
 

@@ -22,7 +22,7 @@ GATE_VL_TIME    = --timescale-override 1ps/1ps
 
 GATE_JOBS      ?= 2
 GATE_CROSSINGS ?= 300
-GATE_COUNTERS  ?= 30
+GATE_COUNTERS  ?= 31
 GATE_FIRST_COUNTER ?= 0
 IVERILOG       ?= iverilog
 VVP            ?= vvp

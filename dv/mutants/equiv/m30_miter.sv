@@ -32,8 +32,8 @@ module miter_m30 (
   wire [               `AA_NUM_CLUS-1:0] gold_feat_valid;
   wire [               `AA_NUM_CLUS-1:0] gold_feat_sat;
   wire [     `AA_NUM_CLUS*`AA_SUM_W-1:0] gold_sb_energy;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] gold_sb_u;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] gold_sb_v;
+  wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0]     gold_sb_u;
+  wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0]     gold_sb_v;
   wire [               `AA_NUM_CLUS-1:0] gold_sb_link_err;
   wire [                   `AA_BC_W-1:0] gold_sb_bc;
   wire [                  `AA_XST_W-1:0] gold_sb_status;
@@ -42,8 +42,8 @@ module miter_m30 (
   wire [               `AA_NUM_CLUS-1:0] gate_feat_valid;
   wire [               `AA_NUM_CLUS-1:0] gate_feat_sat;
   wire [     `AA_NUM_CLUS*`AA_SUM_W-1:0] gate_sb_energy;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] gate_sb_u;
-  wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] gate_sb_v;
+  wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0]     gate_sb_u;
+  wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0]     gate_sb_v;
   wire [               `AA_NUM_CLUS-1:0] gate_sb_link_err;
   wire [                   `AA_BC_W-1:0] gate_sb_bc;
   wire [                  `AA_XST_W-1:0] gate_sb_status;
