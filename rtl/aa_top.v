@@ -144,8 +144,8 @@ module aa_top #(
   wire [                  `AA_NUM_CLUS-1:0] feat_valid;
   wire [                  `AA_NUM_CLUS-1:0] feat_sat;
   wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy;
-  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u;
-  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v;
+  wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u;
+  wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v;
   wire [                  `AA_NUM_CLUS-1:0] sb_link_err;
   wire [                      `AA_BC_W-1:0] sb_bc;
   wire [                     `AA_XST_W-1:0] sb_status;
@@ -173,14 +173,14 @@ module aa_top #(
   // Output events
   wire                                      out_evt_valid;
   wire [                               1:0] out_evt_crossing;
-  wire [           `AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
+  wire [            `AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
 
   // Sideband delay lines
   wire [                      SB_OUT_W-1:0] sb_in;
   wire [                      SB_OUT_W-1:0] sb_out;
   wire [        `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_exp_energy;
-  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_u;
-  wire [        `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_v;
+  wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_u;
+  wire [       `AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_out_v;
   wire [                  `AA_NUM_CLUS-1:0] sb_out_link_err;
   wire [                      `AA_BC_W-1:0] sb_out_bc;
   wire [                     `AA_XST_W-1:0] sb_out_status;
@@ -537,50 +537,50 @@ module aa_top #(
   );
 
   aa_l23 u_l23 (
-      .clk        (clk),
-      .rst_tree   (rst_tree),
-      .phase      (phase),
-      .l1_act     (l1_act),
-      .l1_valid   (l1_valid),
-      .l1_flags   (l1_flags),
-      .l2_weight  (l2_weight),
-      .l2_bias    (l2_bias),
-      .l2_mult    (l2_mult),
-      .l2_shift   (l2_shift),
-      .head_weight(head_weight),
-      .head_bias  (head_bias),
-      .head_mult  (head_mult),
-      .head_shift (head_shift),
-      .l23_corr   (l23_corr),
-      .l23_quality(l23_quality),
-      .l23_valid  (l23_valid),
-      .l23_flags  (l23_flags),
-      .l23_du     (l23_du),
-      .l23_dv     (l23_dv),
+      .clk         (clk),
+      .rst_tree    (rst_tree),
+      .phase       (phase),
+      .l1_act      (l1_act),
+      .l1_valid    (l1_valid),
+      .l1_flags    (l1_flags),
+      .l2_weight   (l2_weight),
+      .l2_bias     (l2_bias),
+      .l2_mult     (l2_mult),
+      .l2_shift    (l2_shift),
+      .head_weight (head_weight),
+      .head_bias   (head_bias),
+      .head_mult   (head_mult),
+      .head_shift  (head_shift),
+      .l23_corr    (l23_corr),
+      .l23_quality (l23_quality),
+      .l23_valid   (l23_valid),
+      .l23_flags   (l23_flags),
+      .l23_du      (l23_du),
+      .l23_dv      (l23_dv),
       .l23_pos_clip(l23_pos_clip),
-      .upset      (pipe_upset[`AA_PIPE_L23])
+      .upset       (pipe_upset[`AA_PIPE_L23])
   );
 
   aa_exp u_exp (
-      .clk        (clk),
-      .rst_tree   (rst_tree),
-      .phase      (phase),
-      .l23_corr   (l23_corr),
-      .l23_quality(l23_quality),
-      .l23_valid  (l23_valid),
-      .l23_flags  (l23_flags),
-      .l23_du     (l23_du),
-      .l23_dv     (l23_dv),
+      .clk         (clk),
+      .rst_tree    (rst_tree),
+      .phase       (phase),
+      .l23_corr    (l23_corr),
+      .l23_quality (l23_quality),
+      .l23_valid   (l23_valid),
+      .l23_flags   (l23_flags),
+      .l23_du      (l23_du),
+      .l23_dv      (l23_dv),
       .l23_pos_clip(l23_pos_clip),
-      .sb_energy  (sb_exp_energy),
-      .out_eshift (out_eshift),
-      .exp_energy (exp_energy),
-      .exp_quality(exp_quality),
-      .exp_valid  (exp_valid),
-      .exp_flags  (exp_flags),
-      .exp_du     (exp_du),
-      .exp_dv     (exp_dv),
-      .upset      (pipe_upset[`AA_PIPE_EXP])
+      .sb_energy   (sb_exp_energy),
+      .out_eshift  (out_eshift),
+      .exp_energy  (exp_energy),
+      .exp_quality (exp_quality),
+      .exp_valid   (exp_valid),
+      .exp_flags   (exp_flags),
+      .exp_du      (exp_du),
+      .exp_dv      (exp_dv),
+      .upset       (pipe_upset[`AA_PIPE_EXP])
   );
 
   aa_out u_out (
