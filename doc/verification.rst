@@ -840,6 +840,14 @@ and every input above 2^-14. ``make run-exp`` measures a largest relative
 error of 7.88e-6 (2^-16.95) at *Z* = -27373 for each of the six energies, with
 no input above 2^-14.
 
+Every entry also carries du, dv and the position clip one cycle behind its
+correction, with a quarter of the offsets at -512 or 511 and a quarter of the
+entries clipped, and noise in the cycles outside the windows. The bench expects
+the offsets of a valid cluster unchanged, zero offsets and no flag for an empty
+slot, and ``POS_SAT`` from the clip alone, whatever the incoming flags hold.
+It fails unless the stimulus reaches clips, offsets at a limit and empty slots
+with position inputs to drop.
+
 aa_rx has no bench of its own and is covered by the top-level tests only. The
 aa_wts and aa_ctl references were written from the specification and the port
 lists alone. Where the specification gives only a bound, the aa_ctl bench
@@ -939,7 +947,7 @@ have zero energy, empty neighbor rows and columns and good links, so they can
 never be a candidate, a neighbor or part of a footprint, and the model's result
 is that of the reduced grid. For aa_feat the bench expects zero in every
 feature outside ``AA_FEAT_KEPT``, an empty result in every cluster slot past
-``AA_FEAT_CLUSTERS``, a zero centroid where its mean feature is dropped, and a
+``AA_FEAT_CLUSTERS``, zero sideband means where a mean feature is dropped, and a
 saturation flag from the kept features only, as the interface specification
 describes these defines.
 
@@ -1787,7 +1795,7 @@ single upset outvoted at once, copy repaired in one cycle, counted once    aa_tm
 no cell in two clusters, seed owns its cell, empty slots own nothing       aa_clus       smtbmc yices  bounded, depth 11  pass    21 s
 cluster sums plus unclustered energy equal the total, seed ring sums       aa_clus       smtbmc yices  bounded, depth 11  pass    47 s
 ring 1 and ring 2 sums equal the energy of their labelled cells            aa_clus       smtbmc yices  bounded, depth 11  pass    210 s, 129 s
-header, kept clusters first by energy and rank, none lost or doubled       aa_out        smtbmc yices  bounded, depth 40  pass    5 s
+header, order, kept clusters first, none lost or doubled, U, V, events     aa_out        smtbmc yices  bounded, depth 40  pass    11 s (**)
 every reader uses its crossing's bank, swap at its crossing, blocking      aa_wts_swap   abc pdr       unbounded          pass    10 s
 slot 140 cycles after the strobe, flush of nine slots, words against fill  aa_ctl_phase  abc pdr       unbounded          pass    464 s (*)
 =========================================================================  ============  ============  =================  ======  ============
@@ -1813,6 +1821,13 @@ aa_ctl_phase and aa_out it passed in 475 s wall-clock and 157 s CPU time at a
 load average of about 20. With ``scorr`` the job still found
 a planted fault in a copy of aa_ctl_phase (``fill_done`` asserted one crossing
 early).
+
+(**) The aa_out row is the job run on its own after U and V, ``POS_SAT`` and the
+position count were added to the harness, with the command line of
+``make formal``. In copies of aa_out with a planted fault it failed on each of
+four: a negative sum not held at 0, pair 7 of the counts taken from
+``EXP_CLAMP``, ``POS_SAT`` left out of ``LAYER_SAT``, and the low three bits of
+dv dropped before the carry into V.
 
 What each job drives and checks:
 
@@ -1864,7 +1879,13 @@ What each job drives and checks:
   energy and lower rank. It also checks on their own that the kept clusters come
   first, that no kept cluster is lost or duplicated, that energies never rise
   along the words, that an incomplete fill sends four zero words, and that the
-  words are held with ``m_valid`` low through cycle 153. All three phase copies
+  words are held with ``m_valid`` low through cycle 153. du and dv share the
+  windows of the other aa_exp results. The expected U and V count the cell
+  edges 8k (k = 1 to 63) at or below ubar + du, which is the specification's
+  rule written without a shift or a clamp, and ``POS_SAT`` of a valid cluster
+  raises ``LAYER_SAT``. The proof also compares ``out_evt_valid``, the crossing
+  events and all eight cluster counts of ``out_evt_clusters`` with counts
+  formed from the flags, valid bits and quality cut. All three phase copies
   carry the same phase, the lock copies are held set and the late-slot copies
   clear, so the relock at old phase 13 is left to the crossing slot proof.
 * The bank history is proved on aa_wts_swap with the phase as aa_ctl drives it:
@@ -1904,7 +1925,7 @@ Property                                                                   Check
 =========================================================================  ===============================
 vote, every copy load, one event two cycles after each disagreement        ``dv/bind/aa_tmr_reg_prop.sv``
 ownership, balance, sums against the ring labels                           ``dv/bind/aa_clus_prop.sv``
-header, reference order, kept clusters first, none lost or doubled         ``dv/bind/aa_out_prop.sv``
+header, reference order, kept clusters first, none lost or doubled, U, V   ``dv/bind/aa_out_prop.sv``
 bank of every reader since the last relock, swap, write blocking            ``dv/bind/aa_wts_swap_prop.sv``
 phase, slot 140 cycles after the strobe, flush, fill, held words           ``dv/bind/aa_top_prop.sv``
 =========================================================================  ===============================
