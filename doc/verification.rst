@@ -1818,7 +1818,9 @@ for the safety properties proved here, and the property set is unchanged: all
 509 s wall-clock and 170 s CPU time, against 846 s and 542 s with plain PDR in
 the same hour at a load average of about 20. After the later changes to
 aa_ctl_phase and aa_out it passed in 475 s wall-clock and 157 s CPU time at a
-load average of about 20. With ``scorr`` the job still found
+load average of about 20. With the position ports and the corrected centroid
+in aa_out it passed in 580 s wall-clock and 165 s CPU time, run on its own at a
+load average of about 17. With ``scorr`` the job still found
 a planted fault in a copy of aa_ctl_phase (``fill_done`` asserted one crossing
 early).
 

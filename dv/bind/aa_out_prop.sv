@@ -41,12 +41,12 @@ module aa_out_prop (
   function automatic logic [`AA_CENTROID_W-1:0] cell_of(logic [`AA_UBAR_W-1:0] mean,
                                                          logic signed [`AA_POS_W-1:0] offset);
     int sum;
-    int cell;
-    sum  = int'(mean) + int'(offset);
-    cell = (sum >= 0) ? sum / 8 : -((-sum + 7) / 8);
-    if (cell < 0) cell = 0;
-    if (cell > CELL_MAX) cell = CELL_MAX;
-    return `AA_CENTROID_W'(cell);
+    int index;
+    sum   = int'(mean) + int'(offset);
+    index = (sum >= 0) ? sum / 8 : -((-sum + 7) / 8);
+    if (index < 0) index = 0;
+    if (index > CELL_MAX) index = CELL_MAX;
+    return `AA_CENTROID_W'(index);
   endfunction
 
   // Flag of each event pair, -1 for the cut clusters
