@@ -145,7 +145,7 @@ module aa_exp_chk (
     assert property (@(posedge clk) disable iff (!loaded)
       !exp_valid[c] |-> energy == '0 && flags == '0 && du == '0 && dv == '0)
     else $error("exp cluster %0d empty with energy %0d flags %b du %0d dv %0d", c, energy, flags,
-                $signed(du), $signed(dv));
+                int'($signed(du)), int'($signed(dv)));
 
     // A valid cluster loads the offsets and the position clip of its head beat,
     // one cycle behind its quality
@@ -153,8 +153,9 @@ module aa_exp_chk (
     assert property (@(posedge clk) disable iff (age < FLUSH_CYCLES)
       $past(phase) == LOAD_PHASE && valid_history[VALID_AGE] |->
         du == past_du && dv == past_dv && flags[`AA_FLAG_POS_SAT] == past_clip)
-    else $error("exp cluster %0d position du %0d dv %0d flag %b, expected %0d %0d %b", c, $signed(du),
-                $signed(dv), flags[`AA_FLAG_POS_SAT], $signed(past_du), $signed(past_dv), past_clip);
+    else $error("exp cluster %0d position du %0d dv %0d flag %b, expected %0d %0d %b", c, int'($signed(du)),
+                int'($signed(dv)), flags[`AA_FLAG_POS_SAT], int'($signed(past_du)), int'($signed(past_dv)),
+                past_clip);
 
     // A saturated result sits at full scale
     a_saturated :
