@@ -807,7 +807,10 @@ aa_feat   feat,          single cells, power-of-two sums, the whole grid    the 
           feat_no_shape  at full scale, clips at both ends, shifts 0 and    ``AA_NO_SHAPE`` in the second build
                          31, garbage in empty slots
 aa_l1,    mac            dense and all plus-or-minus-127 weights,           its own C reference,
-aa_l23                   saturating requantization                          ``dv/unit/mac/mac_ref.c``
+aa_l23                   saturating requantization, z, q, du and dv at      ``dv/unit/mac/mac_ref.c``
+                         both limits clipped and exact, rounding ties of
+                         du and dv kept even and rounded up, position
+                         clips of empty slots
 aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its own C reference and C library
           exp_no_exp     energies from 1 to 2^24 - 1, the exact product,    exp, ``dv/unit/exp/exp_ref.c``
                          sticky roundings, clips and empty slots, the

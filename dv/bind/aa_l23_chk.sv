@@ -7,10 +7,15 @@ module aa_l23_chk (
     input logic                   l1_valid,
     input logic [ `AA_FLAG_W-1:0] l1_flags,
     input logic [   `AA_L2_N-1:0] l2_clipped,
+    input logic                   du_clipped,
+    input logic                   dv_clipped,
     input logic [ `AA_CORR_W-1:0] l23_corr,
     input logic [ `AA_QUAL_W-1:0] l23_quality,
     input logic                   l23_valid,
-    input logic [ `AA_FLAG_W-1:0] l23_flags
+    input logic [ `AA_FLAG_W-1:0] l23_flags,
+    input logic [  `AA_POS_W-1:0] l23_du,
+    input logic [  `AA_POS_W-1:0] l23_dv,
+    input logic                   l23_pos_clip
 );
 
   localparam int CYCLES = `AA_CYCLES;
@@ -56,14 +61,26 @@ module aa_l23_chk (
     for (int k = 1; k < L2_DELAY; k++) clip_history[k] <= clip_history[k-1];
   end
 
-  function automatic bit is_out_phase(int at_phase);
+  function automatic bit is_load_phase(int at_phase, int first);
     for (int c = 0; c < `AA_NUM_CLUS; c++) begin
-      if (at_phase == (`AA_T_L23 + STRIDE * c) % CYCLES) return 1'b1;
+      if (at_phase == (first + STRIDE * c) % CYCLES) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // Outputs change only at the scheduled loads
+  function automatic bit is_out_phase(int at_phase);
+    return is_load_phase(at_phase, `AA_T_L23);
+  endfunction
+
+  function automatic bit is_pos_phase(int at_phase);
+    return is_load_phase(at_phase, `AA_T_L23_POS);
+  endfunction
+
+  function automatic bit at_limit(logic [`AA_POS_W-1:0] value);
+    return value == {1'b0, {(`AA_POS_W - 1) {1'b1}}} || value == {1'b1, {(`AA_POS_W - 1) {1'b0}}};
+  endfunction
+
+  // Outputs of each beat change only at its scheduled loads
   a_out_schedule :
   assert property (@(posedge clk) disable iff (!started) $changed(
       {l23_corr, l23_quality, l23_valid, l23_flags}
@@ -71,6 +88,41 @@ module aa_l23_chk (
       int'($past(phase))
   ))
   else $error("layer two outputs changed after phase %0d", $past(phase));
+
+  a_pos_schedule :
+  assert property (@(posedge clk) disable iff (!started) $changed(
+      {l23_du, l23_dv, l23_pos_clip}
+  ) |-> is_pos_phase(
+      int'($past(phase))
+  ))
+  else $error("position outputs changed after phase %0d", $past(phase));
+
+  // The position clip is that of du or dv of a valid slot, whose valid bit z and q still carry
+  // in the cycle after the position load
+  a_pos_clip :
+  assert property (@(posedge clk) disable iff (!started) is_pos_phase(
+      int'(phase)
+  ) |=> l23_pos_clip == (l23_valid && (du_clipped || dv_clipped)))
+  else
+    $error(
+        "position clip %b on slot valid %b with du and dv clips %b %b",
+        l23_pos_clip,
+        l23_valid,
+        du_clipped,
+        dv_clipped
+    );
+
+  // A clip leaves du or dv at a limit of its 10 bits
+  a_pos_limit :
+  assert property (@(posedge clk) disable iff (!started) l23_pos_clip |-> at_limit(
+      l23_du
+  ) || at_limit(
+      l23_dv
+  ))
+  else
+    $error(
+        "position clip with du %0d and dv %0d inside the range", $signed(l23_du), $signed(l23_dv)
+    );
 
   // Empty slots raise no flag
   a_empty_flags :
@@ -93,13 +145,18 @@ module aa_l23_chk (
 endmodule
 
 bind aa_l23 aa_l23_chk u_l23_chk (
-    .clk        (clk),
-    .phase      (phase),
-    .l1_valid   (l1_valid),
-    .l1_flags   (l1_flags),
-    .l2_clipped (l2_clipped),
-    .l23_corr   (l23_corr),
-    .l23_quality(l23_quality),
-    .l23_valid  (l23_valid),
-    .l23_flags  (l23_flags)
+    .clk         (clk),
+    .phase       (phase),
+    .l1_valid    (l1_valid),
+    .l1_flags    (l1_flags),
+    .l2_clipped  (l2_clipped),
+    .du_clipped  (head_clipped[`AA_HEAD_DU]),
+    .dv_clipped  (head_clipped[`AA_HEAD_DV]),
+    .l23_corr    (l23_corr),
+    .l23_quality (l23_quality),
+    .l23_valid   (l23_valid),
+    .l23_flags   (l23_flags),
+    .l23_du      (l23_du),
+    .l23_dv      (l23_dv),
+    .l23_pos_clip(l23_pos_clip)
 );

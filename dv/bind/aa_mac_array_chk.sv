@@ -5,68 +5,130 @@ module aa_mac_array_chk #(
     parameter int NEURONS = 32,
     parameter int INPUTS = 24,
     parameter int BEATS = 4,
+    parameter int NEURON_BEATS = 1,
     parameter int FIRST_CYCLE = 63,
     parameter int RESULT_CYCLE = 74,
     parameter int RESULT_W = 10,
+    parameter int NARROW_W = RESULT_W,
+    parameter logic [NEURONS-1:0] NARROW_NEURONS = '0,
     parameter int RELU = 1,
     // Derived from the array shape
+    parameter int ROW_NEURONS = NEURONS / NEURON_BEATS,
     parameter int LANES = INPUTS / BEATS,
     parameter int PART_TERMS = (LANES > 8) ? 8 : LANES,
     parameter int PARTS = LANES / PART_TERMS,
     parameter int PROD_W = `AA_WGT_W + `AA_ACT_W,
     parameter int PART_W = PROD_W + $clog2(PART_TERMS)
 ) (
-    input logic                               clk,
-    input logic [            `AA_PHASE_W-1:0] phase,
-    input logic [NEURONS*LANES*`AA_WGT_W-1:0] weight_reg,
-    input logic [        LANES*`AA_ACT_W-1:0] input_reg,
-    input logic [   NEURONS*LANES*PROD_W-1:0] product_reg,
-    input logic [   NEURONS*PARTS*PART_W-1:0] part_reg,
-    input logic [      NEURONS*`AA_ACC_W-1:0] acc_reg,
-    input logic [     NEURONS*`AA_BIAS_W-1:0] bias,
-    input logic [       NEURONS*RESULT_W-1:0] result,
-    input logic [                NEURONS-1:0] clipped
+    input logic                                   clk,
+    input logic [                            2:0] rst_tree,
+    input logic [                `AA_PHASE_W-1:0] phase,
+    input logic [ROW_NEURONS*LANES*`AA_WGT_W-1:0] weight_reg,
+    input logic [            LANES*`AA_ACT_W-1:0] input_reg,
+    input logic [   ROW_NEURONS*LANES*PROD_W-1:0] product_reg,
+    input logic [   ROW_NEURONS*PARTS*PART_W-1:0] part_reg,
+    input logic [      ROW_NEURONS*`AA_ACC_W-1:0] acc_reg,
+    input logic [         NEURONS*`AA_BIAS_W-1:0] bias,
+    input logic [         NEURONS*`AA_MULT_W-1:0] mult,
+    input logic [        NEURONS*`AA_SHIFT_W-1:0] shift,
+    input logic [           NEURONS*RESULT_W-1:0] result,
+    input logic [                    NEURONS-1:0] clipped
 );
 
   localparam int CYCLES = `AA_CYCLES;
   localparam int CLUSTERS = `AA_NUM_CLUS;
   localparam int STRIDE = `AA_CLUS_STRIDE;
   localparam int ACC_W = `AA_ACC_W;
+  localparam int BIAS_W = `AA_BIAS_W;
+  localparam int MULT_W = `AA_MULT_W;
+  localparam int SHIFT_W = `AA_SHIFT_W;
   localparam int WEIGHT_MAX = 127;
   localparam int INPUT_MAX = 512;
   localparam int BEAT_BOUND = LANES * WEIGHT_MAX * INPUT_MAX;
 
-  // Accumulate of beat b of cluster c in cycle FIRST_CYCLE + 4c + b + 3
-  localparam int ACC_OFFSET = 3;
+  // Steps on the multipliers per cluster, the input beats of every neuron beat
+  localparam int STEPS = BEATS * NEURON_BEATS;
 
-  // Sums left from power-up or from before a phase jump drain within two crossings
+  // Accumulate of step s of cluster c in cycle FIRST_CYCLE + 4c + s + 3, requantization from
+  // the cycle after the last input beat
+  localparam int ACC_OFFSET = 3;
+  localparam int RQ_OFFSET = BEATS + ACC_OFFSET;
+  localparam int RQ_DEPTH = 3;
+  localparam int GROUPS = RESULT_CYCLE - FIRST_CYCLE - RQ_OFFSET - RQ_DEPTH + 1;
+  localparam int RQ_LANES = NEURONS / (GROUPS * NEURON_BEATS);
+  localparam int RESULT_OFFSET = RESULT_CYCLE - FIRST_CYCLE;
+
+  // Sums left from power-up, from before a phase jump or from before a reset of the selects
+  // drain within two crossings
   localparam int FLUSH_CYCLES = 2 * CYCLES;
 
-  int                              started;
-  int                              settle;
-  logic [         `AA_PHASE_W-1:0] phase_last;
-  logic                            phase_jump;
-  logic [NEURONS*LANES*PROD_W-1:0] product_model;
-  logic [NEURONS*PARTS*PART_W-1:0] part_model;
-  logic [       NEURONS*ACC_W-1:0] acc_model;
-  logic                            weights_legal;
-  logic                            acc_slot;
-  int                              acc_beat;
-  logic                            cluster_legal;
-  logic                            cluster_legal_reg;
-  logic [                     1:0] legal_pipe;
-  logic [  NEURONS*`AA_BIAS_W-1:0] cluster_bias_reg;
+  int                                         started;
+  int                                         settle;
+  logic        [             `AA_PHASE_W-1:0] phase_last;
+  logic                                       phase_jump;
+  logic                                       selects_reset;
+  logic                                       unsettled;
+  logic        [ROW_NEURONS*LANES*PROD_W-1:0] product_model;
+  logic        [ROW_NEURONS*PARTS*PART_W-1:0] part_model;
+  logic        [       ROW_NEURONS*ACC_W-1:0] acc_model;
+  logic                                       weights_legal;
+  logic                                       acc_slot;
+  int                                         acc_step;
+  int                                         acc_beat;
+  int                                         acc_neuron_beat;
+  logic        [      ROW_NEURONS*BIAS_W-1:0] step_bias;
+  logic                                       cluster_legal;
+  logic                                       cluster_legal_reg;
+  logic        [                         1:0] legal_pipe;
+  logic        [      ROW_NEURONS*BIAS_W-1:0] cluster_bias_reg;
+
+  // Operands of every requantization as the array read them, per cluster slot
+  logic signed [                   ACC_W-1:0] acc_seen          [CLUSTERS][NEURONS];
+  logic        [                  MULT_W-1:0] mult_seen         [CLUSTERS][NEURONS];
+  logic        [                 SHIFT_W-1:0] shift_seen        [CLUSTERS][NEURONS];
 
   // Slot of a stage whose first cluster cycle is at the given offset
   function automatic int stage_slot(int offset);
     return ((int'(phase) - FIRST_CYCLE - offset) % CYCLES + 2 * CYCLES) % CYCLES;
   endfunction
 
-  function automatic bit is_result_phase(int at_phase);
+  // Cluster whose stage at the given offset runs in this cycle, or -1
+  function automatic int stage_cluster(int offset);
+    int slot;
+    slot = stage_slot(offset);
+    if (slot % STRIDE != 0 || slot / STRIDE >= CLUSTERS) return -1;
+    return slot / STRIDE;
+  endfunction
+
+  function automatic bit is_result_phase(int at_phase, int neuron_beat);
     for (int c = 0; c < CLUSTERS; c++) begin
-      if (at_phase == (RESULT_CYCLE + STRIDE * c) % CYCLES) return 1'b1;
+      if (at_phase == (RESULT_CYCLE + neuron_beat + STRIDE * c) % CYCLES) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Requantize as the specification states it: acc x M, round half to even at S, saturate
+  function automatic longint requantize(longint acc, int multiplier, int shift_by, int width,
+                                        output bit clip);
+    longint product;
+    longint quotient;
+    longint remainder;
+    longint half;
+    longint high;
+    longint low;
+    product = acc * longint'(multiplier);
+    quotient = product >>> shift_by;
+    remainder = product - (quotient <<< shift_by);
+    half = (shift_by == 0) ? 0 : (longint'(1) <<< (shift_by - 1));
+    if (shift_by != 0 && (remainder > half || (remainder == half && quotient[0]))) begin
+      quotient++;
+    end
+    high = (longint'(1) <<< (width - 1)) - 1;
+    low  = -(longint'(1) <<< (width - 1));
+    clip = (quotient > high) || (quotient < low);
+    if (quotient > high) return high;
+    if (quotient < low) return low;
+    return quotient;
   endfunction
 
   // Shape of the array
@@ -74,14 +136,17 @@ module aa_mac_array_chk #(
     if (LANES * BEATS != INPUTS || PARTS * PART_TERMS != LANES) begin
       $fatal(1, "MAC array of %0d inputs in %0d beats has no lane split", INPUTS, BEATS);
     end
-    if (RESULT_CYCLE - FIRST_CYCLE < BEATS + 6 || BEATS * CLUSTERS > CYCLES ||
-        NEURONS % (RESULT_CYCLE - FIRST_CYCLE - BEATS - 5) != 0) begin
+    if (GROUPS < 1 || STEPS > STRIDE || NEURONS % (GROUPS * NEURON_BEATS) != 0 ||
+        (NEURON_BEATS > 1 && (BEATS != 1 || GROUPS != 1))) begin
       $fatal(1, "MAC array schedule %0d to %0d does not fit", FIRST_CYCLE, RESULT_CYCLE);
     end
   end
 
-  // Hold the bound and ReLU checks off after power-up and after every phase jump
+  // Hold the bound, ReLU and requantization checks off after power-up, after every phase
+  // jump and after a reset of two or more select copies
   assign phase_jump = int'(phase) != (int'(phase_last) + 1) % CYCLES;
+  assign selects_reset = $countones(rst_tree) >= 2;
+  assign unsettled = settle != 0 || phase_jump || selects_reset;
 
   initial begin
     started = 0;
@@ -91,13 +156,13 @@ module aa_mac_array_chk #(
   always @(posedge clk) begin
     if (started < 2) started <= started + 1;
     phase_last <= phase;
-    if (phase_jump) settle <= FLUSH_CYCLES;
+    if (phase_jump || selects_reset) settle <= FLUSH_CYCLES;
     else if (settle != 0) settle <= settle - 1;
   end
 
   // Recompute every stage from the one before
   always_comb begin
-    for (int j = 0; j < NEURONS; j++) begin
+    for (int j = 0; j < ROW_NEURONS; j++) begin
       for (int l = 0; l < LANES; l++) begin
         product_model[(j*LANES+l)*PROD_W+:PROD_W] =
             PROD_W'(int'($signed(weight_reg[(j*LANES+l)*`AA_WGT_W+:`AA_WGT_W])) *
@@ -114,14 +179,17 @@ module aa_mac_array_chk #(
     end
   end
 
-  assign acc_beat = stage_slot(ACC_OFFSET) % BEATS;
-  assign acc_slot = stage_slot(ACC_OFFSET) < BEATS * CLUSTERS;
+  assign acc_step = stage_slot(ACC_OFFSET) % STRIDE;
+  assign acc_slot = stage_slot(ACC_OFFSET) < STRIDE * CLUSTERS && acc_step < STEPS;
+  assign acc_beat = acc_step % BEATS;
+  assign acc_neuron_beat = (acc_step < STEPS) ? acc_step / BEATS : 0;
+  assign step_bias = bias[acc_neuron_beat*ROW_NEURONS*BIAS_W+:ROW_NEURONS*BIAS_W];
 
   always_comb begin
-    for (int j = 0; j < NEURONS; j++) begin
+    for (int j = 0; j < ROW_NEURONS; j++) begin
       int total;
       total = (BEATS == 1 || (acc_slot && acc_beat == 0)) ?
-          int'($signed(bias[j*`AA_BIAS_W+:`AA_BIAS_W])) : int'($signed(acc_reg[j*ACC_W+:ACC_W]));
+          int'($signed(step_bias[j*BIAS_W+:BIAS_W])) : int'($signed(acc_reg[j*ACC_W+:ACC_W]));
       for (int p = 0; p < PARTS; p++) begin
         total += int'($signed(part_reg[(j*PARTS+p)*PART_W+:PART_W]));
       end
@@ -137,14 +205,19 @@ module aa_mac_array_chk #(
   assert property (@(posedge clk) started >= 2 |-> part_reg == $past(part_model))
   else $error("MAC array part sums differ from the products of the cycle before");
 
+  // The bias of a neuron beat is known only in its accumulate steps
   a_accumulate :
-  assert property (@(posedge clk) started >= 2 |-> acc_reg == $past(acc_model))
+  assert property (@(posedge clk) started >= 2 && (NEURON_BEATS == 1 || ($past(
+      acc_slot
+  ) && !unsettled)) |-> acc_reg == $past(
+      acc_model
+  ))
   else $error("MAC array accumulators differ from the bias or sum and parts of the cycle before");
 
   // Track whether every weight of the cluster so far is legal
   always_comb begin
     weights_legal = 1'b1;
-    for (int k = 0; k < NEURONS * LANES; k++) begin
+    for (int k = 0; k < ROW_NEURONS * LANES; k++) begin
       if (weight_reg[k*`AA_WGT_W+:`AA_WGT_W] == 8'h80) weights_legal = 1'b0;
     end
   end
@@ -155,20 +228,20 @@ module aa_mac_array_chk #(
     legal_pipe <= {legal_pipe[0], weights_legal};
     if (acc_slot) begin
       cluster_legal_reg <= cluster_legal;
-      if (acc_beat == 0) cluster_bias_reg <= bias;
+      if (acc_beat == 0) cluster_bias_reg <= step_bias;
     end
   end
 
   // Accumulators stay inside the bound of legal weights
-  for (genvar j = 0; j < NEURONS; j++) begin : g_bound
-    logic signed [     ACC_W-1:0] acc;
-    logic signed [`AA_BIAS_W-1:0] start;
-    int                           distance;
-    int                           bound;
+  for (genvar j = 0; j < ROW_NEURONS; j++) begin : g_bound
+    logic signed [ ACC_W-1:0] acc;
+    logic signed [BIAS_W-1:0] start;
+    int                       distance;
+    int                       bound;
 
     assign acc = acc_model[j*ACC_W+:ACC_W];
-    assign start = (acc_beat == 0) ? bias[j*`AA_BIAS_W+:`AA_BIAS_W] :
-        cluster_bias_reg[j*`AA_BIAS_W+:`AA_BIAS_W];
+    assign start = (acc_beat == 0) ? step_bias[j*BIAS_W+:BIAS_W] :
+        cluster_bias_reg[j*BIAS_W+:BIAS_W];
     assign distance = (int'(acc) >= int'(start)) ? int'(acc) - int'(start) :
         int'(start) - int'(acc);
     assign bound = (acc_beat + 1) * BEAT_BOUND;
@@ -186,14 +259,71 @@ module aa_mac_array_chk #(
       );
   end
 
-  // Results change only at the scheduled loads
-  a_result_schedule :
-  assert property (@(posedge clk) started >= 2 && $changed(
-      {result, clipped}
-  ) |-> is_result_phase(
-      int'($past(phase))
-  ))
-  else $error("MAC array results changed after phase %0d", $past(phase));
+  // Keep the operands of each requantization in the cycles that the array reads them: the
+  // final sums after the last input beat of the neuron beat, the multiplier and shift one
+  // cycle ahead of the group's turn in the lanes
+  always @(posedge clk) begin
+    for (int n = 0; n < NEURONS; n++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (stage_cluster(RQ_OFFSET + n / ROW_NEURONS) == c) begin
+          acc_seen[c][n] <= $signed(acc_reg[(n%ROW_NEURONS)*ACC_W+:ACC_W]);
+        end
+        if (stage_cluster(RQ_OFFSET + n / RQ_LANES - 1) == c) begin
+          mult_seen[c][n]  <= mult[n*MULT_W+:MULT_W];
+          shift_seen[c][n] <= shift[n*SHIFT_W+:SHIFT_W];
+        end
+      end
+    end
+  end
+
+  // Results of each neuron beat change only at its scheduled loads
+  for (genvar b = 0; b < NEURON_BEATS; b++) begin : g_schedule
+    localparam int FIRST_BIT = b * ROW_NEURONS;
+
+    a_result_schedule :
+    assert property (@(posedge clk) started >= 2 && $changed(
+        {result[FIRST_BIT*RESULT_W+:ROW_NEURONS*RESULT_W], clipped[FIRST_BIT+:ROW_NEURONS]}
+    ) |-> is_result_phase(
+        int'($past(phase)), b
+    ))
+    else $error("MAC array results of neuron beat %0d changed after phase %0d", b, $past(phase));
+  end
+
+  // Every result and clip equals the requantization of the operands that were read
+  for (genvar n = 0; n < NEURONS; n++) begin : g_requant
+    localparam int WIDTH = NARROW_NEURONS[n] ? NARROW_W : RESULT_W;
+
+    int                         cluster;
+    longint                     value;
+    bit                         clip;
+    logic signed [RESULT_W-1:0] expected;
+    logic signed [RESULT_W-1:0] seen;
+
+    assign cluster = stage_cluster(RESULT_OFFSET + n / ROW_NEURONS + 1);
+    assign seen = result[n*RESULT_W+:RESULT_W];
+
+    always_comb begin
+      logic [$clog2(CLUSTERS)-1:0] c;
+      c = (cluster < 0) ? '0 : cluster[$clog2(CLUSTERS)-1:0];
+      value = requantize(longint'(acc_seen[c][n]), int'(mult_seen[c][n]), int'(shift_seen[c][n]),
+                         WIDTH, clip);
+      if (RELU != 0 && value < 0) value = 0;
+      expected = RESULT_W'(value);
+    end
+
+    a_requant :
+    assert property (@(posedge clk) disable iff (unsettled)
+        cluster >= 0 |-> seen == expected && clipped[n] == clip)
+    else
+      $error(
+          "MAC array neuron %0d result %0d clip %b, expected %0d clip %b",
+          n,
+          seen,
+          clipped[n],
+          expected,
+          clip
+      );
+  end
 
   // ReLU keeps every result non-negative
   if (RELU != 0) begin : g_relu
@@ -207,15 +337,19 @@ module aa_mac_array_chk #(
 endmodule
 
 bind aa_mac_array aa_mac_array_chk #(
-    .NEURONS     (NEURONS),
-    .INPUTS      (INPUTS),
-    .BEATS       (BEATS),
-    .FIRST_CYCLE (FIRST_CYCLE),
-    .RESULT_CYCLE(RESULT_CYCLE),
-    .RESULT_W    (RESULT_W),
-    .RELU        (RELU)
+    .NEURONS       (NEURONS),
+    .INPUTS        (INPUTS),
+    .BEATS         (BEATS),
+    .NEURON_BEATS  (NEURON_BEATS),
+    .FIRST_CYCLE   (FIRST_CYCLE),
+    .RESULT_CYCLE  (RESULT_CYCLE),
+    .RESULT_W      (RESULT_W),
+    .NARROW_W      (NARROW_W),
+    .NARROW_NEURONS(NARROW_NEURONS),
+    .RELU          (RELU)
 ) u_mac_array_chk (
     .clk        (clk),
+    .rst_tree   (rst_tree),
     .phase      (phase),
     .weight_reg (weight_reg),
     .input_reg  (input_reg),
@@ -223,6 +357,8 @@ bind aa_mac_array aa_mac_array_chk #(
     .part_reg   (part_reg),
     .acc_reg    (acc_reg),
     .bias       (bias),
+    .mult       (mult),
+    .shift      (shift),
     .result     (result),
     .clipped    (clipped)
 );

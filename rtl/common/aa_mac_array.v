@@ -5,12 +5,13 @@ module aa_mac_array #(
     parameter integer NEURONS = `AA_L1_N,
     parameter integer INPUTS = `AA_L1_IN,
     parameter integer BEATS = `AA_BEATS,
+    parameter integer NEURON_BEATS = 1,
     parameter integer SOURCES = 1,
     parameter integer FIRST_CYCLE = `AA_T_L1_BEAT0,
     parameter integer RESULT_CYCLE = `AA_T_L1,
     parameter integer RESULT_W = `AA_ACT_W,
     parameter integer NARROW_W = RESULT_W,
-    parameter [NEURONS-1:0] NARROW_LANES = {NEURONS{1'b0}},
+    parameter [NEURONS-1:0] NARROW_NEURONS = {NEURONS{1'b0}},
     parameter integer RELU = 1
 ) (
     input  wire                                clk,
@@ -35,7 +36,10 @@ module aa_mac_array #(
   localparam integer PROD_W = WGT_W + ACT_W;
   localparam integer STRIDE = `AA_CLUS_STRIDE;
 
-  // Beat shape, products summed in parts of at most eight
+  // Beat shape, products summed in parts of at most eight. The neuron beats take turns on
+  // the same multipliers, each with all inputs in one step.
+  localparam integer ROW_NEURONS = NEURONS / NEURON_BEATS;
+  localparam integer STEPS = BEATS * NEURON_BEATS;
   localparam integer LANES = INPUTS / BEATS;
   localparam integer PART_TERMS = (LANES > 8) ? 8 : LANES;
   localparam integer PARTS = LANES / PART_TERMS;
@@ -43,17 +47,21 @@ module aa_mac_array #(
   localparam integer ROW_W = LANES * WGT_W;
   localparam integer SOURCE_W = INPUTS * ACT_W;
   localparam integer BEAT_IN_W = LANES * ACT_W;
-  localparam integer PRODS_W = NEURONS * LANES * PROD_W;
-  localparam integer PARTS_W = NEURONS * PARTS * PART_W;
+  localparam integer PRODS_W = ROW_NEURONS * LANES * PROD_W;
+  localparam integer PARTS_W = ROW_NEURONS * PARTS * PART_W;
+  localparam integer ROW_ACC_W = ROW_NEURONS * ACC_W;
+  localparam integer ROW_BIAS_W = ROW_NEURONS * BIAS_W;
 
   // Stage offsets from the first read of a cluster
   localparam integer ACC_OFFSET = 3;
   localparam integer RQ_OFFSET = BEATS + ACC_OFFSET;
   localparam integer RQ_DEPTH = 3;
 
-  // Requantization groups that fit before the result cycle
+  // Requantization groups of a neuron beat that fit before its result cycle. The groups of
+  // all neuron beats pass the lanes one per cycle.
   localparam integer GROUPS = RESULT_CYCLE - FIRST_CYCLE - RQ_OFFSET - RQ_DEPTH + 1;
-  localparam integer RQ_LANES = NEURONS / GROUPS;
+  localparam integer ALL_GROUPS = GROUPS * NEURON_BEATS;
+  localparam integer RQ_LANES = NEURONS / ALL_GROUPS;
   localparam integer GROUP_ACC_W = RQ_LANES * ACC_W;
   localparam integer GROUP_MULT_W = RQ_LANES * MULT_W;
   localparam integer GROUP_SHIFT_W = RQ_LANES * SHIFT_W;
@@ -66,55 +74,91 @@ module aa_mac_array #(
       aa_error_AA_L1_IN_AA_L2_IN_or_AA_HEAD_IN_not_a_multiple_of_the_beats u_error ();
     end else if (LANES % PART_TERMS != 0) begin : g_check_parts
       aa_error_AA_L1_IN_AA_L2_IN_or_AA_HEAD_IN_gives_lanes_past_8_not_a_multiple_of_8 u_error ();
-    end else if ((GROUPS < 1) || (NEURONS % GROUPS != 0)) begin : g_check_groups
+    end else if ((NEURON_BEATS < 1) || (NEURONS % NEURON_BEATS != 0) ||
+                 ((NEURON_BEATS > 1) && ((BEATS != 1) || (GROUPS != 1)))) begin : g_check_split
+      aa_error_AA_HEAD_N_not_split_into_AA_HEAD_BEATS_of_one_input_beat_and_group u_error ();
+    end else if ((GROUPS < 1) || (NEURONS % ALL_GROUPS != 0)) begin : g_check_groups
       aa_error_AA_L1_N_AA_L2_N_or_AA_HEAD_N_not_a_multiple_of_the_requantization_groups u_error ();
     end
   endgenerate
+
+  // Narrow results of a lane, one bit per group that passes it
+  function [ALL_GROUPS-1:0] narrow_groups;
+    input integer lane_number;
+    integer g;
+    begin
+      for (g = 0; g < ALL_GROUPS; g = g + 1) begin
+        narrow_groups[g] = NARROW_NEURONS[g*RQ_LANES+lane_number];
+      end
+    end
+  endfunction
+
+  // Count the lanes below the given one that saturate narrow for some groups only
+  function integer mixed_lanes;
+    input integer below;
+    integer l;
+    reg [ALL_GROUPS-1:0] groups;
+    begin
+      mixed_lanes = 0;
+      for (l = 0; l < below; l = l + 1) begin
+        groups = narrow_groups(l);
+        if ((|groups) && !(&groups)) mixed_lanes = mixed_lanes + 1;
+      end
+    end
+  endfunction
 
   // Registered selects, decoded one cycle ahead (FIRST + CYCLES - 1 is FIRST - 1 modulo a crossing)
   localparam integer AHEAD = `AA_CYCLES - 1;
   localparam integer SOURCE_SELECTS = (SOURCES > 1) ? SOURCES : 0;
   localparam integer GROUP_SELECTS = (GROUPS > 1) ? 1 : 0;
-  localparam integer SEL_BEAT = 0;
-  localparam integer SEL_SOURCE = BEATS;
-  localparam integer SEL_GROUP = BEATS + SOURCE_SELECTS;
-  localparam integer SELECT_W = BEATS + SOURCE_SELECTS + GROUP_SELECTS;
+  localparam integer BIAS_SELECTS = (NEURON_BEATS > 1) ? NEURON_BEATS : 0;
+  localparam integer NARROW_SELECTS = mixed_lanes(RQ_LANES);
+  localparam integer SEL_STEP = 0;
+  localparam integer SEL_SOURCE = STEPS;
+  localparam integer SEL_GROUP = STEPS + SOURCE_SELECTS;
+  localparam integer SEL_BIAS = SEL_GROUP + GROUP_SELECTS;
+  localparam integer SEL_NARROW = SEL_BIAS + BIAS_SELECTS;
+  localparam integer SELECT_W = SEL_NARROW + NARROW_SELECTS;
 
-  wire    [        SELECT_W-1:0] select_next;
-  wire    [        SELECT_W-1:0] select_reg;
-  wire    [           BEATS-1:0] beat_hit;
-  wire    [         SOURCES-1:0] source_hit;
-  reg     [        SOURCE_W-1:0] source_inputs;
-  reg     [       BEAT_IN_W-1:0] input_next;
-  reg     [   NEURONS*ROW_W-1:0] weight_next;
-  reg     [       BEAT_IN_W-1:0] input_reg;
-  reg     [   NEURONS*ROW_W-1:0] weight_reg;
+  wire    [         SELECT_W-1:0] select_next;
+  wire    [         SELECT_W-1:0] select_reg;
+  wire    [            STEPS-1:0] step_hit;
+  wire    [          SOURCES-1:0] source_hit;
+  reg     [         SOURCE_W-1:0] source_inputs;
+  reg     [        BEAT_IN_W-1:0] input_next;
+  reg     [ROW_NEURONS*ROW_W-1:0] weight_next;
+  reg     [        BEAT_IN_W-1:0] input_reg;
+  reg     [ROW_NEURONS*ROW_W-1:0] weight_reg;
 
-  wire    [         PRODS_W-1:0] product_next;
-  reg     [         PRODS_W-1:0] product_reg;
-  wire    [         PARTS_W-1:0] part_next;
-  reg     [         PARTS_W-1:0] part_reg;
-  wire                           acc_first;
-  wire    [   NEURONS*ACC_W-1:0] acc_next;
-  reg     [   NEURONS*ACC_W-1:0] acc_reg;
+  wire    [          PRODS_W-1:0] product_next;
+  reg     [          PRODS_W-1:0] product_reg;
+  wire    [          PARTS_W-1:0] part_next;
+  reg     [          PARTS_W-1:0] part_reg;
+  wire                            acc_first;
+  wire    [       ROW_BIAS_W-1:0] row_bias;
+  wire    [        ROW_ACC_W-1:0] acc_next;
+  reg     [        ROW_ACC_W-1:0] acc_reg;
 
-  wire    [          GROUPS-1:0] group_next;
-  wire    [     GROUP_ACC_W-1:0] lane_acc;
-  reg     [    GROUP_MULT_W-1:0] stage_mult_next;
-  reg     [   GROUP_SHIFT_W-1:0] stage_shift_next;
-  reg     [    GROUP_MULT_W-1:0] stage_mult_reg;
-  reg     [   GROUP_SHIFT_W-1:0] stage_shift_reg;
-  wire    [  GROUP_RESULT_W-1:0] lane_result;
-  wire    [        RQ_LANES-1:0] lane_clipped;
-  wire                           result_load;
-  reg     [NEURONS*RESULT_W-1:0] result_reg;
-  reg     [         NEURONS-1:0] clipped_reg;
+  wire    [       ALL_GROUPS-1:0] group_next;
+  wire    [      GROUP_ACC_W-1:0] lane_acc;
+  reg     [     GROUP_MULT_W-1:0] stage_mult_next;
+  reg     [    GROUP_SHIFT_W-1:0] stage_shift_next;
+  reg     [     GROUP_MULT_W-1:0] stage_mult_reg;
+  reg     [    GROUP_SHIFT_W-1:0] stage_shift_reg;
+  wire    [   GROUP_RESULT_W-1:0] lane_result;
+  wire    [         RQ_LANES-1:0] lane_clipped;
+  wire    [     NEURON_BEATS-1:0] result_load;
+  reg     [ NEURONS*RESULT_W-1:0] result_reg;
+  reg     [          NEURONS-1:0] clipped_reg;
 
-  integer                        beat_index;
-  integer                        source_index;
-  integer                        group_index;
-  integer                        neuron_index;
+  integer                         neuron_beat_index;
+  integer                         beat_index;
+  integer                         row_index;
+  integer                         source_index;
+  integer                         group_index;
+  integer                         neuron_index;
 
+  genvar step;
   genvar beat;
   genvar source;
   genvar neuron;
@@ -122,14 +166,14 @@ module aa_mac_array #(
   genvar part;
   genvar group;
 
-  // Decode the beat and the source of the next cycle
+  // Decode the step and the source of the next cycle
   generate
-    for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_beat_hit
+    for (step = 0; step < STEPS; step = step + 1) begin : g_beat_hit
       aa_mac_phase #(
-          .FIRST(FIRST_CYCLE + beat + AHEAD)
+          .FIRST(FIRST_CYCLE + step + AHEAD)
       ) u_beat (
           .phase(phase),
-          .hit  (select_next[SEL_BEAT+beat])
+          .hit  (select_next[SEL_STEP+step])
       );
     end
 
@@ -139,7 +183,7 @@ module aa_mac_array #(
       for (source = 0; source < SOURCES; source = source + 1) begin : g_source_hit
         aa_mac_phase #(
             .FIRST(FIRST_CYCLE + STRIDE * source + AHEAD),
-            .RUN  (BEATS),
+            .RUN  (STEPS),
             .COUNT(1)
         ) u_source (
             .phase(phase),
@@ -151,7 +195,7 @@ module aa_mac_array #(
     end
 
     // Decode the requantization group of the next cycle
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group_next
+    for (group = 0; group < ALL_GROUPS; group = group + 1) begin : g_group_next
       aa_mac_phase #(
           .FIRST(FIRST_CYCLE + RQ_OFFSET + group + AHEAD)
       ) u_group (
@@ -162,6 +206,18 @@ module aa_mac_array #(
 
     if (GROUPS > 1) begin : g_group_select
       assign select_next[SEL_GROUP] = group_next[0];
+    end
+
+    // Decode the neuron beat of the next accumulate
+    if (NEURON_BEATS > 1) begin : g_bias_select
+      for (beat = 0; beat < NEURON_BEATS; beat = beat + 1) begin : g_bias_hit
+        aa_mac_phase #(
+            .FIRST(FIRST_CYCLE + ACC_OFFSET + beat + AHEAD)
+        ) u_bias (
+            .phase(phase),
+            .hit  (select_next[SEL_BIAS+beat])
+        );
+      end
     end
   endgenerate
 
@@ -178,9 +234,9 @@ module aa_mac_array #(
       .mismatch(upset)
   );
 
-  assign beat_hit = select_reg[SEL_BEAT+:BEATS];
+  assign step_hit = select_reg[SEL_STEP+:STEPS];
 
-  // Select the beat's inputs and weight rows
+  // Select the step's inputs and weight rows
   always @(*) begin
     source_inputs = {SOURCE_W{1'b0}};
     for (source_index = 0; source_index < SOURCES; source_index = source_index + 1) begin
@@ -188,14 +244,22 @@ module aa_mac_array #(
                                        inputs[source_index*SOURCE_W+:SOURCE_W]);
     end
     input_next  = {BEAT_IN_W{1'b0}};
-    weight_next = {(NEURONS * ROW_W) {1'b0}};
-    for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
-      input_next = input_next | ({BEAT_IN_W{beat_hit[beat_index]}} &
-                                 source_inputs[beat_index*BEAT_IN_W+:BEAT_IN_W]);
-      for (neuron_index = 0; neuron_index < NEURONS; neuron_index = neuron_index + 1) begin
-        weight_next[neuron_index*ROW_W+:ROW_W] = weight_next[neuron_index*ROW_W+:ROW_W] |
-            ({ROW_W{beat_hit[beat_index]}} &
-             weight[(neuron_index*INPUTS+beat_index*LANES)*WGT_W+:ROW_W]);
+    weight_next = {(ROW_NEURONS * ROW_W) {1'b0}};
+    for (
+        neuron_beat_index = 0;
+        neuron_beat_index < NEURON_BEATS;
+        neuron_beat_index = neuron_beat_index + 1
+    ) begin
+      for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
+        input_next = input_next |
+            ({BEAT_IN_W{step_hit[neuron_beat_index*BEATS+beat_index]}} &
+             source_inputs[beat_index*BEAT_IN_W+:BEAT_IN_W]);
+        for (neuron_index = 0; neuron_index < ROW_NEURONS; neuron_index = neuron_index + 1) begin
+          row_index = neuron_beat_index * ROW_NEURONS + neuron_index;
+          weight_next[neuron_index*ROW_W+:ROW_W] = weight_next[neuron_index*ROW_W+:ROW_W] |
+              ({ROW_W{step_hit[neuron_beat_index*BEATS+beat_index]}} &
+               weight[(row_index*INPUTS+beat_index*LANES)*WGT_W+:ROW_W]);
+        end
       end
     end
   end
@@ -209,7 +273,7 @@ module aa_mac_array #(
 
   // Multiply every lane
   generate
-    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_neuron
+    for (neuron = 0; neuron < ROW_NEURONS; neuron = neuron + 1) begin : g_neuron
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire signed [ WGT_W-1:0] weight_operand;
         wire signed [ ACT_W-1:0] input_operand;
@@ -229,7 +293,7 @@ module aa_mac_array #(
 
   // Sum the products of each part
   generate
-    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_part_neuron
+    for (neuron = 0; neuron < ROW_NEURONS; neuron = neuron + 1) begin : g_part_neuron
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         wire [PART_TERMS*PART_W-1:0] terms;
 
@@ -257,6 +321,29 @@ module aa_mac_array #(
     part_reg <= part_next;
   end
 
+  // Pick the biases of the neuron beat that accumulates
+  generate
+    if (NEURON_BEATS == 1) begin : g_one_row
+      assign row_bias = bias;
+    end else begin : g_rows
+      wire    [NEURON_BEATS-1:0] bias_hit;
+      reg     [  ROW_BIAS_W-1:0] bias_pick;
+      integer                    pick_index;
+
+      assign bias_hit = select_reg[SEL_BIAS+:NEURON_BEATS];
+
+      always @(*) begin
+        bias_pick = {ROW_BIAS_W{1'b0}};
+        for (pick_index = 0; pick_index < NEURON_BEATS; pick_index = pick_index + 1) begin
+          bias_pick = bias_pick | ({ROW_BIAS_W{bias_hit[pick_index]}} &
+                                   bias[pick_index*ROW_BIAS_W+:ROW_BIAS_W]);
+        end
+      end
+
+      assign row_bias = bias_pick;
+    end
+  endgenerate
+
   // Add the parts to the bias at beat 0 or to the running sum
   generate
     if (BEATS == 1) begin : g_single_beat
@@ -270,13 +357,13 @@ module aa_mac_array #(
       );
     end
 
-    for (neuron = 0; neuron < NEURONS; neuron = neuron + 1) begin : g_acc
+    for (neuron = 0; neuron < ROW_NEURONS; neuron = neuron + 1) begin : g_acc
       wire [ACC_W-1:0] bias_wide;
       wire [ACC_W-1:0] base;
       wire [(PARTS+1)*ACC_W-1:0] terms;
 
       assign bias_wide = {
-        {(ACC_W - BIAS_W) {bias[neuron*BIAS_W+BIAS_W-1]}}, bias[neuron*BIAS_W+:BIAS_W]
+        {(ACC_W - BIAS_W) {row_bias[neuron*BIAS_W+BIAS_W-1]}}, row_bias[neuron*BIAS_W+:BIAS_W]
       };
       assign base = acc_first ? bias_wide : acc_reg[neuron*ACC_W+:ACC_W];
       assign terms[0+:ACC_W] = base;
@@ -337,7 +424,7 @@ module aa_mac_array #(
   always @(*) begin
     stage_mult_next  = {GROUP_MULT_W{1'b0}};
     stage_shift_next = {GROUP_SHIFT_W{1'b0}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+    for (group_index = 0; group_index < ALL_GROUPS; group_index = group_index + 1) begin
       stage_mult_next  = stage_mult_next | ({GROUP_MULT_W{group_next[group_index]}} &
                                             mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
       stage_shift_next = stage_shift_next | ({GROUP_SHIFT_W{group_next[group_index]}} &
@@ -353,18 +440,48 @@ module aa_mac_array #(
   // Requantize, saturate and apply ReLU
   generate
     for (lane = 0; lane < RQ_LANES; lane = lane + 1) begin : g_requant
-      localparam integer LANE_W = NARROW_LANES[lane] ? NARROW_W : RESULT_W;
+      localparam [ALL_GROUPS-1:0] NARROW_GROUPS = narrow_groups(lane);
+      localparam integer LANE_W = (&NARROW_GROUPS) ? NARROW_W : RESULT_W;
 
+      wire              lane_narrow;
       wire [LANE_W-1:0] lane_y;
       wire [LANE_W-1:0] lane_value;
 
+      // Decode the rounding cycles of the narrow groups of a lane that also has full width
+      // groups, and select the narrow range from the registered copy
+      if ((|NARROW_GROUPS) && !(&NARROW_GROUPS)) begin : g_mixed
+        localparam integer SELECT = SEL_NARROW + mixed_lanes(lane);
+
+        wire [ALL_GROUPS-1:0] narrow_hit;
+
+        for (group = 0; group < ALL_GROUPS; group = group + 1) begin : g_narrow
+          if (NARROW_GROUPS[group]) begin : g_hit
+            aa_mac_phase #(
+                .FIRST(FIRST_CYCLE + RQ_OFFSET + RQ_DEPTH + group + AHEAD)
+            ) u_narrow (
+                .phase(phase),
+                .hit  (narrow_hit[group])
+            );
+          end else begin : g_full
+            assign narrow_hit[group] = 1'b0;
+          end
+        end
+
+        assign select_next[SELECT] = |narrow_hit;
+        assign lane_narrow = select_reg[SELECT];
+      end else begin : g_fixed
+        assign lane_narrow = 1'b0;
+      end
+
       aa_requant #(
-          .OUT_W(LANE_W)
+          .OUT_W   (LANE_W),
+          .NARROW_W(NARROW_W)
       ) u_requant (
           .clk    (clk),
           .acc    (lane_acc[lane*ACC_W+:ACC_W]),
           .mult   (stage_mult_reg[lane*MULT_W+:MULT_W]),
           .shift  (stage_shift_reg[lane*SHIFT_W+:SHIFT_W]),
+          .narrow (lane_narrow),
           .y      (lane_y),
           .clipped(lane_clipped[lane])
       );
@@ -385,20 +502,26 @@ module aa_mac_array #(
     end
   endgenerate
 
-  // Collect the early groups and load the result with the last one
-  aa_mac_phase #(
-      .FIRST(RESULT_CYCLE)
-  ) u_result_load (
-      .phase(phase),
-      .hit  (result_load)
-  );
-
+  // Collect the early groups and load the result of a neuron beat with its last one
   generate
+    for (beat = 0; beat < NEURON_BEATS; beat = beat + 1) begin : g_result_load
+      aa_mac_phase #(
+          .FIRST(RESULT_CYCLE + beat)
+      ) u_result_load (
+          .phase(phase),
+          .hit  (result_load[beat])
+      );
+    end
+
     if (GROUPS == 1) begin : g_direct
+      integer load_index;
+
       always @(posedge clk) begin
-        if (result_load) begin
-          result_reg  <= lane_result;
-          clipped_reg <= lane_clipped;
+        for (load_index = 0; load_index < NEURON_BEATS; load_index = load_index + 1) begin
+          if (result_load[load_index]) begin
+            result_reg[load_index*GROUP_RESULT_W+:GROUP_RESULT_W] <= lane_result;
+            clipped_reg[load_index*RQ_LANES+:RQ_LANES]            <= lane_clipped;
+          end
         end
       end
     end else begin : g_collect
@@ -431,7 +554,7 @@ module aa_mac_array #(
           collect_reg[(GROUPS-2)*GROUP_RESULT_W+:GROUP_RESULT_W] <= lane_result;
           collect_clip_reg[(GROUPS-2)*RQ_LANES+:RQ_LANES]        <= lane_clipped;
         end
-        if (result_load) begin
+        if (result_load[0]) begin
           result_reg  <= {lane_result, collect_reg};
           clipped_reg <= {lane_clipped, collect_clip_reg};
         end

@@ -2,12 +2,14 @@
 `include "aa_defines.vh"
 
 module aa_requant #(
-    parameter integer OUT_W = `AA_ACT_W
+    parameter integer OUT_W = `AA_ACT_W,
+    parameter integer NARROW_W = OUT_W
 ) (
     input  wire                   clk,
     input  wire [  `AA_ACC_W-1:0] acc,
     input  wire [ `AA_MULT_W-1:0] mult,
     input  wire [`AA_SHIFT_W-1:0] shift,
+    input  wire                   narrow,
     output reg  [      OUT_W-1:0] y,
     output reg                    clipped
 );
@@ -22,6 +24,12 @@ module aa_requant #(
   };
   localparam signed [PRODUCT_W-1:0] OUT_LO = {
     {(PRODUCT_W - OUT_W + 1) {1'b1}}, {(OUT_W - 1) {1'b0}}
+  };
+  localparam signed [PRODUCT_W-1:0] NARROW_HI = {
+    {(PRODUCT_W - NARROW_W + 1) {1'b0}}, {(NARROW_W - 1) {1'b1}}
+  };
+  localparam signed [PRODUCT_W-1:0] NARROW_LO = {
+    {(PRODUCT_W - NARROW_W + 1) {1'b1}}, {(NARROW_W - 1) {1'b0}}
   };
 
   wire signed [     HIGH_W-1:0] high_operand;
@@ -45,7 +53,11 @@ module aa_requant #(
 
   wire                          round_up;
   wire signed [  PRODUCT_W-1:0] rounded;
+  wire                          in_full_range;
+  wire                          in_narrow_range;
   wire                          in_range;
+  wire        [      OUT_W-1:0] high_limit;
+  wire        [      OUT_W-1:0] low_limit;
 
   // Split acc x M into two 12 by 12 partial products
   assign high_operand = acc[`AA_ACC_W-1-:HIGH_W];
@@ -78,20 +90,27 @@ module aa_requant #(
     sticky_reg   <= sticky;
   end
 
-  // Round half to even and saturate
+  // Round half to even
   assign round_up = guard_reg & (sticky_reg | quotient_reg[0]);
-  assign rounded  = quotient_reg + {{(PRODUCT_W - 1) {1'b0}}, round_up};
-  assign in_range = (&rounded[PRODUCT_W-1:OUT_W-1]) | ~(|rounded[PRODUCT_W-1:OUT_W-1]);
+  assign rounded = quotient_reg + {{(PRODUCT_W - 1) {1'b0}}, round_up};
+
+  // Saturate at the full width, or at the narrow width in a narrow cycle. Both range tests run
+  // beside each other so that the select stays off the carry path.
+  assign in_full_range = (&rounded[PRODUCT_W-1:OUT_W-1]) | ~(|rounded[PRODUCT_W-1:OUT_W-1]);
+  assign in_narrow_range = (&rounded[PRODUCT_W-1:NARROW_W-1]) | ~(|rounded[PRODUCT_W-1:NARROW_W-1]);
+  assign in_range = narrow ? in_narrow_range : in_full_range;
+  assign high_limit = narrow ? NARROW_HI[OUT_W-1:0] : OUT_HI[OUT_W-1:0];
+  assign low_limit = narrow ? NARROW_LO[OUT_W-1:0] : OUT_LO[OUT_W-1:0];
 
   always @(*) begin
     if (in_range) begin
       y       = rounded[OUT_W-1:0];
       clipped = 1'b0;
     end else if (rounded[PRODUCT_W-1]) begin
-      y       = OUT_LO[OUT_W-1:0];
+      y       = low_limit;
       clipped = 1'b1;
     end else begin
-      y       = OUT_HI[OUT_W-1:0];
+      y       = high_limit;
       clipped = 1'b1;
     end
   end

@@ -26,9 +26,15 @@ module aa_l23 (
     output wire                              upset
 );
 
-  localparam integer CORR_OUTPUT = 0;
-  localparam integer QUAL_OUTPUT = 1;
+  localparam integer CORR_OUTPUT = `AA_HEAD_CORR;
+  localparam integer QUAL_OUTPUT = `AA_HEAD_QUAL;
+  localparam integer DU_OUTPUT = `AA_HEAD_DU;
+  localparam integer DV_OUTPUT = `AA_HEAD_DV;
   localparam integer HEAD_RESULT_W = `AA_CORR_W;
+
+  // Quality, du and dv saturate at 10 bits, the log correction at 16
+  localparam [`AA_HEAD_N-1:0] NARROW_OUTPUTS = (1 << QUAL_OUTPUT) | (1 << DU_OUTPUT) |
+      (1 << DV_OUTPUT);
 
   // Slot valid and flags travel together
   localparam integer SIDE_VALID = `AA_FLAG_W;
@@ -54,15 +60,17 @@ module aa_l23 (
 
   wire [           `AA_L2_ACTS_W-1:0] a2;
   wire [                `AA_L2_N-1:0] l2_clipped;
-  wire [`AA_HEAD_PAIR*HEAD_RESULT_W-1:0] head_result;
-  wire [              `AA_HEAD_PAIR-1:0] head_clipped;
+  wire [`AA_HEAD_N*HEAD_RESULT_W-1:0] head_result;
+  wire [              `AA_HEAD_N-1:0] head_clipped;
   wire                                layer2_upset;
   wire                                head_upset;
 
   wire [             SIDE_STAGES-1:0] side_load;
   wire                                out_load;
+  wire                                position_load;
   reg  [      SIDE_STAGES*SIDE_W-1:0] side_reg;
   reg  [                  SIDE_W-1:0] out_side_reg;
+  reg                                 position_valid_reg;
   reg  [              `AA_FLAG_W-1:0] flags;
 
   // Multiply 8 activations by 16 neurons per beat
@@ -89,27 +97,28 @@ module aa_l23 (
       .upset   (layer2_upset)
   );
 
-  // Multiply 16 activations by 2 outputs in one beat
+  // Multiply 16 activations by 2 outputs per beat, z and q in beat 0, du and dv in beat 1
   aa_mac_array #(
-      .NEURONS     (`AA_HEAD_PAIR),
-      .INPUTS      (`AA_HEAD_IN),
-      .BEATS       (1),
-      .SOURCES     (1),
-      .FIRST_CYCLE (`AA_T_HEAD),
-      .RESULT_CYCLE(`AA_T_L23),
-      .RESULT_W    (HEAD_RESULT_W),
-      .NARROW_W    (`AA_QUAL_W),
-      .NARROW_LANES(2'b10),
-      .RELU        (0)
+      .NEURONS       (`AA_HEAD_N),
+      .INPUTS        (`AA_HEAD_IN),
+      .BEATS         (1),
+      .NEURON_BEATS  (`AA_HEAD_BEATS),
+      .SOURCES       (1),
+      .FIRST_CYCLE   (`AA_T_HEAD),
+      .RESULT_CYCLE  (`AA_T_L23),
+      .RESULT_W      (HEAD_RESULT_W),
+      .NARROW_W      (`AA_QUAL_W),
+      .NARROW_NEURONS(NARROW_OUTPUTS),
+      .RELU          (0)
   ) u_head (
       .clk     (clk),
       .rst_tree(rst_tree),
       .phase   (phase),
       .inputs  (a2),
-      .weight  (head_weight[0+:`AA_HEAD_PAIR*`AA_HEAD_IN*`AA_WGT_W]),
-      .bias    (head_bias[0+:`AA_HEAD_PAIR*`AA_BIAS_W]),
-      .mult    (head_mult[0+:`AA_HEAD_PAIR*`AA_MULT_W]),
-      .shift   (head_shift[0+:`AA_HEAD_PAIR*`AA_SHIFT_W]),
+      .weight  (head_weight),
+      .bias    (head_bias),
+      .mult    (head_mult),
+      .shift   (head_shift),
       .result  (head_result),
       .clipped (head_clipped),
       .upset   (head_upset)
@@ -135,6 +144,13 @@ module aa_l23 (
       .hit  (out_load)
   );
 
+  aa_mac_phase #(
+      .FIRST(`AA_T_L23_POS)
+  ) u_position_load (
+      .phase(phase),
+      .hit  (position_load)
+  );
+
   // Carry slot valid and flags beside the arrays, adding the layer two clip
   always @(posedge clk) begin
     if (side_load[0]) begin
@@ -153,6 +169,9 @@ module aa_l23 (
     if (out_load) begin
       out_side_reg <= side_reg[SIDE_L2_SAT*SIDE_W+:SIDE_W];
     end
+    if (position_load) begin
+      position_valid_reg <= out_side_reg[SIDE_VALID];
+    end
   end
 
   // Raise flags only for valid slots
@@ -168,23 +187,18 @@ module aa_l23 (
   assign l23_valid = out_side_reg[SIDE_VALID];
   assign l23_flags = flags;
 
-  // Position head outputs, formed in the second beat (not built yet)
-  wire unused_position;
-  assign unused_position = &{
-    1'b0,
-    head_weight[`AA_HW_W-1:`AA_HEAD_PAIR*`AA_HEAD_IN*`AA_WGT_W],
-    head_bias[`AA_HEAD_N*`AA_BIAS_W-1:`AA_HEAD_PAIR*`AA_BIAS_W],
-    head_mult[`AA_HEAD_N*`AA_MULT_W-1:`AA_HEAD_PAIR*`AA_MULT_W],
-    head_shift[`AA_HEAD_N*`AA_SHIFT_W-1:`AA_HEAD_PAIR*`AA_SHIFT_W]
-  };
-  assign l23_du = {`AA_POS_W{1'b0}};
-  assign l23_dv = {`AA_POS_W{1'b0}};
-  assign l23_pos_clip = 1'b0;
+  // Raise the position clip only for valid slots
+  assign l23_du = head_result[DU_OUTPUT*HEAD_RESULT_W+:`AA_POS_W];
+  assign l23_dv = head_result[DV_OUTPUT*HEAD_RESULT_W+:`AA_POS_W];
+  assign l23_pos_clip = position_valid_reg & (head_clipped[DU_OUTPUT] | head_clipped[DV_OUTPUT]);
 
-  // Drop the sign extension of the quality lane
-  wire unused_quality;
-  assign unused_quality = &{
-    1'b0, head_result[QUAL_OUTPUT*HEAD_RESULT_W+`AA_QUAL_W+:HEAD_RESULT_W-`AA_QUAL_W]
+  // Drop the sign extension of the narrow results
+  wire unused_narrow;
+  assign unused_narrow = &{
+    1'b0,
+    head_result[QUAL_OUTPUT*HEAD_RESULT_W+`AA_QUAL_W+:HEAD_RESULT_W-`AA_QUAL_W],
+    head_result[DU_OUTPUT*HEAD_RESULT_W+`AA_POS_W+:HEAD_RESULT_W-`AA_POS_W],
+    head_result[DV_OUTPUT*HEAD_RESULT_W+`AA_POS_W+:HEAD_RESULT_W-`AA_POS_W]
   };
 
   // Merge the copy disagreements of both select registers

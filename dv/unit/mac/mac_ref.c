@@ -5,8 +5,13 @@
 #define L1_INPUTS 24
 #define L2_NEURONS 16
 #define L2_INPUTS 32
-#define HEAD_OUTPUTS 2
+#define HEAD_OUTPUTS 4
+#define HEAD_CORR 0
 #define HEAD_INPUTS 16
+
+// Rounding of the last requantization: no tie, a tie kept even, a tie rounded up
+enum { TIE_NONE = 0, TIE_DOWN = 1, TIE_UP = 2 };
+static int last_tie;
 
 // Divide by 2^shift with floor, then round half to even
 static int64_t round_half_even(int64_t value, int shift)
@@ -16,6 +21,7 @@ static int64_t round_half_even(int64_t value, int shift)
     int64_t remainder;
     int64_t half;
 
+    last_tie = TIE_NONE;
     if (shift == 0) {
         return value;
     }
@@ -26,6 +32,9 @@ static int64_t round_half_even(int64_t value, int shift)
     }
     remainder = value - quotient * divisor;
     half = divisor / 2;
+    if (remainder == half) {
+        last_tie = (quotient & 1) != 0 ? TIE_UP : TIE_DOWN;
+    }
     if (remainder > half || (remainder == half && (quotient & 1) != 0)) {
         quotient += 1;
     }
@@ -76,16 +85,16 @@ static int dense_relu(int neurons, int inputs, const int *in, const int *weight,
 extern "C" void mac_ref_network(const int *features, const int *w1, const int *b1, const int *m1,
                                 const int *s1, const int *w2, const int *b2, const int *m2,
                                 const int *s2, const int *wh, const int *bh, const int *mh,
-                                const int *sh, int *a1, int *a2, int *head, int *sat);
+                                const int *sh, int *a1, int *a2, int *head, int *sat, int *tie);
 #endif
 
-// Evaluate layer one, layer two and the head for one cluster
+// Evaluate layer one, layer two and the head for one cluster. The head gives z (16 bits),
+// then q, du and dv (10 bits each), with a clip and a rounding tie per output.
 void mac_ref_network(const int *features, const int *w1, const int *b1, const int *m1,
                      const int *s1, const int *w2, const int *b2, const int *m2, const int *s2,
                      const int *wh, const int *bh, const int *mh, const int *sh, int *a1, int *a2,
-                     int *head, int *sat)
+                     int *head, int *sat, int *tie)
 {
-    int clipped[HEAD_OUTPUTS] = {0, 0};
     int o;
     int i;
 
@@ -98,12 +107,12 @@ void mac_ref_network(const int *features, const int *w1, const int *b1, const in
         for (i = 0; i < HEAD_INPUTS; i++) {
             acc += (int64_t)wh[o * HEAD_INPUTS + i] * a2[i];
         }
-        if (o == 0) {
-            head[o] = (int)requantize(acc, mh[o], sh[o], -32768, 32767, &clipped[o]);
+        sat[2 + o] = 0;
+        if (o == HEAD_CORR) {
+            head[o] = (int)requantize(acc, mh[o], sh[o], -32768, 32767, &sat[2 + o]);
         } else {
-            head[o] = (int)requantize(acc, mh[o], sh[o], -512, 511, &clipped[o]);
+            head[o] = (int)requantize(acc, mh[o], sh[o], -512, 511, &sat[2 + o]);
         }
+        tie[o] = last_tie;
     }
-    sat[2] = clipped[0];
-    sat[3] = clipped[1];
 }

@@ -16,14 +16,15 @@ module tb_mac;
     input int b2[16],
     input int m2[16],
     input int s2[16],
-    input int wh[32],
-    input int bh[2],
-    input int mh[2],
-    input int sh[2],
+    input int wh[64],
+    input int bh[4],
+    input int mh[4],
+    input int sh[4],
     output int a1[32],
     output int a2[16],
-    output int head[2],
-    output int sat[4]
+    output int head[4],
+    output int sat[6],
+    output int tie[4]
   );
 
   localparam int CROSSINGS = 600;
@@ -45,7 +46,8 @@ module tb_mac;
   localparam int L1_OUT_FIRST = `AA_T_L1 + 1;
   localparam int A2_FIRST = `AA_T_HEAD;
   localparam int L23_OUT_FIRST = `AA_T_L23 + 1;
-  localparam int CYCLE_LIMIT = CROSSINGS * CYCLES + L23_OUT_FIRST + 3 * CYCLES;
+  localparam int POS_OUT_FIRST = `AA_T_L23_POS + 1;
+  localparam int CYCLE_LIMIT = CROSSINGS * CYCLES + POS_OUT_FIRST + 3 * CYCLES;
 
   // Phase jump in mid-run, as a relock would cause
   localparam int JUMP_CYCLE = (CROSSINGS / 2) * CYCLES + 20;
@@ -67,11 +69,21 @@ module tb_mac;
   localparam int KIND_CLIP = 6;
   localparam int KINDS = 7;
 
-  // Sat indices returned by the reference
+  // Head outputs, sat indices and rounding ties returned by the reference
+  localparam int CORR = `AA_HEAD_CORR;
+  localparam int QUAL = `AA_HEAD_QUAL;
+  localparam int DU = `AA_HEAD_DU;
+  localparam int DV = `AA_HEAD_DV;
   localparam int SAT_L1 = 0;
   localparam int SAT_L2 = 1;
-  localparam int SAT_CORR = 2;
-  localparam int SAT_QUAL = 3;
+  localparam int SAT_CORR = 2 + CORR;
+  localparam int SAT_QUAL = 2 + QUAL;
+  localparam int SAT_DU = 2 + DU;
+  localparam int SAT_DV = 2 + DV;
+  localparam int TIE_DOWN = 1;
+  localparam int TIE_UP = 2;
+  localparam int POS_MAX = 511;
+  localparam int POS_MIN = -512;
 
   logic clk;
   logic [2:0] rst_tree;
@@ -106,6 +118,9 @@ module tb_mac;
   logic [`AA_QUAL_W-1:0] l23_quality;
   logic l23_valid;
   logic [`AA_FLAG_W-1:0] l23_flags;
+  logic [`AA_POS_W-1:0] l23_du;
+  logic [`AA_POS_W-1:0] l23_dv;
+  logic l23_pos_clip;
 
   aa_l1 u_l1 (
       .clk       (clk),
@@ -125,25 +140,28 @@ module tb_mac;
   );
 
   aa_l23 u_l23 (
-      .clk        (clk),
-      .rst_tree   (rst_tree),
-      .phase      (phase),
-      .l1_act     (l1_act),
-      .l1_valid   (l1_valid),
-      .l1_flags   (l1_flags),
-      .l2_weight  (l2_weight),
-      .l2_bias    (l2_bias),
-      .l2_mult    (l2_mult),
-      .l2_shift   (l2_shift),
-      .head_weight(head_weight),
-      .head_bias  (head_bias),
-      .head_mult  (head_mult),
-      .head_shift (head_shift),
-      .l23_corr   (l23_corr),
-      .l23_quality(l23_quality),
-      .l23_valid  (l23_valid),
-      .l23_flags  (l23_flags),
-      .upset      (l23_upset)
+      .clk         (clk),
+      .rst_tree    (rst_tree),
+      .phase       (phase),
+      .l1_act      (l1_act),
+      .l1_valid    (l1_valid),
+      .l1_flags    (l1_flags),
+      .l2_weight   (l2_weight),
+      .l2_bias     (l2_bias),
+      .l2_mult     (l2_mult),
+      .l2_shift    (l2_shift),
+      .head_weight (head_weight),
+      .head_bias   (head_bias),
+      .head_mult   (head_mult),
+      .head_shift  (head_shift),
+      .l23_corr    (l23_corr),
+      .l23_quality (l23_quality),
+      .l23_valid   (l23_valid),
+      .l23_flags   (l23_flags),
+      .l23_du      (l23_du),
+      .l23_dv      (l23_dv),
+      .l23_pos_clip(l23_pos_clip),
+      .upset       (l23_upset)
   );
 
   // Stimulus of the crossings in flight
@@ -171,6 +189,7 @@ module tb_mac;
   int head_exp[RING][CLUSTERS][HEAD_N];
   bit [`AA_FLAG_W-1:0] l1_flags_exp[RING][CLUSTERS];
   bit [`AA_FLAG_W-1:0] l23_flags_exp[RING][CLUSTERS];
+  bit pos_clip_exp[RING][CLUSTERS];
 
   // Reference call buffers
   int ref_features[FEATS];
@@ -189,7 +208,8 @@ module tb_mac;
   int ref_a1[L1_N];
   int ref_a2[L2_N];
   int ref_head[HEAD_N];
-  int ref_sat[4];
+  int ref_sat[6];
+  int ref_tie[HEAD_N];
 
   // Progress and coverage
   int cycle;
@@ -198,6 +218,7 @@ module tb_mac;
   int l1_checks = 0;
   int a2_checks = 0;
   int head_checks = 0;
+  int pos_checks = 0;
   int cover_l1_clip = 0;
   int cover_l2_clip = 0;
   int cover_l1_clean = 0;
@@ -212,6 +233,16 @@ module tb_mac;
   int cover_empty = 0;
   int cover_active = 0;
   int cover_tie = 0;
+  int cover_pos_high[HEAD_N];
+  int cover_pos_low[HEAD_N];
+  int cover_pos_top = 0;
+  int cover_pos_bottom = 0;
+  int cover_pos_tie[HEAD_N];
+  int cover_pos_tie_up = 0;
+  int cover_pos_tie_down = 0;
+  int cover_pos_clip_valid = 0;
+  int cover_pos_clip_empty = 0;
+  int cover_pos_clean = 0;
   int jump_dropped = 0;
   bit checked_mem[RING];
 
@@ -322,7 +353,14 @@ module tb_mac;
     end
     for (int k = 0; k < WH_N; k++) begin
       case (kind)
-        KIND_MAX: wh_mem[slot][k] = (k < WH_N / 2) ? 127 : -127;
+        // Rows of z and q keep one sign each, du and dv draw theirs on mixed crossings
+        KIND_MAX: begin
+          if (k / `AA_HEAD_IN >= DU && mixed_signs && $urandom_range(1, 0) == 1) begin
+            wh_mem[slot][k] = -127;
+          end else begin
+            wh_mem[slot][k] = ((k / `AA_HEAD_IN) % 2 == 0) ? 127 : -127;
+          end
+        end
         KIND_ZERO, KIND_EDGE: wh_mem[slot][k] = 0;
         default: wh_mem[slot][k] = signed_random(-127, 127);
       endcase
@@ -378,13 +416,13 @@ module tb_mac;
     for (int o = 0; o < HEAD_N; o++) begin
       bh_mem[slot][o] = signed_random(-32768, 32767);
       mh_mem[slot][o] = signed_random(1, 4095);
-      sh_mem[slot][o] = signed_random(low_shift, high_shift) + ((o == 1) ? 6 : 0);
+      sh_mem[slot][o] = signed_random(low_shift, high_shift) + ((o != CORR) ? 6 : 0);
       if (kind == KIND_WILD || kind == KIND_ZERO) begin
         mh_mem[slot][o] = signed_random(0, 4095);
         sh_mem[slot][o] = signed_random(0, 31);
       end
       if (kind == KIND_MAX) begin
-        bh_mem[slot][o] = (o == 0) ? 32767 : -32768;
+        bh_mem[slot][o] = (o % 2 == 0) ? 32767 : -32768;
         mh_mem[slot][o] = 4095;
         sh_mem[slot][o] = signed_random(0, 3);
       end
@@ -392,6 +430,8 @@ module tb_mac;
     if (kind == KIND_EDGE) begin
       edge_head(slot, 0, 32767, -32768);
       edge_head(slot, 1, 511, -512);
+      edge_head(slot, DU, POS_MAX, POS_MIN);
+      edge_head(slot, DV, POS_MAX, POS_MIN);
     end
 
     // Garbage crossings are never compared
@@ -418,7 +458,8 @@ module tb_mac;
         bit [`AA_FLAG_W-1:0] flags;
         for (int i = 0; i < FEATS; i++) ref_features[i] = feat_mem[slot][c][i];
         mac_ref_network(ref_features, ref_w1, ref_b1, ref_m1, ref_s1, ref_w2, ref_b2, ref_m2,
-                        ref_s2, ref_wh, ref_bh, ref_mh, ref_sh, ref_a1, ref_a2, ref_head, ref_sat);
+                        ref_s2, ref_wh, ref_bh, ref_mh, ref_sh, ref_a1, ref_a2, ref_head, ref_sat,
+                        ref_tie);
         for (int j = 0; j < L1_N; j++) a1_exp[slot][c][j] = ref_a1[j];
         for (int j = 0; j < L2_N; j++) a2_exp[slot][c][j] = ref_a2[j];
         for (int o = 0; o < HEAD_N; o++) head_exp[slot][c][o] = ref_head[o];
@@ -431,6 +472,7 @@ module tb_mac;
         flags[`AA_FLAG_EXP_CLAMP] = ref_sat[SAT_CORR] != 0;
         flags[`AA_FLAG_HEAD_SAT] = ref_sat[SAT_QUAL] != 0;
         l23_flags_exp[slot][c] = valid_mem[slot][c] ? flags : '0;
+        pos_clip_exp[slot][c] = valid_mem[slot][c] && (ref_sat[SAT_DU] != 0 || ref_sat[SAT_DV] != 0);
 
         // Record what the crossing exercises
         if (!valid_mem[slot][c]) cover_empty++;
@@ -448,6 +490,21 @@ module tb_mac;
         if (ref_sat[SAT_QUAL] != 0 && ref_head[1] == -512) cover_qual_low++;
         if (kind == KIND_EDGE && sh_mem[slot][0] == 1) cover_tie++;
         for (int j = 0; j < L2_N; j++) if (ref_a2[j] != 0 && ref_a2[j] != 511) cover_active++;
+        for (int o = DU; o <= DV; o++) begin
+          if (ref_sat[2+o] != 0 && ref_head[o] == POS_MAX) cover_pos_high[o]++;
+          if (ref_sat[2+o] != 0 && ref_head[o] == POS_MIN) cover_pos_low[o]++;
+          if (ref_sat[2+o] == 0 && ref_head[o] == POS_MAX) cover_pos_top++;
+          if (ref_sat[2+o] == 0 && ref_head[o] == POS_MIN) cover_pos_bottom++;
+          if (ref_tie[o] != 0) cover_pos_tie[o]++;
+          if (ref_tie[o] == TIE_UP) cover_pos_tie_up++;
+          if (ref_tie[o] == TIE_DOWN) cover_pos_tie_down++;
+        end
+        if (ref_sat[SAT_DU] != 0 || ref_sat[SAT_DV] != 0) begin
+          if (valid_mem[slot][c]) cover_pos_clip_valid++;
+          else cover_pos_clip_empty++;
+        end else if (valid_mem[slot][c]) begin
+          cover_pos_clean++;
+        end
       end
     end
   endtask
@@ -475,7 +532,7 @@ module tb_mac;
   // Drop the crossings that a phase jump cuts short
   task automatic jump_phase();
     for (int slot = 0; slot < RING; slot++) begin
-      if (checked_mem[slot] && number_mem[slot] * CYCLES + L23_OUT_FIRST + 3 * STRIDE > cycle) begin
+      if (checked_mem[slot] && number_mem[slot] * CYCLES + POS_OUT_FIRST + 3 * STRIDE > cycle) begin
         checked_mem[slot] = 1'b0;
         jump_dropped++;
       end
@@ -640,6 +697,33 @@ module tb_mac;
                        ));
         end
       end
+
+      number = checked_crossing(cycle, POS_OUT_FIRST + STRIDE * c);
+      if (number >= 0) begin
+        slot = number % RING;
+        pos_checks++;
+        if (int'($signed(
+                l23_du
+            )) != head_exp[slot][c][DU] || int'($signed(
+                l23_dv
+            )) != head_exp[slot][c][DV] || l23_pos_clip !== pos_clip_exp[slot][c]) begin
+          report_error($sformatf(
+                       "crossing %0d cluster %0d du %0d dv %0d clip %b, expected %0d %0d %b",
+                       number,
+                       c,
+                       $signed(
+                           l23_du
+                       ),
+                       $signed(
+                           l23_dv
+                       ),
+                       l23_pos_clip,
+                       head_exp[slot][c][DU],
+                       head_exp[slot][c][DV],
+                       pos_clip_exp[slot][c]
+                       ));
+        end
+      end
     end
   endtask
 
@@ -663,7 +747,7 @@ module tb_mac;
     int dropped;
     dropped = 0;
     for (int slot = 0; slot < RING; slot++) begin
-      if (checked_mem[slot] && number_mem[slot] * CYCLES + L23_OUT_FIRST + 3 * STRIDE > cycle) begin
+      if (checked_mem[slot] && number_mem[slot] * CYCLES + POS_OUT_FIRST + 3 * STRIDE > cycle) begin
         checked_mem[slot] = 1'b0;
         dropped++;
       end
@@ -744,6 +828,11 @@ module tb_mac;
       kind_mem[slot] = KIND_GARBAGE;
     end
     for (int k = 0; k < KINDS; k++) kind_count[k] = 0;
+    for (int o = 0; o < HEAD_N; o++) begin
+      cover_pos_high[o] = 0;
+      cover_pos_low[o]  = 0;
+      cover_pos_tie[o]  = 0;
+    end
     cycle = 0;
     rst_tree = 3'b111;
     $display("mac: %0d crossings, reference network over DPI", CROSSINGS);
@@ -797,6 +886,20 @@ module tb_mac;
       require("q clipped to 511", cover_qual_high);
       require("q clipped to -512", cover_qual_low);
       require("rounding ties", cover_tie);
+      require("position compares", pos_checks);
+      require("du clipped to 511", cover_pos_high[DU]);
+      require("du clipped to -512", cover_pos_low[DU]);
+      require("dv clipped to 511", cover_pos_high[DV]);
+      require("dv clipped to -512", cover_pos_low[DV]);
+      require("du or dv exactly 511 unclipped", cover_pos_top);
+      require("du or dv exactly -512 unclipped", cover_pos_bottom);
+      require("du rounding ties", cover_pos_tie[DU]);
+      require("dv rounding ties", cover_pos_tie[DV]);
+      require("du or dv ties kept even", cover_pos_tie_down);
+      require("du or dv ties rounded up", cover_pos_tie_up);
+      require("position clips of valid slots", cover_pos_clip_valid);
+      require("position clips of empty slots", cover_pos_clip_empty);
+      require("valid clusters without position clipping", cover_pos_clean);
       require("reset tree pulses in mid-traffic", reset_pulses);
       require("single-tree pulses with a layer one upset", single_pulses_l1_seen);
       require("single-tree pulses with a layer two upset", single_pulses_l23_seen);
