@@ -124,7 +124,7 @@ module aa_mac_array #(
   wire    [         SELECT_W-1:0] select_reg;
   wire    [            STEPS-1:0] step_hit;
   wire    [          SOURCES-1:0] source_hit;
-  reg     [         SOURCE_W-1:0] source_inputs;
+  wire    [         SOURCE_W-1:0] source_inputs;
   reg     [        BEAT_IN_W-1:0] input_next;
   reg     [ROW_NEURONS*ROW_W-1:0] weight_next;
   reg     [        BEAT_IN_W-1:0] input_reg;
@@ -141,8 +141,8 @@ module aa_mac_array #(
 
   wire    [       ALL_GROUPS-1:0] group_next;
   wire    [      GROUP_ACC_W-1:0] lane_acc;
-  reg     [     GROUP_MULT_W-1:0] stage_mult_next;
-  reg     [    GROUP_SHIFT_W-1:0] stage_shift_next;
+  wire    [     GROUP_MULT_W-1:0] stage_mult_next;
+  wire    [    GROUP_SHIFT_W-1:0] stage_shift_next;
   reg     [     GROUP_MULT_W-1:0] stage_mult_reg;
   reg     [    GROUP_SHIFT_W-1:0] stage_shift_reg;
   wire    [   GROUP_RESULT_W-1:0] lane_result;
@@ -154,8 +154,6 @@ module aa_mac_array #(
   integer                         neuron_beat_index;
   integer                         beat_index;
   integer                         row_index;
-  integer                         source_index;
-  integer                         group_index;
   integer                         neuron_index;
 
   genvar step;
@@ -236,13 +234,17 @@ module aa_mac_array #(
 
   assign step_hit = select_reg[SEL_STEP+:STEPS];
 
-  // Select the step's inputs and weight rows
+  // Select the source, then the step's inputs and weight rows
+  aa_mac_pick #(
+      .WIDTH(SOURCE_W),
+      .WAYS (SOURCES)
+  ) u_source_pick (
+      .hit   (source_hit),
+      .ways  (inputs),
+      .picked(source_inputs)
+  );
+
   always @(*) begin
-    source_inputs = {SOURCE_W{1'b0}};
-    for (source_index = 0; source_index < SOURCES; source_index = source_index + 1) begin
-      source_inputs = source_inputs | ({SOURCE_W{source_hit[source_index]}} &
-                                       inputs[source_index*SOURCE_W+:SOURCE_W]);
-    end
     input_next  = {BEAT_IN_W{1'b0}};
     weight_next = {(ROW_NEURONS * ROW_W) {1'b0}};
     for (
@@ -326,21 +328,14 @@ module aa_mac_array #(
     if (NEURON_BEATS == 1) begin : g_one_row
       assign row_bias = bias;
     end else begin : g_rows
-      wire    [NEURON_BEATS-1:0] bias_hit;
-      reg     [  ROW_BIAS_W-1:0] bias_pick;
-      integer                    pick_index;
-
-      assign bias_hit = select_reg[SEL_BIAS+:NEURON_BEATS];
-
-      always @(*) begin
-        bias_pick = {ROW_BIAS_W{1'b0}};
-        for (pick_index = 0; pick_index < NEURON_BEATS; pick_index = pick_index + 1) begin
-          bias_pick = bias_pick | ({ROW_BIAS_W{bias_hit[pick_index]}} &
-                                   bias[pick_index*ROW_BIAS_W+:ROW_BIAS_W]);
-        end
-      end
-
-      assign row_bias = bias_pick;
+      aa_mac_pick #(
+          .WIDTH(ROW_BIAS_W),
+          .WAYS (NEURON_BEATS)
+      ) u_bias_pick (
+          .hit   (select_reg[SEL_BIAS+:NEURON_BEATS]),
+          .ways  (bias),
+          .picked(row_bias)
+      );
     end
   endgenerate
 
@@ -421,16 +416,23 @@ module aa_mac_array #(
 
   // Stage the next group's multipliers and shifts, so that the section bus and its select
   // reach only a register in the cycle before the multiply
-  always @(*) begin
-    stage_mult_next  = {GROUP_MULT_W{1'b0}};
-    stage_shift_next = {GROUP_SHIFT_W{1'b0}};
-    for (group_index = 0; group_index < ALL_GROUPS; group_index = group_index + 1) begin
-      stage_mult_next  = stage_mult_next | ({GROUP_MULT_W{group_next[group_index]}} &
-                                            mult[group_index*GROUP_MULT_W+:GROUP_MULT_W]);
-      stage_shift_next = stage_shift_next | ({GROUP_SHIFT_W{group_next[group_index]}} &
-                                             shift[group_index*GROUP_SHIFT_W+:GROUP_SHIFT_W]);
-    end
-  end
+  aa_mac_pick #(
+      .WIDTH(GROUP_MULT_W),
+      .WAYS (ALL_GROUPS)
+  ) u_mult_pick (
+      .hit   (group_next),
+      .ways  (mult),
+      .picked(stage_mult_next)
+  );
+
+  aa_mac_pick #(
+      .WIDTH(GROUP_SHIFT_W),
+      .WAYS (ALL_GROUPS)
+  ) u_shift_pick (
+      .hit   (group_next),
+      .ways  (shift),
+      .picked(stage_shift_next)
+  );
 
   always @(posedge clk) begin
     stage_mult_reg  <= stage_mult_next;
