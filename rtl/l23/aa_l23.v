@@ -32,7 +32,7 @@ module aa_l23 (
   localparam integer DV_OUTPUT = `AA_HEAD_DV;
   localparam integer HEAD_RESULT_W = `AA_CORR_W;
 
-  // Quality, du and dv saturate at 10 bits, the log correction at 16
+  // Quality, du and dv saturate at the 10 bits of AA_QUAL_W and AA_POS_W, the log correction at 16
   localparam [`AA_HEAD_N-1:0] NARROW_OUTPUTS = (1 << QUAL_OUTPUT) | (1 << DU_OUTPUT) |
       (1 << DV_OUTPUT);
 
@@ -169,6 +169,7 @@ module aa_l23 (
     if (out_load) begin
       out_side_reg <= side_reg[SIDE_L2_SAT*SIDE_W+:SIDE_W];
     end
+    // Keep the slot valid for du and dv, which stay one cycle after the next cluster's z and q
     if (position_load) begin
       position_valid_reg <= out_side_reg[SIDE_VALID];
     end
