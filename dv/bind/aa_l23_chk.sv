@@ -3,6 +3,7 @@
 
 module aa_l23_chk (
     input logic                   clk,
+    input logic [            2:0] rst_tree,
     input logic [`AA_PHASE_W-1:0] phase,
     input logic                   l1_valid,
     input logic [ `AA_FLAG_W-1:0] l1_flags,
@@ -29,13 +30,17 @@ module aa_l23_chk (
   // Results left from power-up or from before a phase jump drain within two crossings
   localparam int FLUSH_CYCLES = 2 * CYCLES;
 
-  int                     settle;
-  logic [`AA_PHASE_W-1:0] phase_last;
-  logic                   phase_jump;
-  logic                   started;
-  logic                   valid_history[SIDE_DELAY];
-  logic [ `AA_FLAG_W-1:0] flags_history[SIDE_DELAY];
-  logic                   clip_history [  L2_DELAY];
+  int                            settle;
+  int                            select_settle;
+  logic        [`AA_PHASE_W-1:0] phase_last;
+  logic                          phase_jump;
+  logic                          started;
+  logic                          selects_settled;
+  logic signed [  `AA_POS_W-1:0] du_value;
+  logic signed [  `AA_POS_W-1:0] dv_value;
+  logic                          valid_history   [SIDE_DELAY];
+  logic        [ `AA_FLAG_W-1:0] flags_history   [SIDE_DELAY];
+  logic                          clip_history    [  L2_DELAY];
 
   // Hold the schedule checks off after power-up and after every phase jump
   assign phase_jump = int'(phase) != (int'(phase_last) + 1) % CYCLES;
@@ -48,6 +53,19 @@ module aa_l23_chk (
     if (phase_jump) settle <= FLUSH_CYCLES;
     else if (settle != 0) settle <= settle - 1;
   end
+
+  // Hold the saturation check off also after a reset of two or more copies of the registered
+  // selects, which spoils the head results in flight
+  initial select_settle = FLUSH_CYCLES;
+
+  always @(posedge clk) begin
+    if ($countones(rst_tree) >= 2) select_settle <= FLUSH_CYCLES;
+    else if (select_settle != 0) select_settle <= select_settle - 1;
+  end
+
+  assign selects_settled = started && select_settle == 0 && $countones(rst_tree) < 2;
+  assign du_value = l23_du;
+  assign dv_value = l23_dv;
 
   // Keep the inputs of the last cycles, entry k from k + 1 cycles back
   always @(posedge clk) begin
@@ -114,15 +132,12 @@ module aa_l23_chk (
 
   // A clip leaves du or dv at a limit of its 10 bits
   a_pos_limit :
-  assert property (@(posedge clk) disable iff (!started) l23_pos_clip |-> at_limit(
+  assert property (@(posedge clk) disable iff (!selects_settled) l23_pos_clip |-> at_limit(
       l23_du
   ) || at_limit(
       l23_dv
   ))
-  else
-    $error(
-        "position clip with du %0d and dv %0d inside the range", $signed(l23_du), $signed(l23_dv)
-    );
+  else $error("position clip with du %0d and dv %0d inside the range", du_value, dv_value);
 
   // Empty slots raise no flag
   a_empty_flags :
@@ -146,6 +161,7 @@ endmodule
 
 bind aa_l23 aa_l23_chk u_l23_chk (
     .clk         (clk),
+    .rst_tree    (rst_tree),
     .phase       (phase),
     .l1_valid    (l1_valid),
     .l1_flags    (l1_flags),
