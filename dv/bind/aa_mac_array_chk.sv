@@ -55,7 +55,8 @@ module aa_mac_array_chk #(
   localparam int RQ_OFFSET = BEATS + ACC_OFFSET;
   localparam int RQ_DEPTH = 3;
   localparam int GROUPS = RESULT_CYCLE - FIRST_CYCLE - RQ_OFFSET - RQ_DEPTH + 1;
-  localparam int RQ_LANES = NEURONS / (GROUPS * NEURON_BEATS);
+  localparam int ALL_GROUPS = GROUPS * NEURON_BEATS;
+  localparam int RQ_LANES = NEURONS / ALL_GROUPS;
   localparam int RESULT_OFFSET = RESULT_CYCLE - FIRST_CYCLE;
 
   // Sums left from power-up, from before a phase jump or from before a reset of the selects
@@ -82,22 +83,29 @@ module aa_mac_array_chk #(
   logic        [                         1:0] legal_pipe;
   logic        [      ROW_NEURONS*BIAS_W-1:0] cluster_bias_reg;
 
-  // Operands of every requantization as the array read them, per cluster slot
-  logic signed [                   ACC_W-1:0] acc_seen          [CLUSTERS][NEURONS];
-  logic        [                  MULT_W-1:0] mult_seen         [CLUSTERS][NEURONS];
-  logic        [                 SHIFT_W-1:0] shift_seen        [CLUSTERS][NEURONS];
+  // Operands of every requantization as the array read them, per cluster slot, the expected
+  // results, and one bit per cluster for the cycles of each stage
+  logic signed [                   ACC_W-1:0] acc_seen          [    CLUSTERS] [NEURONS];
+  logic        [                  MULT_W-1:0] mult_seen         [    CLUSTERS] [NEURONS];
+  logic        [                 SHIFT_W-1:0] shift_seen        [    CLUSTERS] [NEURONS];
+  logic signed [                RESULT_W-1:0] expected          [     NEURONS];
+  logic                                       expected_clip     [     NEURONS];
+  logic        [                CLUSTERS-1:0] acc_read          [NEURON_BEATS];
+  logic        [                CLUSTERS-1:0] mult_read         [  ALL_GROUPS];
+  logic        [                CLUSTERS-1:0] result_load       [NEURON_BEATS];
+  logic        [                CLUSTERS-1:0] compare           [NEURON_BEATS];
 
   // Slot of a stage whose first cluster cycle is at the given offset
   function automatic int stage_slot(int offset);
     return ((int'(phase) - FIRST_CYCLE - offset) % CYCLES + 2 * CYCLES) % CYCLES;
   endfunction
 
-  // Cluster whose stage at the given offset runs in this cycle, or -1
-  function automatic int stage_cluster(int offset);
+  // One bit per cluster whose stage at the given offset runs in this cycle
+  function automatic logic [CLUSTERS-1:0] stage_clusters(int offset);
     int slot;
     slot = stage_slot(offset);
-    if (slot % STRIDE != 0 || slot / STRIDE >= CLUSTERS) return -1;
-    return slot / STRIDE;
+    stage_clusters = '0;
+    if (slot % STRIDE == 0 && slot / STRIDE < CLUSTERS) stage_clusters[slot/STRIDE] = 1'b1;
   endfunction
 
   function automatic bit is_result_phase(int at_phase, int neuron_beat);
@@ -259,18 +267,43 @@ module aa_mac_array_chk #(
       );
   end
 
-  // Keep the operands of each requantization in the cycles that the array reads them: the
-  // final sums after the last input beat of the neuron beat, the multiplier and shift one
-  // cycle ahead of the group's turn in the lanes
+  // Mark the cycles in which the array reads the operands of each requantization: the final
+  // sums after the last input beat of the neuron beat, and the multiplier and shift one cycle
+  // ahead of the group's turn in the lanes. The result of a neuron beat is loaded at the end of
+  // its result cycle and compared in the next.
+  always_comb begin
+    for (int b = 0; b < NEURON_BEATS; b++) begin
+      acc_read[b]    = stage_clusters(RQ_OFFSET + b);
+      result_load[b] = stage_clusters(RESULT_OFFSET + b);
+      compare[b]     = stage_clusters(RESULT_OFFSET + b + 1);
+    end
+    for (int g = 0; g < ALL_GROUPS; g++) mult_read[g] = stage_clusters(RQ_OFFSET + g - 1);
+  end
+
+  // Keep the operands per cluster slot, and requantize them when the array loads the result
   always @(posedge clk) begin
     for (int n = 0; n < NEURONS; n++) begin
       for (int c = 0; c < CLUSTERS; c++) begin
-        if (stage_cluster(RQ_OFFSET + n / ROW_NEURONS) == c) begin
+        if (acc_read[n/ROW_NEURONS][c]) begin
           acc_seen[c][n] <= $signed(acc_reg[(n%ROW_NEURONS)*ACC_W+:ACC_W]);
         end
-        if (stage_cluster(RQ_OFFSET + n / RQ_LANES - 1) == c) begin
+        if (mult_read[n/RQ_LANES][c]) begin
           mult_seen[c][n]  <= mult[n*MULT_W+:MULT_W];
           shift_seen[c][n] <= shift[n*SHIFT_W+:SHIFT_W];
+        end
+        if (result_load[n/ROW_NEURONS][c]) begin
+          longint value;
+          bit     clip;
+          value = requantize(
+            longint'(acc_seen[c][n]),
+            int'(mult_seen[c][n]),
+            int'(shift_seen[c][n]),
+            NARROW_NEURONS[n] ? NARROW_W : RESULT_W,
+            clip
+          );
+          if (RELU != 0 && value < 0) value = 0;
+          expected[n] <= RESULT_W'(value);
+          expected_clip[n] <= clip;
         end
       end
     end
@@ -291,37 +324,21 @@ module aa_mac_array_chk #(
 
   // Every result and clip equals the requantization of the operands that were read
   for (genvar n = 0; n < NEURONS; n++) begin : g_requant
-    localparam int WIDTH = NARROW_NEURONS[n] ? NARROW_W : RESULT_W;
-
-    int                         cluster;
-    longint                     value;
-    bit                         clip;
-    logic signed [RESULT_W-1:0] expected;
     logic signed [RESULT_W-1:0] seen;
 
-    assign cluster = stage_cluster(RESULT_OFFSET + n / ROW_NEURONS + 1);
     assign seen = result[n*RESULT_W+:RESULT_W];
-
-    always_comb begin
-      logic [$clog2(CLUSTERS)-1:0] c;
-      c = (cluster < 0) ? '0 : cluster[$clog2(CLUSTERS)-1:0];
-      value = requantize(longint'(acc_seen[c][n]), int'(mult_seen[c][n]), int'(shift_seen[c][n]),
-                         WIDTH, clip);
-      if (RELU != 0 && value < 0) value = 0;
-      expected = RESULT_W'(value);
-    end
 
     a_requant :
     assert property (@(posedge clk) disable iff (unsettled)
-        cluster >= 0 |-> seen == expected && clipped[n] == clip)
+        |compare[n/ROW_NEURONS] |-> seen == expected[n] && clipped[n] == expected_clip[n])
     else
       $error(
           "MAC array neuron %0d result %0d clip %b, expected %0d clip %b",
           n,
           seen,
           clipped[n],
-          expected,
-          clip
+          expected[n],
+          expected_clip[n]
       );
   end
 
