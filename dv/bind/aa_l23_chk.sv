@@ -137,7 +137,8 @@ module aa_l23_chk (
   ) || at_limit(
       l23_dv
   ))
-  else $error("position clip with du %0d and dv %0d inside the range", du_value, dv_value);
+  else
+    $error("position clip with du %0d and dv %0d inside the range", int'(du_value), int'(dv_value));
 
   // Empty slots raise no flag
   a_empty_flags :

@@ -335,9 +335,9 @@ module aa_mac_array_chk #(
       $error(
           "MAC array neuron %0d result %0d clip %b, expected %0d clip %b",
           n,
-          seen,
+          int'(seen),
           clipped[n],
-          expected[n],
+          int'(expected[n]),
           expected_clip[n]
       );
   end
