@@ -1128,8 +1128,9 @@ and repaired at the next edge. The copies agree again within one cycle. A write
 replaces all three copies. Where a control signal can be decoded from the voted
 phase (the load enables of the pipeline stages), it is decoded and not stored.
 The operand selects of the MAC arrays in aa_l1 and aa_l23 (the beat of each
-layer and of the head, the cluster of layer one and the first requantization
-group) are the exception.
+layer and of the head, the cluster of layer one, the first requantization
+group, and the bias beat and narrow saturation of the head) are the
+exception.
 They are decoded one cycle ahead and registered, so that no phase decode lies
 in front of a multiplier, and are therefore held in three copies like any
 other control state.
@@ -1294,13 +1295,17 @@ group's multiply as well, in cycles 69 + 4c and 70 + 4c for layer one and
 32 multipliers, one per pair of outputs, and reads its operands in the cycles
 below:
 
-======  ==========  =============  ==========  ===========  ============
-Beat    Outputs     HW rows and    Products    *M* and *S*  Registered
-                    biases read                read         at end
-======  ==========  =============  ==========  ===========  ============
-0       z, q        87 + 4c        88 + 4c     90 + 4c      94 + 4c
-1       du, dv      88 + 4c        89 + 4c     91 + 4c      95 + 4c
-======  ==========  =============  ==========  ===========  ============
+======  ==========  ==========  ==========  ===========  ===========  ============
+Beat    Outputs     HW rows     Products    Biases       *M* and *S*  Registered
+                    read                    read         read         at end
+======  ==========  ==========  ==========  ===========  ===========  ============
+0       z, q        87 + 4c     88 + 4c     90 + 4c      90 + 4c      94 + 4c
+1       du, dv      88 + 4c     89 + 4c     91 + 4c      91 + 4c      95 + 4c
+======  ==========  ==========  ==========  ===========  ===========  ============
+
+The biases are read when the products are summed into the accumulator, as in
+release 1.0, so the head bias bus must hold the crossing's bank through
+cycle 99, which the HW window covers.
 
 Beat 0 is the head of release 1.0 to the cycle, so the log correction, the
 quality and the flags reach aa_exp in the same cycles
