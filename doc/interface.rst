@@ -1479,11 +1479,17 @@ aa_l23                      ``AA_L2_IN`` fills ``AA_L1_ACTS_W``, ``AA_HEAD_IN`` 
                             ``AA_L2_N``, ``AA_L2W_W``, ``AA_L2_ACTS_W`` and ``AA_HW_W``
                             follow the counts
 aa_mac_array (aa_l1,        the inputs are a multiple of the beats, a beat of more than
-aa_l23)                     8 lanes has a multiple of 8, and the neurons are a multiple
-                            of the requantization groups (2 in layer one and layer two)
+aa_l23)                     8 lanes has a multiple of 8, a head split into output beats
+                            has one input beat and one requantization group, and the
+                            neurons are a multiple of the requantization groups (2 in
+                            layer one and layer two)
 aa_wts                      every ``AA_WTS_`` count is at least 1 and at most its
-                            shared size, so no section runs into the next one
-aa_top                      every ``AA_WTS_`` count equals its shared size, the layer
+                            shared size, so no section runs into the next one, and
+                            ``AA_WTS_HEAD_POS`` is 1 or 2 and at most
+                            ``AA_WTS_HEAD_N``, which leaves at most two head outputs
+                            at the offsets of release 1.0
+aa_top                      every ``AA_WTS_`` count equals its shared size
+                            (``AA_WTS_HEAD_POS`` equals 2), the layer
                             sizes fill the weight sections of the bank map (768 and
                             512 weights, and 32 for each pair of head outputs), and
                             ``AA_FEAT_CLUSTERS`` and ``AA_FEAT_KEPT`` keep their
