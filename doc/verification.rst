@@ -1473,6 +1473,18 @@ Cover point                               Bound to   Level  Condition
                                                             walker read
 ``cov_ctl_crc_snapshot_read_a``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_A``
 ``cov_ctl_crc_snapshot_read_b``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_B``
+``cov_l23_pos_clip_low``                  aa_l23     any    a clipped cluster with du or dv at -512
+``cov_l23_pos_clip_high``                 aa_l23     any    a clipped cluster with du or dv at 511
+``cov_out_u_clip_low``                    aa_out     any    a valid cluster with ubar + du below 0
+``cov_out_u_clip_high``                   aa_out     any    a valid cluster with ubar + du of 512 or more
+``cov_out_v_clip_low``                    aa_out     any    a valid cluster with vbar + dv below 0
+``cov_out_v_clip_high``                   aa_out     any    a valid cluster with vbar + dv of 512 or more
+``cov_out_u_carry``                       aa_out     any    a valid cluster whose low three bits of ubar and
+                                                            du carry into an unclipped U
+``cov_out_v_carry``                       aa_out     any    a valid cluster whose low three bits of vbar and
+                                                            dv carry into an unclipped V
+``cov_out_empty_beside_pos_sat``          aa_out     any    an empty slot beside a valid cluster with POS
+                                                            saturation
 ``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
 ``cov_tb_crc_read_at_publish_a``          testbench  top    ``CRC_A`` byte 0 fetched in the cycle that ends at
                                                             its publishing edge

@@ -136,6 +136,46 @@ module aa_cover_feat (
   cov_feat_saturated : cover property (@(posedge clk) result_phase && |(feat_valid & feat_sat));
 endmodule
 
+// Position head requantization
+module aa_cover_l23 (
+    input logic                   clk,
+    input logic [            2:0] rst_tree,
+    input logic [`AA_PHASE_W-1:0] phase,
+    input logic [  `AA_POS_W-1:0] l23_du,
+    input logic [  `AA_POS_W-1:0] l23_dv,
+    input logic                   l23_pos_clip
+);
+  localparam logic [`AA_POS_W-1:0] POS_LOW = {1'b1, {(`AA_POS_W - 1) {1'b0}}};
+  localparam logic [`AA_POS_W-1:0] POS_HIGH = {1'b0, {(`AA_POS_W - 1) {1'b1}}};
+
+  // Count nothing before the trees have been in reset for two edges, as at the walker
+  logic reset_seen;
+  logic reset_last;
+  initial reset_seen = 1'b0;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= rst_tree == 3'b111;
+    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
+  end
+  wire live = reset_seen && rst_tree == 3'b000;
+
+  // Sample each cluster's corrections once, in the first cycle they are valid
+  function automatic bit result_phase(input logic [`AA_PHASE_W-1:0] now);
+    for (int slot = 0; slot < `AA_NUM_CLUS; slot++) begin
+      if (now == `AA_PHASE_W'((`AA_T_L23_POS + 1 + 4 * slot) % `AA_CYCLES)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A correction exactly at a limit without a clip is not told apart from a clip here
+  wire sampled = live && result_phase(phase) && l23_pos_clip;
+
+  cov_l23_pos_clip_low :
+  cover property (@(posedge clk) sampled && (l23_du == POS_LOW || l23_dv == POS_LOW));
+  cov_l23_pos_clip_high :
+  cover property (@(posedge clk) sampled && (l23_du == POS_HIGH || l23_dv == POS_HIGH));
+endmodule
+
 // Exponential stage inputs and flags
 module aa_cover_exp (
     input logic                                 clk,
@@ -241,6 +281,87 @@ module aa_cover_out (
   cov_out_late_slot : cover property (@(posedge clk) live && m_valid && phase != '0);
 endmodule
 
+// Corrected U and V at the output packer
+module aa_cover_out_pos (
+    input logic                                clk,
+    input logic [                         2:0] rst_tree,
+    input logic [             `AA_PHASE_W-1:0] phase,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0]  sb_u,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0]  sb_v,
+    input logic [ `AA_NUM_CLUS*`AA_POS_W-1:0]  du_reg,
+    input logic [ `AA_NUM_CLUS*`AA_POS_W-1:0]  dv_reg,
+    input logic [            `AA_NUM_CLUS-1:0] valid_reg,
+    input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0]  flags_reg
+);
+  localparam int CLUS = `AA_NUM_CLUS;
+  localparam int MEAN_W = `AA_UBAR_W;
+  localparam int POS_W = `AA_POS_W;
+  localparam int FIELD_END = 64 * 8;
+  localparam int CLIP_LOW = 0;
+  localparam int CLIP_HIGH = 1;
+  localparam int CARRY = 2;
+
+  // Count nothing before the trees have been in reset for two edges, as at the walker
+  logic reset_seen;
+  logic reset_last;
+  initial reset_seen = 1'b0;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= rst_tree == 3'b111;
+    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
+  end
+  wire live = reset_seen && rst_tree == 3'b000;
+
+  // Sample once per crossing, in the cycle that registers U and V
+  wire sideband_phase = phase == `AA_PHASE_W'(`AA_T_OUT % `AA_CYCLES);
+
+  // Find a valid cluster whose mean and correction fall in the given case
+  function automatic bit any_case(input int kind,
+                                  input logic [CLUS*MEAN_W-1:0] means,
+                                  input logic [CLUS*POS_W-1:0] deltas,
+                                  input logic [CLUS-1:0] valid);
+    for (int slot = 0; slot < CLUS; slot++) begin
+      int mean = int'(means[MEAN_W*slot+:MEAN_W]);
+      int delta = int'($signed(deltas[POS_W*slot+:POS_W]));
+      int sum = mean + delta;
+      bit hit;
+      case (kind)
+        CLIP_LOW: hit = sum < 0;
+        CLIP_HIGH: hit = sum >= FIELD_END;
+        default: hit = sum >= 0 && sum < FIELD_END && (mean % 8) + (delta & 7) >= 8;
+      endcase
+      if (valid[slot] && hit) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Find an empty slot beside a valid cluster with the position flag
+  function automatic bit empty_beside_pos(input logic [CLUS-1:0] valid,
+                                          input logic [CLUS*`AA_FLAG_W-1:0] flags);
+    for (int slot = 0; slot + 1 < CLUS; slot++) begin
+      bit pos_low = valid[slot] && flags[`AA_FLAG_W*slot+`AA_FLAG_POS_SAT];
+      bit pos_high = valid[slot+1] && flags[`AA_FLAG_W*(slot+1)+`AA_FLAG_POS_SAT];
+      if ((pos_low && !valid[slot+1]) || (pos_high && !valid[slot])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  wire sampled = live && sideband_phase;
+
+  cov_out_u_clip_low :
+  cover property (@(posedge clk) sampled && any_case(CLIP_LOW, sb_u, du_reg, valid_reg));
+  cov_out_u_clip_high :
+  cover property (@(posedge clk) sampled && any_case(CLIP_HIGH, sb_u, du_reg, valid_reg));
+  cov_out_v_clip_low :
+  cover property (@(posedge clk) sampled && any_case(CLIP_LOW, sb_v, dv_reg, valid_reg));
+  cov_out_v_clip_high :
+  cover property (@(posedge clk) sampled && any_case(CLIP_HIGH, sb_v, dv_reg, valid_reg));
+  cov_out_u_carry : cover property (@(posedge clk) sampled && any_case(CARRY, sb_u, du_reg, valid_reg));
+  cov_out_v_carry : cover property (@(posedge clk) sampled && any_case(CARRY, sb_v, dv_reg, valid_reg));
+  cov_out_empty_beside_pos_sat :
+  cover property (@(posedge clk) sampled && empty_beside_pos(valid_reg, flags_reg));
+endmodule
+
 // Bank CRC walker, its spoiled passes and its publications
 module aa_cover_wts_crc (
     input logic       clk,
@@ -317,8 +438,10 @@ bind aa_cal aa_cover_cal u_cover_cal (.*);
 bind aa_seed aa_cover_seed u_cover_seed (.*);
 bind aa_clus aa_cover_clus u_cover_clus (.*);
 bind aa_feat aa_cover_feat u_cover_feat (.*);
+bind aa_l23 aa_cover_l23 u_cover_l23 (.*);
 bind aa_exp aa_cover_exp u_cover_exp (.*);
 bind aa_ctl aa_cover_ctl u_cover_ctl (.*);
 bind aa_out aa_cover_out u_cover_out (.*);
+bind aa_out aa_cover_out_pos u_cover_out_pos (.*);
 bind aa_wts_crc aa_cover_wts_crc u_cover_wts_crc (.*);
 bind aa_ctl_regs aa_cover_ctl_regs u_cover_ctl_regs (.*);
