@@ -2,6 +2,24 @@
 `include "aa_defines.vh"
 `include "aa_chk_pkg.svh"
 
+// Live window of a unit whose flops power up random: open once every reset tree has been
+// asserted for two edges, and shut again while any tree is in reset
+module aa_cover_live (
+    input  logic       clk,
+    input  logic [2:0] rst_tree,
+    output logic       live
+);
+  logic reset_seen;
+  logic reset_last;
+  initial reset_seen = 1'b0;
+  initial reset_last = 1'b0;
+  always @(posedge clk) begin
+    reset_last <= rst_tree == 3'b111;
+    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
+  end
+  assign live = reset_seen && rst_tree == 3'b000;
+endmodule
+
 // Cell calibration inputs and outputs
 module aa_cover_cal (
     input logic                      clk,
@@ -148,16 +166,14 @@ module aa_cover_l23 (
   localparam logic [`AA_POS_W-1:0] POS_LOW = {1'b1, {(`AA_POS_W - 1) {1'b0}}};
   localparam logic [`AA_POS_W-1:0] POS_HIGH = {1'b0, {(`AA_POS_W - 1) {1'b1}}};
 
-  // Count nothing before the trees have been in reset for two edges, as at the walker
-  logic reset_seen;
-  logic reset_last;
-  initial reset_seen = 1'b0;
-  initial reset_last = 1'b0;
-  always @(posedge clk) begin
-    reset_last <= rst_tree == 3'b111;
-    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
-  end
-  wire live = reset_seen && rst_tree == 3'b000;
+  // Count nothing before the trees have been in reset for two edges
+  wire live;
+
+  aa_cover_live u_live (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .live    (live)
+  );
 
   // Sample each cluster's corrections once, in the first cycle they are valid
   function automatic bit result_phase(input logic [`AA_PHASE_W-1:0] now);
@@ -301,16 +317,14 @@ module aa_cover_out_pos (
   localparam int CLIP_HIGH = 1;
   localparam int CARRY = 2;
 
-  // Count nothing before the trees have been in reset for two edges, as at the walker
-  logic reset_seen;
-  logic reset_last;
-  initial reset_seen = 1'b0;
-  initial reset_last = 1'b0;
-  always @(posedge clk) begin
-    reset_last <= rst_tree == 3'b111;
-    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
-  end
-  wire live = reset_seen && rst_tree == 3'b000;
+  // Count nothing before the trees have been in reset for two edges
+  wire live;
+
+  aa_cover_live u_live (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .live    (live)
+  );
 
   // Sample once per crossing, in the cycle that registers U and V
   wire sideband_phase = phase == `AA_PHASE_W'(`AA_T_OUT % `AA_CYCLES);
@@ -383,15 +397,13 @@ module aa_cover_wts_crc (
 
   // Count nothing before the trees have been in reset for two edges, because the walker
   // flops power up random in every bench
-  logic reset_seen;
-  logic reset_last;
-  initial reset_seen = 1'b0;
-  initial reset_last = 1'b0;
-  always @(posedge clk) begin
-    reset_last <= rst_tree == 3'b111;
-    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
-  end
-  wire live = reset_seen && rst_tree == 3'b000;
+  wire live;
+
+  aa_cover_live u_live (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .live    (live)
+  );
 
   // A commit at edge F - 1 ends the cycle that issues offset 0 of the bank
   wire first_a = walk_issue && walk_first && !walk_bank;
@@ -418,15 +430,13 @@ module aa_cover_ctl_regs (
     input logic                      in_crc_b
 );
   // Count nothing before the first full reset, as at the walker
-  logic reset_seen;
-  logic reset_last;
-  initial reset_seen = 1'b0;
-  initial reset_last = 1'b0;
-  always @(posedge clk) begin
-    reset_last <= rst_tree == 3'b111;
-    if (rst_tree == 3'b111 && reset_last) reset_seen <= 1'b1;
-  end
-  wire live = reset_seen && rst_tree == 3'b000;
+  wire live;
+
+  aa_cover_live u_live (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .live    (live)
+  );
 
   cov_ctl_crc_snapshot_read_a :
   cover property (@(posedge clk) live && reg_rd && in_crc_a && reg_addr != `AA_ADDR_CRC_A);

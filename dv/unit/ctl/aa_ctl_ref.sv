@@ -29,7 +29,7 @@ package aa_ctl_ref_pkg;
   localparam int BANK_END = 'hC000;
 
   localparam bit [7:0] ID_VALUE = 8'hA7;
-  localparam bit [7:0] REVISION_VALUE = 8'h02;
+  localparam bit [7:0] REVISION_VALUE = 8'h03;
   localparam int ORBIT_LAST_RESET = 3563;
 
   // Counter indices
@@ -117,15 +117,19 @@ package aa_ctl_ref_pkg;
   localparam int FLAG_HEAD_SAT = 3;
   localparam int FLAG_EXP_CLAMP = 4;
   localparam int FLAG_OUT_SAT = 5;
+  localparam int FLAG_POS_SAT = 6;
+  localparam int CENTROID_MAX = 63;
 
   // Results of one crossing as they reach the packer
   typedef struct {
     bit [15:0] energy[3];
     bit signed [9:0] quality[3];
     bit valid[3];
-    bit [5:0] flags[3];
-    bit [5:0] u[3];
-    bit [5:0] v[3];
+    bit [6:0] flags[3];
+    bit [8:0] u[3];
+    bit [8:0] v[3];
+    bit signed [9:0] du[3];
+    bit signed [9:0] dv[3];
     bit link_error[3];
     bit [11:0] bc;
     bit [7:0] status;
@@ -136,12 +140,22 @@ package aa_ctl_ref_pkg;
   typedef struct {
     bit [127:0] words;
     bit [1:0]   crossing_flags;
-    bit [13:0]  cluster_counts;
+    bit [15:0]  cluster_counts;
   } pack_out_t;
 
-  function automatic bit layer_saturated(bit [5:0] flags);
+  function automatic bit layer_saturated(bit [6:0] flags);
     return flags[FLAG_FEAT_SAT] | flags[FLAG_L1_SAT] | flags[FLAG_L2_SAT] | flags[FLAG_HEAD_SAT] |
-        flags[FLAG_OUT_SAT];
+        flags[FLAG_OUT_SAT] | flags[FLAG_POS_SAT];
+  endfunction
+
+  // Corrected cell coordinate from a sideband mean and its correction, both in 1/64 cell.
+  // A negative sum lies below cell 0, so only a sum of zero or more is divided.
+  function automatic bit [5:0] corrected(bit [8:0] mean, bit signed [9:0] delta);
+    int sum = int'(mean) + int'(delta);
+    int whole;
+    if (sum < 0) return 6'd0;
+    whole = sum / 8;
+    return 6'((whole > CENTROID_MAX) ? CENTROID_MAX : whole);
   endfunction
 
   // Output words of a valid crossing and the counter events they raise
@@ -176,6 +190,7 @@ package aa_ctl_ref_pkg;
       for (int kind = 0; kind < 6; kind++) begin
         result.cluster_counts[2*kind+:2] += 2'(x.flags[slot][event_flag[kind]]);
       end
+      result.cluster_counts[14+:2] += 2'(x.flags[slot][FLAG_POS_SAT]);
       if (x.quality[slot] >= x.qthr) begin
         slot_of_word[kept] = slot;
         kept++;
@@ -218,8 +233,8 @@ package aa_ctl_ref_pkg;
       int slot = slot_of_word[word];
       result.words[32*(word+1)+:32] = {
         x.energy[slot],
-        x.u[slot],
-        x.v[slot],
+        corrected(x.u[slot], x.du[slot]),
+        corrected(x.v[slot], x.dv[slot]),
         layer_saturated(x.flags[slot]),
         x.flags[slot][FLAG_EXP_CLAMP],
         x.status[XST_SEED_OVF],

@@ -91,8 +91,10 @@ module aa_ctl_tb;
   logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality = '0;
   logic [`AA_NUM_CLUS-1:0] exp_valid = '0;
   logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags = '0;
-  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u = '0;
-  logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v = '0;
+  logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du = '0;
+  logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv = '0;
+  logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u = '0;
+  logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v = '0;
   logic [`AA_NUM_CLUS-1:0] sb_link_err = '0;
   logic [`AA_BC_W-1:0] sb_bc = '0;
   logic [`AA_XST_W-1:0] sb_status = '0;
@@ -135,7 +137,7 @@ module aa_ctl_tb;
   wire m_valid;
   wire out_evt_valid;
   wire [1:0] out_evt_crossing;
-  wire [13:0] out_evt_clusters;
+  wire [`AA_EVT_CLUSTERS_W-1:0] out_evt_clusters;
 
   aa_ctl #(
       .I2C_ADDR(DEVICE)
@@ -205,6 +207,8 @@ module aa_ctl_tb;
       .exp_quality     (exp_quality),
       .exp_valid       (exp_valid),
       .exp_flags       (exp_flags),
+      .exp_du          (exp_du),
+      .exp_dv          (exp_dv),
       .sb_u            (sb_u),
       .sb_v            (sb_v),
       .sb_link_err     (sb_link_err),
@@ -683,9 +687,11 @@ module aa_ctl_tb;
       x.energy[slot] = exp_energy[16*slot+:16];
       x.quality[slot] = exp_quality[10*slot+:10];
       x.valid[slot] = exp_valid[slot];
-      x.flags[slot] = exp_flags[6*slot+:6];
-      x.u[slot] = sb_u[6*slot+:6];
-      x.v[slot] = sb_v[6*slot+:6];
+      x.flags[slot] = exp_flags[`AA_FLAG_W*slot+:`AA_FLAG_W];
+      x.u[slot] = sb_u[`AA_UBAR_W*slot+:`AA_UBAR_W];
+      x.v[slot] = sb_v[`AA_UBAR_W*slot+:`AA_UBAR_W];
+      x.du[slot] = exp_du[`AA_POS_W*slot+:`AA_POS_W];
+      x.dv[slot] = exp_dv[`AA_POS_W*slot+:`AA_POS_W];
       x.link_error[slot] = sb_link_err[slot];
     end
     x.bc = sb_bc;
@@ -1447,24 +1453,91 @@ module aa_ctl_tb;
     $display("[%0d] test: output ordering, quality cut and flags", cyc);
     sb_bc = 12'h5A3;
     sb_status = 8'b0010_0101;
-    sb_u = {6'd33, 6'd22, 6'd11};
-    sb_v = {6'd3, 6'd2, 6'd1};
+    sb_u = {9'd267, 9'd178, 9'd93};
+    sb_v = {9'd31, 9'd16, 9'd15};
     sb_link_err = 3'b100;
     out_bank = 1'b1;
     out_qthr = 10'h3F0;
     exp_valid = 3'b111;
     exp_energy = {16'd900, 16'd300, 16'd300};
     exp_quality = {10'h3F0, 10'd5, 10'd7};
-    exp_flags = {6'b010000, 6'b000000, 6'b000100};
+    exp_flags = {7'b0010000, 7'b0000000, 7'b0000100};
     check_packing("ties keep slot order");
     exp_quality = {10'h3EF, 10'd5, 10'd7};
     exp_energy  = {16'd900, 16'd301, 16'd300};
     check_packing("cut and reorder");
     exp_valid = 3'b010;
-    exp_flags = {6'b111111, 6'b100000, 6'b111111};
+    exp_flags = {7'b0111111, 7'b0100000, 7'b0111111};
     check_packing("single cluster");
     exp_valid = 3'b000;
     check_packing("empty crossing");
+  endtask
+
+  // Draw a sideband mean and a correction whose sum falls in the given class
+  localparam int POS_CLIP_LOW = 0;
+  localparam int POS_CLIP_HIGH = 1;
+  localparam int POS_CARRY = 2;
+  localparam int POS_ANY = 3;
+
+  task automatic draw_position(int kind, output bit [8:0] mean, output bit signed [9:0] delta);
+    int m;
+    int d;
+    int low;
+    case (kind)
+      POS_CLIP_LOW: begin
+        m = $urandom_range(511, 0);
+        d = -(m + 1) - $urandom_range(511 - m, 0);
+      end
+      POS_CLIP_HIGH: begin
+        m = $urandom_range(511, 1);
+        d = 512 - m + $urandom_range(m - 1, 0);
+      end
+      POS_CARRY: begin
+        m = $urandom_range(511, 0) | $urandom_range(7, 1);
+        low = m % 8;
+        do begin
+          d = 8 * ($urandom_range(127, 0) - 64) + 8 - low + $urandom_range(low - 1, 0);
+        end while (d < -512 || d > 511 || m + d < 0 || m + d > 511);
+      end
+      default: begin
+        m = $urandom_range(511, 0);
+        d = $urandom_range(1023, 0) - 512;
+      end
+    endcase
+    mean  = 9'(m);
+    delta = 10'(d);
+  endtask
+
+  // Corrected U and V at both field edges, with carries, flags and empty slots
+  task automatic test_position();
+    localparam int CROSSINGS = 16;
+    bit [8:0] mean;
+    bit signed [9:0] delta;
+    $display("[%0d] test: corrected U and V, the POS flag and its event", cyc);
+    sb_status = 8'b0000_0000;
+    out_qthr = 10'h3FC;
+    for (int n = 0; n < CROSSINGS; n++) begin
+      exp_valid = (n % 4 == 3) ? 3'(1 << (n / 4 % 3)) ^ 3'b111 : 3'b111;
+      for (int slot = 0; slot < 3; slot++) begin
+        exp_energy[16*slot+:16] = 16'($urandom);
+        exp_quality[10*slot+:10] = 10'($urandom_range(15, 0) - 8);
+        exp_flags[`AA_FLAG_W*slot+:`AA_FLAG_W] = `AA_FLAG_W'($urandom);
+        draw_position((n + slot) % 4, mean, delta);
+        sb_u[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
+        exp_du[`AA_POS_W*slot+:`AA_POS_W] = delta;
+        draw_position((n + slot + 1) % 4, mean, delta);
+        sb_v[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
+        exp_dv[`AA_POS_W*slot+:`AA_POS_W] = delta;
+      end
+      check_packing($sformatf("position %0d", n));
+    end
+
+    // Keep the release centroid with zero corrections and no flag
+    exp_valid = 3'b111;
+    exp_flags = '0;
+    exp_du = '0;
+    exp_dv = '0;
+    check_packing("zero corrections");
   endtask
 
   // Glitch the packed words for one cycle at each sampling edge
@@ -1871,6 +1944,7 @@ module aa_ctl_tb;
     test_control_upsets();
     test_scl_spikes();
     test_packing();
+    test_position();
     test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
