@@ -1517,11 +1517,14 @@ module aa_ctl_tb;
     sb_status = 8'b0000_0000;
     out_qthr = 10'h3FC;
     for (int n = 0; n < CROSSINGS; n++) begin
-      exp_valid = (n % 4 == 3) ? 3'(1 << (n / 4 % 3)) ^ 3'b111 : 3'b111;
+      exp_valid = (n % 2 == 1) ? 3'(1 << (n / 2 % 3)) ^ 3'b111 : 3'b111;
       for (int slot = 0; slot < 3; slot++) begin
         exp_energy[16*slot+:16] = 16'($urandom);
         exp_quality[10*slot+:10] = 10'($urandom_range(15, 0) - 8);
         exp_flags[`AA_FLAG_W*slot+:`AA_FLAG_W] = `AA_FLAG_W'($urandom);
+
+        // Flag every slot beside an empty one
+        if (n % 2 == 1) exp_flags[`AA_FLAG_W*slot+`AA_FLAG_POS_SAT] = 1'b1;
         draw_position((n + slot) % 4, mean, delta);
         sb_u[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
         exp_du[`AA_POS_W*slot+:`AA_POS_W] = delta;
