@@ -1483,8 +1483,8 @@ Cover point                               Bound to   Level  Condition
                                                             walker read
 ``cov_ctl_crc_snapshot_read_a``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_A``
 ``cov_ctl_crc_snapshot_read_b``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_B``
-``cov_l23_pos_clip_low``                  aa_l23     any    a clipped cluster with du or dv at -512
-``cov_l23_pos_clip_high``                 aa_l23     any    a clipped cluster with du or dv at 511
+``cov_l23_pos_clip_low``                  aa_l23     any    a valid cluster with du or dv clipped to -512
+``cov_l23_pos_clip_high``                 aa_l23     any    a valid cluster with du or dv clipped to 511
 ``cov_out_u_clip_low``                    aa_out     any    a valid cluster with ubar + du below 0
 ``cov_out_u_clip_high``                   aa_out     any    a valid cluster with ubar + du of 512 or more
 ``cov_out_v_clip_low``                    aa_out     any    a valid cluster with vbar + dv below 0

@@ -161,7 +161,8 @@ module aa_cover_l23 (
     input logic [`AA_PHASE_W-1:0] phase,
     input logic [  `AA_POS_W-1:0] l23_du,
     input logic [  `AA_POS_W-1:0] l23_dv,
-    input logic                   l23_pos_clip
+    input logic                   l23_pos_clip,
+    input logic [ `AA_HEAD_N-1:0] head_clipped
 );
   localparam logic [`AA_POS_W-1:0] POS_LOW = {1'b1, {(`AA_POS_W - 1) {1'b0}}};
   localparam logic [`AA_POS_W-1:0] POS_HIGH = {1'b0, {(`AA_POS_W - 1) {1'b1}}};
@@ -183,13 +184,17 @@ module aa_cover_l23 (
     return 1'b0;
   endfunction
 
-  // A correction exactly at a limit without a clip is not told apart from a clip here
+  // Tell a clip from a result that lands exactly on the limit
   wire sampled = live && result_phase(phase) && l23_pos_clip;
+  wire du_clipped = head_clipped[`AA_HEAD_DU];
+  wire dv_clipped = head_clipped[`AA_HEAD_DV];
 
   cov_l23_pos_clip_low :
-  cover property (@(posedge clk) sampled && (l23_du == POS_LOW || l23_dv == POS_LOW));
+  cover property (@(posedge clk) sampled &&
+                  ((du_clipped && l23_du == POS_LOW) || (dv_clipped && l23_dv == POS_LOW)));
   cov_l23_pos_clip_high :
-  cover property (@(posedge clk) sampled && (l23_du == POS_HIGH || l23_dv == POS_HIGH));
+  cover property (@(posedge clk) sampled &&
+                  ((du_clipped && l23_du == POS_HIGH) || (dv_clipped && l23_dv == POS_HIGH)));
 endmodule
 
 // Exponential stage inputs and flags
