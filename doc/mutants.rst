@@ -174,7 +174,7 @@ survivor with an ``equivalent`` or ``waived`` verdict, when a bench fails its
 baseline, when a row's line is gone, and, for a whole-table run, when the table
 does not hold exactly its number of live rows in every pool of
 ``dv/mutants/pools.tsv`` (fifteen each in the control and data pools, three
-each in the CRC pools).
+each in the CRC and position pools).
 
 Equivalence proofs
 ------------------
@@ -280,7 +280,7 @@ m11  control  aa_ctl_phase.v:115  ``1'b1`` to ``1'b0``  ctl              killed 
 m12  control  aa_wts_swap.v:84    ``&&`` to ``||``      wts              killed by wts         42s
 m13  control  aa_ctl_phase.v:91   ``&&`` to ``||``      ctl              left, line gone
 m14  control  aa_ctl_phase.v:130  ``&&`` to ``||``      ctl              left, line gone
-m15  control  aa_ctl_regs.v:268   ``&&`` to ``||``      ctl              killed by ctl         18s
+m15  control  aa_ctl_regs.v:269   ``&&`` to ``||``      ctl              killed by ctl         18s
 m16  data     aa_feat.v:215       ``1'b0`` to ``1'b1``  feat             killed by feat        18s
 m17  data     aa_clus.v:290       ``+`` to ``-``        clus             killed by clus        9s
 m18  data     aa_cal.v:127        ``<`` to ``<=``       mut_cal          killed by mut_cal     9s
@@ -291,14 +291,14 @@ m22  data     aa_feat.v:606       ``&`` to ``|``        feat             killed 
 m23  data     aa_seed.v:307       ``==`` to ``!=``      seed             killed by seed        11s
 m24  data     aa_seed.v:212       ``1'b0`` to ``1'b1``  seed             killed by seed        26s
 m25  data     aa_clus.v:330       ``-`` to ``+``        clus             killed by clus        10s
-m26  data     aa_exp.v:120        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  16s
+m26  data     aa_exp.v:152        ``1'b1`` to ``1'b0``  exp, exp_no_exp  killed by exp_no_exp  16s
 m27  data     aa_clus.v:259       ``&`` to ``|``        clus             killed by clus        10s
 m28  data     aa_cal.v:122        ``+`` to ``-``        mut_cal          killed by mut_cal     11s
 m29  data     aa_exp_scale.v:112  ``&`` to ``|``        exp, exp_no_exp  killed by exp         12s
 m30  data     aa_feat.v:204       ``1'b0`` to ``1'b1``  feat             survived, waived      16s
-m31  control  aa_out.v:141        ``&&`` to ``||``      ctl              killed by ctl         24s
-m32  control  aa_ctl_regs.v:150   ``&&`` to ``||``      ctl              killed by ctl         29s
-m33  control  aa_ctl_regs.v:110   ``==`` to ``!=``      ctl              killed by ctl         18s
+m31  control  aa_out.v:192        ``&&`` to ``||``      ctl              killed by ctl         24s
+m32  control  aa_ctl_regs.v:151   ``&&`` to ``||``      ctl              killed by ctl         29s
+m33  control  aa_ctl_regs.v:111   ``==`` to ``!=``      ctl              killed by ctl         18s
 ===  =======  ==================  ====================  ===============  ====================  ====
 
 Rows of the CRC pools
@@ -324,13 +324,84 @@ to m33) was killed again, and m04 passed its bench as before.
 ===  ===========  ==================  ====================  ======================  =====================
 Row  Pool         Line                Fault                 Tests                   Result
 ===  ===========  ==================  ====================  ======================  =====================
-m34  crc-control  aa_ctl_regs.v:291   ``==`` to ``!=``      ctl, top_crc_snapshot   killed by ctl
+m34  crc-control  aa_ctl_regs.v:292   ``==`` to ``!=``      ctl, top_crc_snapshot   killed by ctl
 m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     killed by wts
-m36  crc-control  aa_ctl_regs.v:348   ``||`` to ``&&``      ctl, top_crc_snapshot   killed by ctl
+m36  crc-control  aa_ctl_regs.v:349   ``||`` to ``&&``      ctl, top_crc_snapshot   killed by ctl
 m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     passes wts, equivalent
 m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     passes wts, equivalent
-m39  crc-data     aa_wts.v:359        ``&`` to ``|``        wts                     killed by wts
+m39  crc-data     aa_wts.v:363        ``&`` to ``|``        wts                     killed by wts
 ===  ===========  ==================  ====================  ======================  =====================
+
+Rows of the position pools
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cluster-position head has two pools of three rows of its own, drawn from
+its new logic only. The control pool takes the POS flag of aa_exp and the
+LAYER_SAT term and the POS event pair of aa_out. The data pool takes the
+second head beat, the U and V rule of aa_out and the du and dv path of
+aa_exp. Every row names the cheapest bench that sees its fault: ``exp`` for
+aa_exp and ``ctl`` for aa_out, whose reference models U and V, the POS flag in
+LAYER_SAT and the event pair.
+
+The control pool was drawn on the design of the interface commit, with the
+lines of that design, and committed before any of its rows ran::
+
+    dv/mutants/draw.sh aachen-mlp-pos pos-control \
+      rtl/exp/aa_exp.v:212-212,214-214=exp rtl/out/aa_out.v:216-216,421-421=ctl
+
+Line 213 of ``aa_exp.v`` sets the OUT saturation flag, which is release 1.0
+logic in a new line break, so it is not a target. Line 421 of ``aa_out.v``
+was the last arm of the event flag select. When the corrected aa_out was
+merged, that arm was split into a separate line for pair 7, and m40 left the
+table with its line gone. Its only run, on the interface design, was killed
+by ``ctl``. m43 replaces it, drawn on the merged design with a new seed from
+the same logic as it now stands::
+
+    dv/mutants/draw.sh aachen-mlp-pos-2 pos-control \
+      rtl/exp/aa_exp.v:212-212,214-214=exp rtl/out/aa_out.v:226-226,432-433=ctl
+
+The data pool was drawn on the design with the second head beat merged,
+with the lines of that design, and committed before any of its rows ran::
+
+    dv/mutants/draw.sh aachen-mlp-pos pos-data \
+      rtl/l23/aa_l23.v:194-194=mac \
+      rtl/common/aa_mac_array.v:213-213,260-260,462-462,468-468,475-475,511-511=mac \
+      rtl/common/aa_requant.v:100-100=mac \
+      rtl/out/aa_out.v:160-161,168-168,171-171=ctl \
+      rtl/exp/aa_exp.v:131-131,220-221=exp
+
+The second beat lives in aa_l23 and in the neuron beats of the shared MAC
+array: the bias select, the weight row index, the narrow range select of a
+lane that holds both a 16-bit and a 10-bit output, and the result load of each
+neuron beat. The MAC bench (``mac``) runs all of them. Some candidate lines of
+the new logic are not targets. In lines 156 and 157 of ``aa_out.v`` and lines
+29 and 32 of ``aa_requant.v`` the first operator of the list lies in the count
+of a zero or sign replication, and the assignment cuts the longer result back
+to the same bits, as for m37. Lines 252 and 253 of ``aa_mac_array.v`` are the
+bound and step of a ``for`` header that the formatter splits over lines, and
+line 454 is a generate condition whose fault selects a register bit beyond
+the select vector. Line 162 of ``aa_out.v`` only marks the dropped fraction
+bits as unused.
+
+The merges of the position head moved m15, m32 to m34 and m36 in
+``aa_ctl_regs.v``, m26 in ``aa_exp.v``, m31 in ``aa_out.v`` and m39 in
+``aa_wts.v``. ``mutate.py relocate`` found each of them by its unique old
+text, or for m26 by its unchanged anchor ``u_linear_delay``, so each plants the
+same fault as before. The tables above give their current lines. These rows
+have not been run on the current design, so their results are still those of
+the runs described above.
+
+===  ===========  ==================  ====================  ======  =====================
+Row  Pool         Line                Fault                 Tests   Result
+===  ===========  ==================  ====================  ======  =====================
+m40  pos-control  aa_out.v:421        ``==`` to ``!=``      ctl     left, line gone
+m41  pos-control  aa_out.v:226        ``||`` to ``&&``      ctl     killed by ctl
+m42  pos-control  aa_exp.v:212        ``&`` to ``|``        exp     killed by exp
+m43  pos-control  aa_out.v:433        ``==`` to ``!=``      ctl     M43
+POS_DATA_ROWS
+===  ===========  ==================  ====================  ======  =====================
+
+POS_RUNS
 
 Survivors
 ---------

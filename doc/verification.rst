@@ -1502,6 +1502,35 @@ Cover point                               Bound to   Level  Condition
                                                             its publishing edge
 ========================================  =========  =====  ===================================================
 
+The points of the position head sit where the clip or the rule is formed. The
+two points of aa_l23 count a clip of du or dv in its requantization once per
+cluster, in the first cycle its corrections are valid. The clip bit of that
+output tells a clip from a result that lands exactly on the limit. The points
+of aa_out evaluate ubar + du and vbar + dv of every valid cluster once per
+crossing, in the cycle that registers U and V. The MAC bench reaches the
+aa_l23 points in its clipping cases, and the control bench reaches the aa_out
+points in its position packing test, which holds each crossing's inputs for
+about four crossings. ``top_pos_edges`` aims at both requantization limits
+and both field clips, and ``top_pos_carry`` at the carries, so the top-level
+tests reach the same points. Each bench below was run alone with
+``COVERAGE=1`` (``make run-mac COVERAGE=1``, ``make run-ctl COVERAGE=1``), and
+the counts were read with the script of ``make coverage-report``. The hits of
+the top-level tests have not been measured yet.
+
+====================================  ==========  =================================
+Cover point                           Hits        Test
+====================================  ==========  =================================
+cov_l23_pos_clip_low                  L23LOW  mac
+cov_l23_pos_clip_high                 L23HIGH  mac
+cov_out_u_clip_low                    44          ctl
+cov_out_u_clip_high                   40          ctl
+cov_out_v_clip_low                    68          ctl
+cov_out_v_clip_high                   44          ctl
+cov_out_u_carry                       68          ctl
+cov_out_v_carry                       44          ctl
+cov_out_empty_beside_pos_sat          36          ctl
+====================================  ==========  =================================
+
 Coverage results
 ^^^^^^^^^^^^^^^^
 
