@@ -397,11 +397,18 @@ Row  Pool         Line                Fault                 Tests   Result
 m40  pos-control  aa_out.v:421        ``==`` to ``!=``      ctl     left, line gone
 m41  pos-control  aa_out.v:226        ``||`` to ``&&``      ctl     killed by ctl
 m42  pos-control  aa_exp.v:212        ``&`` to ``|``        exp     killed by exp
-m43  pos-control  aa_out.v:433        ``==`` to ``!=``      ctl     M43
-POS_DATA_ROWS
+m43  pos-control  aa_out.v:433        ``==`` to ``!=``      ctl     killed by ctl
+m44  pos-data     aa_l23.v:194        ``&`` to ``|``        mac     killed by mac
+m45  pos-data     aa_out.v:160        ``+`` to ``-``        ctl     killed by ctl
+m46  pos-data     aa_mac_array.v:260  ``+`` to ``-``        mac     killed by mac
 ===  ===========  ==================  ====================  ======  =====================
 
-POS_RUNS
+Every row ran with ``make mutants MUTANT_IDS="..." MUTANT_PARALLEL=2``, in
+which every bench passed its baseline. m40 and m41 ran on the interface
+design with the control bench and its position packing test, m41 to m43 on
+the design with the corrected aa_exp and aa_out, and m44 to m46 on the design
+with the second head beat. m41 was killed in both runs. No row of the
+position pools survives, so the pools need no proof and no waiver.
 
 Survivors
 ---------

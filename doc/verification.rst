@@ -883,6 +883,16 @@ shifts gives a wrong result. Beat 0 must give *z* and *q* in the cycles of
 release 1.0, and beat 1 must give *du*, *dv* and the clip one cycle later
 (Aachen-MLP interface specification, Internal schedule).
 
+The control bench (``ctl``) drives aa_out with du, dv, ubar and vbar of its
+own choice. Its reference computes U and V as sat(floor((ubar + du) / 8), 0, 63)
+from the 9-bit means, raises LAYER_SAT for the POS flag and counts the POS
+event pair. Besides hand-picked carries and clips, its position packing test
+runs 16 crossings in which U and V of every slot come from a class of their
+own: a sum below 0, a sum of 512 or more, a carry of the low three bits into
+an unclipped field, or any sum. Every other crossing has one empty slot, and
+every slot of those crossings carries the POS flag, so the empty slot sits
+beside a flagged cluster.
+
 The model self-test (``model``) adds hand-worked cases of the position head:
 *du* and *dv* at both limits, rounding ties of their requantization, U and V
 at 0 and 63, the carry of the low three bits (ubar = 7 with *du* = 1 gives
@@ -1520,15 +1530,15 @@ the top-level tests have not been measured yet.
 ====================================  ==========  =================================
 Cover point                           Hits        Test
 ====================================  ==========  =================================
-cov_l23_pos_clip_low                  L23LOW  mac
-cov_l23_pos_clip_high                 L23HIGH  mac
-cov_out_u_clip_low                    44          ctl
-cov_out_u_clip_high                   40          ctl
-cov_out_v_clip_low                    68          ctl
-cov_out_v_clip_high                   44          ctl
-cov_out_u_carry                       68          ctl
-cov_out_v_carry                       44          ctl
-cov_out_empty_beside_pos_sat          36          ctl
+cov_l23_pos_clip_low                         677  mac
+cov_l23_pos_clip_high                        703  mac
+cov_out_u_clip_low                            44  ctl
+cov_out_u_clip_high                           40  ctl
+cov_out_v_clip_low                            68  ctl
+cov_out_v_clip_high                           44  ctl
+cov_out_u_carry                               68  ctl
+cov_out_v_carry                               44  ctl
+cov_out_empty_beside_pos_sat                  36  ctl
 ====================================  ==========  =================================
 
 Coverage results
