@@ -387,9 +387,13 @@ The merges of the position head moved m15, m32 to m34 and m36 in
 ``aa_ctl_regs.v``, m26 in ``aa_exp.v``, m31 in ``aa_out.v`` and m39 in
 ``aa_wts.v``. ``mutate.py relocate`` found each of them by its unique old
 text, or for m26 by its unchanged anchor ``u_linear_delay``, so each plants the
-same fault as before. The tables above give their current lines. These rows
-have not been run on the current design, so their results are still those of
-the runs described above.
+same fault as before. The tables above give their current lines. m15, m26,
+m31 to m33 and m39 ran again on the design with the second head beat
+(``make mutants MUTANT_IDS="m15 m26 m31 m32 m33 m39" MUTANT_PARALLEL=2``), in
+which every bench passed its baseline, and each was killed by the same bench
+as before. m34 and m36 were not run again, because their test list would build
+the top-level bench for ``top_crc_snapshot``, so their results are still those
+of the run described above.
 
 ===  ===========  ==================  ====================  ======  =====================
 Row  Pool         Line                Fault                 Tests   Result
