@@ -69,11 +69,13 @@ set records {rx_codes rx_link_bad rx_bc rx_status
   clus_cnt clus_cnt_r1 clus_cnt_r2 clus_cnt_sat clus_link_err clus_unclustered clus_total
   clus_energy clus_bc clus_status
   feat_x feat_valid feat_sat l1_act l1_valid
-  l23_corr l23_quality l23_valid l23_flags exp_energy exp_quality exp_valid exp_flags}
+  l23_corr l23_quality l23_valid l23_flags l23_du l23_dv
+  exp_energy exp_quality exp_valid exp_flags exp_du exp_dv}
 budget $records $records 450 20
 
-# Layer-one flags, gated by the slot valid register after the clip registers
-budget {l1_flags} {l1_flags} 550 20
+# Layer-one flags and the head's position clip, gated by a slot valid register after the
+# clip registers
+budget {l1_flags l23_pos_clip} {l1_flags l23_pos_clip} 550 20
 
 # Link events for the counters and status registers of aa_ctl
 budget {rx_link_err rx_misaligned rx_offset rx_upset} {rx_link_err rx_misaligned rx_offset rx_upset} \
