@@ -883,6 +883,16 @@ shifts gives a wrong result. Beat 0 must give *z* and *q* in the cycles of
 release 1.0, and beat 1 must give *du*, *dv* and the clip one cycle later
 (Aachen-MLP interface specification, Internal schedule).
 
+The control bench (``ctl``) drives aa_out with du, dv, ubar and vbar of its
+own choice. Its reference computes U and V as sat(floor((ubar + du) / 8), 0, 63)
+from the 9-bit means, raises LAYER_SAT for the POS flag and counts the POS
+event pair. Besides hand-picked carries and clips, its position packing test
+runs 16 crossings in which U and V of every slot come from a class of their
+own: a sum below 0, a sum of 512 or more, a carry of the low three bits into
+an unclipped field, or any sum. Every other crossing has one empty slot, and
+every slot of those crossings carries the POS flag, so the empty slot sits
+beside a flagged cluster.
+
 The model self-test (``model``) adds hand-worked cases of the position head:
 *du* and *dv* at both limits, rounding ties of their requantization, U and V
 at 0 and 63, the carry of the low three bits (ubar = 7 with *du* = 1 gives
@@ -1483,12 +1493,53 @@ Cover point                               Bound to   Level  Condition
                                                             walker read
 ``cov_ctl_crc_snapshot_read_a``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_A``
 ``cov_ctl_crc_snapshot_read_b``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_B``
+``cov_l23_pos_clip_low``                  aa_l23     any    a valid cluster with du or dv clipped to -512
+``cov_l23_pos_clip_high``                 aa_l23     any    a valid cluster with du or dv clipped to 511
+``cov_out_u_clip_low``                    aa_out     any    a valid cluster with ubar + du below 0
+``cov_out_u_clip_high``                   aa_out     any    a valid cluster with ubar + du of 512 or more
+``cov_out_v_clip_low``                    aa_out     any    a valid cluster with vbar + dv below 0
+``cov_out_v_clip_high``                   aa_out     any    a valid cluster with vbar + dv of 512 or more
+``cov_out_u_carry``                       aa_out     any    a valid cluster whose low three bits of ubar and
+                                                            du carry into an unclipped U
+``cov_out_v_carry``                       aa_out     any    a valid cluster whose low three bits of vbar and
+                                                            dv carry into an unclipped V
+``cov_out_empty_beside_pos_sat``          aa_out     any    an empty slot beside a valid cluster with POS
+                                                            saturation
 ``cov_tb_upset_on_write``                 testbench  top    a weight copy flipped in its write's commit cycle
 ``cov_tb_crc_read_at_publish_a``          testbench  top    ``CRC_A`` byte 0 fetched in the cycle that ends at
                                                             its publishing edge
 ``cov_tb_crc_read_at_publish_b``          testbench  top    ``CRC_B`` byte 0 fetched in the cycle that ends at
                                                             its publishing edge
 ========================================  =========  =====  ===================================================
+
+The points of the position head sit where the clip or the rule is formed. The
+two points of aa_l23 count a clip of du or dv in its requantization once per
+cluster, in the first cycle its corrections are valid. The clip bit of that
+output tells a clip from a result that lands exactly on the limit. The points
+of aa_out evaluate ubar + du and vbar + dv of every valid cluster once per
+crossing, in the cycle that registers U and V. The MAC bench reaches the
+aa_l23 points in its clipping cases, and the control bench reaches the aa_out
+points in its position packing test, which holds each crossing's inputs for
+about four crossings. ``top_pos_edges`` aims at both requantization limits
+and both field clips, and ``top_pos_carry`` at the carries, so the top-level
+tests reach the same points. Each bench below was run alone with
+``COVERAGE=1`` (``make run-mac COVERAGE=1``, ``make run-ctl COVERAGE=1``), and
+the counts were read with the script of ``make coverage-report``. The hits of
+the top-level tests have not been measured yet.
+
+====================================  ==========  =================================
+Cover point                           Hits        Test
+====================================  ==========  =================================
+cov_l23_pos_clip_low                         677  mac
+cov_l23_pos_clip_high                        703  mac
+cov_out_u_clip_low                            44  ctl
+cov_out_u_clip_high                           40  ctl
+cov_out_v_clip_low                            68  ctl
+cov_out_v_clip_high                           44  ctl
+cov_out_u_carry                               68  ctl
+cov_out_v_carry                               44  ctl
+cov_out_empty_beside_pos_sat                  36  ctl
+====================================  ==========  =================================
 
 Coverage results
 ^^^^^^^^^^^^^^^^

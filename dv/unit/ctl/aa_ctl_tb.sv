@@ -1527,6 +1527,78 @@ module aa_ctl_tb;
     exp_flags = '0;
   endtask
 
+  // Draw a sideband mean and a correction whose sum falls in the given class
+  localparam int POS_CLIP_LOW = 0;
+  localparam int POS_CLIP_HIGH = 1;
+  localparam int POS_CARRY = 2;
+  localparam int POS_ANY = 3;
+
+  task automatic draw_position(int kind, output bit [8:0] mean, output bit signed [9:0] delta);
+    int m;
+    int d;
+    int low;
+    case (kind)
+      POS_CLIP_LOW: begin
+        m = $urandom_range(511, 0);
+        d = -(m + 1) - $urandom_range(511 - m, 0);
+      end
+      POS_CLIP_HIGH: begin
+        m = $urandom_range(511, 1);
+        d = 512 - m + $urandom_range(m - 1, 0);
+      end
+      POS_CARRY: begin
+        m = $urandom_range(511, 0) | $urandom_range(7, 1);
+        low = m % 8;
+        do begin
+          d = 8 * ($urandom_range(127, 0) - 64) + 8 - low + $urandom_range(low - 1, 0);
+        end while (d < -512 || d > 511 || m + d < 0 || m + d > 511);
+      end
+      default: begin
+        m = $urandom_range(511, 0);
+        d = $urandom_range(1023, 0) - 512;
+      end
+    endcase
+    mean  = 9'(m);
+    delta = 10'(d);
+  endtask
+
+  // Corrected U and V at both field edges, with carries, flags and empty slots
+  task automatic test_position();
+    localparam int CROSSINGS = 16;
+    bit [8:0] mean;
+    bit signed [9:0] delta;
+    $display("[%0d] test: corrected U and V, the POS flag and its event", cyc);
+    sb_status = 8'b0000_0000;
+    out_qthr = 10'h3FC;
+    for (int n = 0; n < CROSSINGS; n++) begin
+      exp_valid = (n % 2 == 1) ? 3'(1 << (n / 2 % 3)) ^ 3'b111 : 3'b111;
+      for (int slot = 0; slot < 3; slot++) begin
+        exp_energy[16*slot+:16] = 16'($urandom);
+        exp_quality[10*slot+:10] = 10'($urandom_range(15, 0) - 8);
+        exp_flags[`AA_FLAG_W*slot+:`AA_FLAG_W] = `AA_FLAG_W'($urandom);
+
+        // Flag every slot beside an empty one
+        if (n % 2 == 1) exp_flags[`AA_FLAG_W*slot+`AA_FLAG_POS_SAT] = 1'b1;
+
+        // Draw U and V from different classes
+        draw_position((n + slot) % 4, mean, delta);
+        sb_u[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
+        exp_du[`AA_POS_W*slot+:`AA_POS_W] = delta;
+        draw_position((n + slot + 1) % 4, mean, delta);
+        sb_v[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
+        exp_dv[`AA_POS_W*slot+:`AA_POS_W] = delta;
+      end
+      check_packing($sformatf("position %0d", n));
+    end
+
+    // Keep the release centroid with zero corrections and no flag
+    exp_valid = 3'b111;
+    exp_flags = '0;
+    exp_du = '0;
+    exp_dv = '0;
+    check_packing("zero corrections");
+  endtask
+
   // Glitch the packed words for one cycle at each sampling edge
   task automatic test_staging();
     bit [127:0] expected;
@@ -1931,6 +2003,7 @@ module aa_ctl_tb;
     test_control_upsets();
     test_scl_spikes();
     test_packing();
+    test_position();
     test_staging();
     test_saturation_and_clear();
     test_reset_mid_transaction();
