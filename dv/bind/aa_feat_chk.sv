@@ -9,8 +9,8 @@ module aa_feat_chk (
     input wire [               `AA_NUM_CLUS-1:0] feat_valid,
     input wire [               `AA_NUM_CLUS-1:0] feat_sat,
     input wire [     `AA_NUM_CLUS*`AA_SUM_W-1:0] sb_energy,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input wire [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input wire [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input wire [               `AA_NUM_CLUS-1:0] sb_link_err,
     input wire [                   `AA_BC_W-1:0] sb_bc,
     input wire [                  `AA_XST_W-1:0] sb_status,
@@ -63,8 +63,8 @@ module aa_feat_chk (
       assert property (@(posedge clk) disable iff (!loaded)
         !feat_valid[c] |-> (feat_x[`AA_FEATS_W*c+:`AA_FEATS_W] == '0) && !feat_sat[c] &&
           (sb_energy[`AA_SUM_W*c+:`AA_SUM_W] == '0) &&
-          (sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W] == '0) &&
-          (sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W] == '0) && !sb_link_err[c]);
+          (sb_u[`AA_UBAR_W*c+:`AA_UBAR_W] == '0) &&
+          (sb_v[`AA_UBAR_W*c+:`AA_UBAR_W] == '0) && !sb_link_err[c]);
 
       // The reciprocal of a valid cluster lies in [2^15, 2^16], 2^15 being reached for E = 2^(s+1) - 1
       // with s of 15 or more

@@ -9,8 +9,10 @@ module aa_out_prop (
     input logic [`AA_NUM_CLUS*`AA_QUAL_W-1:0] exp_quality,
     input logic [`AA_NUM_CLUS-1:0] exp_valid,
     input logic [`AA_NUM_CLUS*`AA_FLAG_W-1:0] exp_flags,
-    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_u,
-    input logic [`AA_NUM_CLUS*`AA_CENTROID_W-1:0] sb_v,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_du,
+    input logic [`AA_NUM_CLUS*`AA_POS_W-1:0] exp_dv,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_u,
+    input logic [`AA_NUM_CLUS*`AA_UBAR_W-1:0] sb_v,
     input logic [`AA_NUM_CLUS-1:0] sb_link_err,
     input logic [`AA_BC_W-1:0] sb_bc,
     input logic [`AA_XST_SEED_OVF:0] sb_status,
@@ -28,6 +30,20 @@ module aa_out_prop (
   localparam int SAMPLE_CYCLE = 128;
   localparam logic [`AA_PHASE_W-1:0] SAMPLE_PHASE = `AA_PHASE_W'(SAMPLE_CYCLE % `AA_CYCLES);
   localparam int SLOT_DELAY = `AA_LATENCY - SAMPLE_CYCLE;
+  localparam int CENTROID_MAX = (1 << `AA_CENTROID_W) - 1;
+  localparam int MEAN_FRAC = `AA_UBAR_W - `AA_CENTROID_W;
+
+  // Corrected centroid: the mean plus the head's shift, floored to a cell and held to the grid
+  function automatic logic [`AA_CENTROID_W-1:0] corrected(input logic [`AA_UBAR_W-1:0] mean,
+                                                         input logic [`AA_POS_W-1:0] shift);
+    int sum;
+    int cell;
+    sum  = int'(mean) + int'($signed(shift));
+    cell = sum >>> MEAN_FRAC;
+    if (cell < 0) cell = 0;
+    if (cell > CENTROID_MAX) cell = CENTROID_MAX;
+    return `AA_CENTROID_W'(cell);
+  endfunction
 
   logic [`AA_PHASE_W-1:0] last_phase;
   int regular;
@@ -76,15 +92,15 @@ module aa_out_prop (
             ($signed(exp_quality[`AA_QUAL_W*c+:`AA_QUAL_W]) >= $signed(out_qthr));
         layer_sat[c] <= exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
                                          flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
-                                         flag[`AA_FLAG_OUT_SAT]);
+                                         flag[`AA_FLAG_OUT_SAT] || flag[`AA_FLAG_POS_SAT]);
         exp_clamp[c] <= exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP];
         expect_word[c] <= {
           exp_energy[EOUT_W*c+:EOUT_W],
-          sb_u[`AA_CENTROID_W*c+:`AA_CENTROID_W],
-          sb_v[`AA_CENTROID_W*c+:`AA_CENTROID_W],
+          corrected(sb_u[`AA_UBAR_W*c+:`AA_UBAR_W], exp_du[`AA_POS_W*c+:`AA_POS_W]),
+          corrected(sb_v[`AA_UBAR_W*c+:`AA_UBAR_W], exp_dv[`AA_POS_W*c+:`AA_POS_W]),
           exp_valid[c] && (flag[`AA_FLAG_FEAT_SAT] || flag[`AA_FLAG_L1_SAT] ||
                            flag[`AA_FLAG_L2_SAT] || flag[`AA_FLAG_HEAD_SAT] ||
-                           flag[`AA_FLAG_OUT_SAT]),
+                           flag[`AA_FLAG_OUT_SAT] || flag[`AA_FLAG_POS_SAT]),
           exp_valid[c] && flag[`AA_FLAG_EXP_CLAMP],
           sb_status[`AA_XST_SEED_OVF],
           sb_link_err[c]
@@ -187,6 +203,8 @@ bind aa_out aa_out_prop u_out_prop (
     .exp_quality(exp_quality),
     .exp_valid  (exp_valid),
     .exp_flags  (exp_flags),
+    .exp_du     (exp_du),
+    .exp_dv     (exp_dv),
     .sb_u       (sb_u),
     .sb_v       (sb_v),
     .sb_link_err(sb_link_err),

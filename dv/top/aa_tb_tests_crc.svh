@@ -3,9 +3,9 @@
 localparam int CRC_IMAGE = `AA_OFS_END;
 localparam int CRC_PAIR = 2 * CRC_IMAGE;
 localparam int CRC_PUBLISH = 3;
-localparam int CRC_BOUND = 7452;
-localparam int CRC_FIRST_A = 2488;
-localparam int CRC_FIRST_B = 4971;
+localparam int CRC_BOUND = 7617;
+localparam int CRC_FIRST_A = 2543;
+localparam int CRC_FIRST_B = 5081;
 localparam int CRC_CONTROL_FETCH = 34;
 localparam int CRC_BANK_FETCH = 35;
 localparam int CRC_BANK_COMMIT = 41;
@@ -123,6 +123,12 @@ function automatic bit [7:0] crc_mask(int offset);
   if (offset == 'h9B0) return 8'hFF;
   if (offset == 'h9B1) return 8'h03;
   if (offset == 'h9B2) return 8'h0F;
+  if (offset < 'h9C0) return 8'h00;
+  if (offset < 'h9E0) return 8'hFF;
+  if (offset < 'h9EA) begin
+    k = (offset - 'h9E0) % 5;
+    return (k == 3) ? 8'h0F : (k == 4) ? 8'h1F : 8'hFF;
+  end
   return 8'h00;
 endfunction
 
@@ -360,7 +366,7 @@ task automatic crc_check_identity();
   i2c_read(`AA_ADDR_ID, 2, data);
   $display("[%0d] ID %02h REVISION %02h", cyc, data.size() > 0 ? data[0] : 8'hxx, data.size() > 1 ? data[1] : 8'hxx);
   if (data.size() != 2 || data[0] !== 8'hA7 || data[1] !== `AA_REVISION_VALUE) begin
-    tb_error("ID and REVISION are not A7 02");
+    tb_error($sformatf("ID and REVISION are not A7 %02h", `AA_REVISION_VALUE));
   end
 endtask
 
@@ -713,10 +719,11 @@ task automatic test_crc_masks();
               `AA_OFS_L1R + 5 * 4, `AA_OFS_L1R + 5 * 4 + 2, `AA_OFS_L1R + 5 * 4 + 4, `AA_OFS_L2W + 99,
               `AA_OFS_L2R + 5 * 2, `AA_OFS_L2R + 5 * 2 + 2, `AA_OFS_L2R + 5 * 2 + 4, `AA_OFS_HW + 17,
               `AA_OFS_HR + 5, `AA_OFS_HR + 5 + 2, `AA_OFS_HR + 5 + 4, `AA_OFS_QTHR, `AA_OFS_ESHIFT,
-              'h0F3, 'h298, 'h6A0, 'h950, 'h9AA, `AA_OFS_END, 'h1FFF};
+              `AA_OFS_HWP + 16 + 9, `AA_OFS_HRP, `AA_OFS_HRP + 2, `AA_OFS_HRP + 4, `AA_OFS_HRP + 5 + 2,
+              'h0F3, 'h298, 'h6A0, 'h950, 'h9AA, 'h9B5, `AA_OFS_END, 'h1FFF};
   values = '{'hF9A3, 'hFE1234, 'hFF0ABC, 'h8040_2010_0804, 'hFFFB, 'hF5A5, 'hF3, 'h81, 'h8001, 'hFFFF, 'hFF,
-             'h7F, 'hFFFB, 'hF123, 'hEE, 'hC3, 'h1234, 'hFABC, 'hE7, 'hFFFB, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF,
-             'hFF, 'hFF};
+             'h7F, 'hFFFB, 'hF123, 'hEE, 'hC3, 'h1234, 'hFABC, 'hE7, 'hFFFB, 'hFF, 'h9D, 'h8765, 'hFEDC, 'hFF,
+             'hFFFF, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF, 'hFF};
   foreach (offsets[k]) begin
     int bytes = (offsets[k] < CRC_IMAGE) ? constant_bytes(offsets[k]) : 1;
     if (crc_mask(offsets[k]) == 0) bytes = 1;
