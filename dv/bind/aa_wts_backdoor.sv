@@ -10,33 +10,40 @@ module aa_wts_backdoor (
     int stride;
     int count;
     int width;
+    int field;
+    int first;
   } layout_t;
 
   // Constant arrays of the bank space, a variable because Verilator faults on an unpacked struct
-  // array parameter
-  localparam int ARRAYS = 21;
+  // array parameter. Each names the store field it lives in and its first index there, because
+  // the position rows of the head sit apart from the release rows in the bank space.
+  localparam int ARRAYS = 25;
   layout_t LAYOUT[ARRAYS] = '{
-      '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W},
-      '{int'(`AA_OFS_THR), 3, `AA_NUM_CELLS, `AA_THR_W},
-      '{int'(`AA_OFS_SEED_THR), 3, 1, `AA_THR_W},
-      '{int'(`AA_OFS_NBR), 6, `AA_NUM_CELLS, `AA_NUM_CELLS},
-      '{int'(`AA_OFS_FEAT), 5, `AA_NUM_FEAT, `AA_FEAT_OFFSET_W},
-      '{int'(`AA_OFS_FEAT) + 2, 5, `AA_NUM_FEAT, `AA_FEAT_SCALE_W},
-      '{int'(`AA_OFS_FEAT) + 4, 5, `AA_NUM_FEAT, `AA_SHIFT_W},
-      '{int'(`AA_OFS_L1W), 1, `AA_L1_N * `AA_L1_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_L1R), 5, `AA_L1_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_L1R) + 2, 5, `AA_L1_N, `AA_MULT_W},
-      '{int'(`AA_OFS_L1R) + 4, 5, `AA_L1_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_L2W), 1, `AA_L2_N * `AA_L2_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_L2R), 5, `AA_L2_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_L2R) + 2, 5, `AA_L2_N, `AA_MULT_W},
-      '{int'(`AA_OFS_L2R) + 4, 5, `AA_L2_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_HW), 1, `AA_HEAD_N * `AA_HEAD_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_HR), 5, `AA_HEAD_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_HR) + 2, 5, `AA_HEAD_N, `AA_MULT_W},
-      '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W},
-      '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W}
+      '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W, 0, 0},
+      '{int'(`AA_OFS_THR), 3, `AA_NUM_CELLS, `AA_THR_W, 1, 0},
+      '{int'(`AA_OFS_SEED_THR), 3, 1, `AA_THR_W, 2, 0},
+      '{int'(`AA_OFS_NBR), 6, `AA_NUM_CELLS, `AA_NUM_CELLS, 3, 0},
+      '{int'(`AA_OFS_FEAT), 5, `AA_NUM_FEAT, `AA_FEAT_OFFSET_W, 4, 0},
+      '{int'(`AA_OFS_FEAT) + 2, 5, `AA_NUM_FEAT, `AA_FEAT_SCALE_W, 5, 0},
+      '{int'(`AA_OFS_FEAT) + 4, 5, `AA_NUM_FEAT, `AA_SHIFT_W, 6, 0},
+      '{int'(`AA_OFS_L1W), 1, `AA_L1_N * `AA_L1_IN, `AA_WGT_W, 7, 0},
+      '{int'(`AA_OFS_L1R), 5, `AA_L1_N, `AA_BIAS_W, 8, 0},
+      '{int'(`AA_OFS_L1R) + 2, 5, `AA_L1_N, `AA_MULT_W, 9, 0},
+      '{int'(`AA_OFS_L1R) + 4, 5, `AA_L1_N, `AA_SHIFT_W, 10, 0},
+      '{int'(`AA_OFS_L2W), 1, `AA_L2_N * `AA_L2_IN, `AA_WGT_W, 11, 0},
+      '{int'(`AA_OFS_L2R), 5, `AA_L2_N, `AA_BIAS_W, 12, 0},
+      '{int'(`AA_OFS_L2R) + 2, 5, `AA_L2_N, `AA_MULT_W, 13, 0},
+      '{int'(`AA_OFS_L2R) + 4, 5, `AA_L2_N, `AA_SHIFT_W, 14, 0},
+      '{int'(`AA_OFS_HW), 1, `AA_HEAD_PAIR * `AA_HEAD_IN, `AA_WGT_W, 15, 0},
+      '{int'(`AA_OFS_HR), 5, `AA_HEAD_PAIR, `AA_BIAS_W, 16, 0},
+      '{int'(`AA_OFS_HR) + 2, 5, `AA_HEAD_PAIR, `AA_MULT_W, 17, 0},
+      '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_PAIR, `AA_SHIFT_W, 18, 0},
+      '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W, 19, 0},
+      '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W, 20, 0},
+      '{int'(`AA_OFS_HWP), 1, (`AA_HEAD_N - `AA_HEAD_PAIR) * `AA_HEAD_IN, `AA_WGT_W, 15, `AA_HEAD_PAIR * `AA_HEAD_IN},
+      '{int'(`AA_OFS_HRP), 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_BIAS_W, 16, `AA_HEAD_PAIR},
+      '{int'(`AA_OFS_HRP) + 2, 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_MULT_W, 17, `AA_HEAD_PAIR},
+      '{int'(`AA_OFS_HRP) + 4, 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_SHIFT_W, 18, `AA_HEAD_PAIR}
   };
 
   // Find the array, index and byte of a bank offset
@@ -64,8 +71,9 @@ module aa_wts_backdoor (
     logic [47:0] value = '0;
     if (!locate(offset, array, index, byte_index)) return '0;
     w = LAYOUT[array].width;
+    index += LAYOUT[array].first;
     for (int b = 0; b < w; b++) begin
-      case (array)
+      case (LAYOUT[array].field)
         0: value[b] = bank ? aa_wts.u_store.gain_b[w*index+b] : aa_wts.u_store.gain_a[w*index+b];
         1: value[b] = bank ? aa_wts.u_store.thr_b[w*index+b] : aa_wts.u_store.thr_a[w*index+b];
         2: value[b] = bank ? aa_wts.u_store.seed_thr_b[w*index+b] : aa_wts.u_store.seed_thr_a[w*index+b];

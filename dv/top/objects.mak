@@ -8,10 +8,15 @@
 # and scoreboard processes, which keep -O2. Do not go down to -O0, because the
 # linker can then take the unoptimized copy of a runtime template (the force
 # bookkeeping, for example) for the whole program. The files cannot use the
-# precompiled header of -O2, so they read the headers themselves.
+# precompiled header of -O2, so they read the headers themselves. The processes
+# sit in the root files or, when Verilator keeps the bench as a module of its
+# own, in the files of aa_tb, where the flag is a private member.
+# Fail when none is found, because the pattern no longer matches the
+# generated names and every test process would build at -O2 unnoticed.
 TOP_TEST_OPT     := -O1
-TOP_TEST_SOURCES := $(shell grep -l '^VlCoroutine' $(filter-out %__Slow.cpp,$(wildcard $(VM_PREFIX)___024root__*.cpp)) \
-                      /dev/null | xargs -r grep -l '__DOT__test_ready')
+TOP_TEST_SOURCES := $(shell grep -l '^VlCoroutine' \
+                      $(filter-out %__Slow.cpp,$(wildcard $(VM_PREFIX)___024root__*.cpp $(VM_PREFIX)_aa_tb__*.cpp)) \
+                      /dev/null | xargs -r grep -lE '__(DOT|PVT)__test_ready')
 TOP_TEST_OBJECTS := $(TOP_TEST_SOURCES:.cpp=.o)
 
 $(TOP_TEST_OBJECTS): override OPT_FAST := $(TOP_TEST_OPT)
@@ -21,3 +26,6 @@ $(TOP_TEST_OBJECTS): VK_PCH_I_FAST :=
 $(TOP_TEST_OBJECTS): $(lastword $(MAKEFILE_LIST))
 
 $(info top-level bench: $(words $(TOP_TEST_OBJECTS)) test process objects built with $(TOP_TEST_OPT))
+ifeq ($(TOP_TEST_OBJECTS),)
+$(error top-level bench: no test process found in the generated files)
+endif
