@@ -37,12 +37,12 @@ module aa_out_prop (
   function automatic logic [`AA_CENTROID_W-1:0] corrected(input logic [`AA_UBAR_W-1:0] mean,
                                                          input logic [`AA_POS_W-1:0] shift);
     int sum;
-    int cell;
+    int position;
     sum  = int'(mean) + int'($signed(shift));
-    cell = sum >>> MEAN_FRAC;
-    if (cell < 0) cell = 0;
-    if (cell > CENTROID_MAX) cell = CENTROID_MAX;
-    return `AA_CENTROID_W'(cell);
+    position = sum >>> MEAN_FRAC;
+    if (position < 0) position = 0;
+    if (position > CENTROID_MAX) position = CENTROID_MAX;
+    return `AA_CENTROID_W'(position);
   endfunction
 
   logic [`AA_PHASE_W-1:0] last_phase;
