@@ -87,9 +87,16 @@ size-checks:
 
 # Self-checking unit and top-level tests
 # The top-level build and the unit benches first, then the top-level runs, the longest
-# ones first so that none of them starts last
-TOP_FIRST = top_accuracy top_cover_upset_write top_bank_i2c top_bank_map_i2c top_relock_bank top_cover_control \
-            top_random top_upset_flops top_campaign
+# ones first so that none of them starts last. The order follows the run times of make
+# test COVERAGE=1 on eight cores, longest first down to about a minute. A position test
+# stands next to the release test it resembles until its own time is known.
+TOP_FIRST = top_crc_masks top_phase_copy_pairs top_accuracy top_pos_accuracy top_reset_counters top_crc_spoil \
+            top_bank_i2c top_pos_random top_crc_modes top_crc_slip top_reset_release_pair top_bank_map_i2c \
+            top_pos_swap top_pos_padded top_crc_double top_crc_snapshot top_reset_ports top_crc_upset \
+            top_reset_release_upset top_counters top_pos_counter top_pos_edges top_crc_reset \
+            top_reset_release_late top_cover_control top_relock_bank top_upset_flops top_swap_window_relock \
+            top_crc_load_pm127 top_cover_upset_write top_crc_load_random top_random top_pos_pm127 \
+            top_pos_carry top_pos_zero top_glitch_valid top_mask_tp top_misalign top_swaps top_campaign
 TOP_ORDER = $(foreach test,$(TOP_FIRST),$(filter $(test),$(TOP_TESTS))) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
 test:
