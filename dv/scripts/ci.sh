@@ -24,6 +24,11 @@ formal_parallel=$quarter
 
 # Give every bench build two compile jobs where there are four cores or more
 bench_jobs=$((slots >= 4 ? 2 : 1))
+
+# Niceness of the work that no top-level test waits for. The mutant rows keep the normal
+# priority below four slots, where a lowered row could run into its wall-clock limit.
+early_nice=5
+mutant_nice=$((slots >= 4 ? early_nice : 0))
 echo "ci: $cores cores, $slots slots, top-level build with $top_jobs jobs, $test_parallel tests," \
   "$mutant_parallel mutant rows and $formal_parallel proofs at a time, $bench_jobs jobs per bench build"
 
@@ -47,7 +52,9 @@ checks=$!
 
 # Start the mutant table at once. Each bench's baseline waits for that bench in the test
 # run, so the copies find the unchanged objects in ccache and their time limits cover
-# little compiling, and the rows fill the cores while the top-level build runs.
+# little compiling, and the rows fill the cores while the top-level build runs. The rows
+# run at the lower priority of the early unit benches, because every top-level test
+# waits for the build and the table waits for the tests in any case.
 log_dir=$build/logs
 rm -f "$build/ci/tests.done"
 for unit in $(make --no-print-directory -s list-unit-tests); do rm -f "$log_dir/$unit.result"; done
@@ -59,14 +66,14 @@ if [ -z "$(git status --porcelain --untracked-files=all 2>/dev/null)" ] &&
   git rev-parse --verify -q HEAD >/dev/null; then
   baseline_from=$log_dir
 fi
-dv/scripts/ci_step.sh mutants env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS="$bench_jobs" \
+dv/scripts/ci_step.sh mutants nice -n "$mutant_nice" env MUTANT_PARALLEL="$mutant_parallel" MUTANT_JOBS="$bench_jobs" \
   MUTANT_WAIT_DIR="$log_dir" MUTANT_WAIT_DONE="$build/ci/tests.done" \
   MUTANT_BASELINE_FROM="$baseline_from" make --no-print-directory mutants &
 mutants=$!
 
 # Run the tests with coverage on, the top-level build and the unit benches first. The unit
 # benches run at a lower priority, because every top-level test waits for the build.
-dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" TEST_EARLY_NICE=5 JOBS="$bench_jobs" \
+dv/scripts/ci_step.sh tests env TEST_PARALLEL="$test_parallel" TEST_EARLY_NICE="$early_nice" JOBS="$bench_jobs" \
   TOP_JOBS="$top_jobs" make --no-print-directory test COVERAGE=1
 touch "$build/ci/tests.done"
 
