@@ -8,7 +8,7 @@
 # and scoreboard processes, which keep -O2. Do not go down to -O0, because the
 # linker can then take the unoptimized copy of a runtime template (the force
 # bookkeeping, for example) for the whole program. The files cannot use the
-# precompiled header of -O2, so they read the headers themselves. The processes
+# precompiled header of -O2, so they get one of their own at -O1. The processes
 # sit in the root files or, when Verilator keeps the bench as a module of its
 # own, in the files of aa_tb, where the flag is a private member.
 # Fail when none is found, because the pattern no longer matches the
@@ -19,8 +19,17 @@ TOP_TEST_SOURCES := $(shell grep -l '^VlCoroutine' \
                       /dev/null | xargs -r grep -lE '__(DOT|PVT)__test_ready')
 TOP_TEST_OBJECTS := $(TOP_TEST_SOURCES:.cpp=.o)
 
+TOP_TEST_PCH     := $(VK_PCH_H).test
+
 $(TOP_TEST_OBJECTS): override OPT_FAST := $(TOP_TEST_OPT)
-$(TOP_TEST_OBJECTS): VK_PCH_I_FAST :=
+$(TOP_TEST_OBJECTS): VK_PCH_I_FAST := $(CFG_CXXFLAGS_PCH_I) $(TOP_TEST_PCH)
+$(TOP_TEST_OBJECTS): $(TOP_TEST_PCH).gch
+
+# Precompile the headers with exactly the flags of the test process objects, which
+# gcc requires before it takes the header. There is no plain file of that name, so
+# a header that gcc refused would stop the build instead of slowing it.
+$(TOP_TEST_PCH).gch: $(VK_PCH_H) $(lastword $(MAKEFILE_LIST))
+	$(OBJCACHE) $(CXX) $(TOP_TEST_OPT) $(CXXFLAGS) $(CPPFLAGS) $(CFG_CXXFLAGS_PCH) $< -o $@
 
 # Rebuild them when this file changes, because make does not see new flags
 $(TOP_TEST_OBJECTS): $(lastword $(MAKEFILE_LIST))
