@@ -5,18 +5,18 @@ module aa_wts_backdoor (
     input logic clk
 );
 
+  // Each layout entry holds count constants of store array store from its index first on
   typedef struct {
     int base;
     int stride;
     int count;
     int width;
-    int field;
+    int store;
     int first;
   } layout_t;
 
-  // Constant arrays of the bank space, a variable because Verilator faults on an unpacked struct
-  // array parameter. Each names the store field it lives in and its first index there, because
-  // the position rows of the head sit apart from the release rows in the bank space.
+  // Constant arrays of the bank space, then the position rows and entries of the head arrays, a
+  // variable because Verilator faults on an unpacked struct array parameter
   localparam int ARRAYS = 25;
   layout_t LAYOUT[ARRAYS] = '{
       '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W, 0, 0},
@@ -40,7 +40,8 @@ module aa_wts_backdoor (
       '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_PAIR, `AA_SHIFT_W, 18, 0},
       '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W, 19, 0},
       '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W, 20, 0},
-      '{int'(`AA_OFS_HWP), 1, (`AA_HEAD_N - `AA_HEAD_PAIR) * `AA_HEAD_IN, `AA_WGT_W, 15, `AA_HEAD_PAIR * `AA_HEAD_IN},
+      '{int'(`AA_OFS_HWP), 1, (`AA_HEAD_N - `AA_HEAD_PAIR) * `AA_HEAD_IN, `AA_WGT_W, 15,
+        `AA_HEAD_PAIR * `AA_HEAD_IN},
       '{int'(`AA_OFS_HRP), 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_BIAS_W, 16, `AA_HEAD_PAIR},
       '{int'(`AA_OFS_HRP) + 2, 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_MULT_W, 17, `AA_HEAD_PAIR},
       '{int'(`AA_OFS_HRP) + 4, 5, `AA_HEAD_N - `AA_HEAD_PAIR, `AA_SHIFT_W, 18, `AA_HEAD_PAIR}
@@ -73,7 +74,7 @@ module aa_wts_backdoor (
     w = LAYOUT[array].width;
     index += LAYOUT[array].first;
     for (int b = 0; b < w; b++) begin
-      case (LAYOUT[array].field)
+      case (LAYOUT[array].store)
         0: value[b] = bank ? aa_wts.u_store.gain_b[w*index+b] : aa_wts.u_store.gain_a[w*index+b];
         1: value[b] = bank ? aa_wts.u_store.thr_b[w*index+b] : aa_wts.u_store.thr_a[w*index+b];
         2: value[b] = bank ? aa_wts.u_store.seed_thr_b[w*index+b] : aa_wts.u_store.seed_thr_a[w*index+b];
