@@ -10,33 +10,40 @@ module aa_wts_backdoor (
     int stride;
     int count;
     int width;
+    int first;
   } layout_t;
 
   // Constant arrays of the bank space, a variable because Verilator faults on an unpacked struct
-  // array parameter
-  localparam int ARRAYS = 21;
+  // array parameter. The position rows of the head (outputs 2 and 3) sit above OUT and continue
+  // the head arrays from index first.
+  localparam int ARRAYS = 25;
+  localparam int HEAD_ROWS = `AA_HEAD_PAIR * `AA_HEAD_IN;
   layout_t LAYOUT[ARRAYS] = '{
-      '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W},
-      '{int'(`AA_OFS_THR), 3, `AA_NUM_CELLS, `AA_THR_W},
-      '{int'(`AA_OFS_SEED_THR), 3, 1, `AA_THR_W},
-      '{int'(`AA_OFS_NBR), 6, `AA_NUM_CELLS, `AA_NUM_CELLS},
-      '{int'(`AA_OFS_FEAT), 5, `AA_NUM_FEAT, `AA_FEAT_OFFSET_W},
-      '{int'(`AA_OFS_FEAT) + 2, 5, `AA_NUM_FEAT, `AA_FEAT_SCALE_W},
-      '{int'(`AA_OFS_FEAT) + 4, 5, `AA_NUM_FEAT, `AA_SHIFT_W},
-      '{int'(`AA_OFS_L1W), 1, `AA_L1_N * `AA_L1_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_L1R), 5, `AA_L1_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_L1R) + 2, 5, `AA_L1_N, `AA_MULT_W},
-      '{int'(`AA_OFS_L1R) + 4, 5, `AA_L1_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_L2W), 1, `AA_L2_N * `AA_L2_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_L2R), 5, `AA_L2_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_L2R) + 2, 5, `AA_L2_N, `AA_MULT_W},
-      '{int'(`AA_OFS_L2R) + 4, 5, `AA_L2_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_HW), 1, `AA_HEAD_N * `AA_HEAD_IN, `AA_WGT_W},
-      '{int'(`AA_OFS_HR), 5, `AA_HEAD_N, `AA_BIAS_W},
-      '{int'(`AA_OFS_HR) + 2, 5, `AA_HEAD_N, `AA_MULT_W},
-      '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_N, `AA_SHIFT_W},
-      '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W},
-      '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W}
+      '{int'(`AA_OFS_GAIN), 2, `AA_NUM_CELLS, `AA_GAIN_W, 0},
+      '{int'(`AA_OFS_THR), 3, `AA_NUM_CELLS, `AA_THR_W, 0},
+      '{int'(`AA_OFS_SEED_THR), 3, 1, `AA_THR_W, 0},
+      '{int'(`AA_OFS_NBR), 6, `AA_NUM_CELLS, `AA_NUM_CELLS, 0},
+      '{int'(`AA_OFS_FEAT), 5, `AA_NUM_FEAT, `AA_FEAT_OFFSET_W, 0},
+      '{int'(`AA_OFS_FEAT) + 2, 5, `AA_NUM_FEAT, `AA_FEAT_SCALE_W, 0},
+      '{int'(`AA_OFS_FEAT) + 4, 5, `AA_NUM_FEAT, `AA_SHIFT_W, 0},
+      '{int'(`AA_OFS_L1W), 1, `AA_L1_N * `AA_L1_IN, `AA_WGT_W, 0},
+      '{int'(`AA_OFS_L1R), 5, `AA_L1_N, `AA_BIAS_W, 0},
+      '{int'(`AA_OFS_L1R) + 2, 5, `AA_L1_N, `AA_MULT_W, 0},
+      '{int'(`AA_OFS_L1R) + 4, 5, `AA_L1_N, `AA_SHIFT_W, 0},
+      '{int'(`AA_OFS_L2W), 1, `AA_L2_N * `AA_L2_IN, `AA_WGT_W, 0},
+      '{int'(`AA_OFS_L2R), 5, `AA_L2_N, `AA_BIAS_W, 0},
+      '{int'(`AA_OFS_L2R) + 2, 5, `AA_L2_N, `AA_MULT_W, 0},
+      '{int'(`AA_OFS_L2R) + 4, 5, `AA_L2_N, `AA_SHIFT_W, 0},
+      '{int'(`AA_OFS_HW), 1, HEAD_ROWS, `AA_WGT_W, 0},
+      '{int'(`AA_OFS_HR), 5, `AA_HEAD_PAIR, `AA_BIAS_W, 0},
+      '{int'(`AA_OFS_HR) + 2, 5, `AA_HEAD_PAIR, `AA_MULT_W, 0},
+      '{int'(`AA_OFS_HR) + 4, 5, `AA_HEAD_PAIR, `AA_SHIFT_W, 0},
+      '{int'(`AA_OFS_QTHR), 2, 1, `AA_QUAL_W, 0},
+      '{int'(`AA_OFS_ESHIFT), 1, 1, `AA_ESHIFT_W, 0},
+      '{int'(`AA_OFS_HWP), 1, HEAD_ROWS, `AA_WGT_W, HEAD_ROWS},
+      '{int'(`AA_OFS_HRP), 5, `AA_HEAD_PAIR, `AA_BIAS_W, `AA_HEAD_PAIR},
+      '{int'(`AA_OFS_HRP) + 2, 5, `AA_HEAD_PAIR, `AA_MULT_W, `AA_HEAD_PAIR},
+      '{int'(`AA_OFS_HRP) + 4, 5, `AA_HEAD_PAIR, `AA_SHIFT_W, `AA_HEAD_PAIR}
   };
 
   // Find the array, index and byte of a bank offset
@@ -64,6 +71,7 @@ module aa_wts_backdoor (
     logic [47:0] value = '0;
     if (!locate(offset, array, index, byte_index)) return '0;
     w = LAYOUT[array].width;
+    index += LAYOUT[array].first;
     for (int b = 0; b < w; b++) begin
       case (array)
         0: value[b] = bank ? aa_wts.u_store.gain_b[w*index+b] : aa_wts.u_store.gain_a[w*index+b];
@@ -81,10 +89,10 @@ module aa_wts_backdoor (
         12: value[b] = bank ? aa_wts.u_store.l2_bias_b[w*index+b] : aa_wts.u_store.l2_bias_a[w*index+b];
         13: value[b] = bank ? aa_wts.u_store.l2_mult_b[w*index+b] : aa_wts.u_store.l2_mult_a[w*index+b];
         14: value[b] = bank ? aa_wts.u_store.l2_shift_b[w*index+b] : aa_wts.u_store.l2_shift_a[w*index+b];
-        15: value[b] = bank ? aa_wts.u_store.head_weight_b[w*index+b] : aa_wts.u_store.head_weight_a[w*index+b];
-        16: value[b] = bank ? aa_wts.u_store.head_bias_b[w*index+b] : aa_wts.u_store.head_bias_a[w*index+b];
-        17: value[b] = bank ? aa_wts.u_store.head_mult_b[w*index+b] : aa_wts.u_store.head_mult_a[w*index+b];
-        18: value[b] = bank ? aa_wts.u_store.head_shift_b[w*index+b] : aa_wts.u_store.head_shift_a[w*index+b];
+        15, 21: value[b] = bank ? aa_wts.u_store.head_weight_b[w*index+b] : aa_wts.u_store.head_weight_a[w*index+b];
+        16, 22: value[b] = bank ? aa_wts.u_store.head_bias_b[w*index+b] : aa_wts.u_store.head_bias_a[w*index+b];
+        17, 23: value[b] = bank ? aa_wts.u_store.head_mult_b[w*index+b] : aa_wts.u_store.head_mult_a[w*index+b];
+        18, 24: value[b] = bank ? aa_wts.u_store.head_shift_b[w*index+b] : aa_wts.u_store.head_shift_a[w*index+b];
         19: value[b] = bank ? aa_wts.u_store.qthr_b[w*index+b] : aa_wts.u_store.qthr_a[w*index+b];
         default: value[b] = bank ? aa_wts.u_store.eshift_b[w*index+b] : aa_wts.u_store.eshift_a[w*index+b];
       endcase

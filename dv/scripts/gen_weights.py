@@ -12,6 +12,7 @@ NUM_FEAT = 24
 L1_N, L1_IN = 32, 24
 L2_N, L2_IN = 16, 32
 HEAD_N, HEAD_IN = 2, 16
+POS_N = 2
 
 OFS_GAIN = 0x0000
 OFS_THR = 0x0060
@@ -26,10 +27,16 @@ OFS_HW = 0x0980
 OFS_HR = 0x09A0
 OFS_QTHR = 0x09B0
 OFS_ESHIFT = 0x09B2
+OFS_HWP = 0x09C0
+OFS_HRP = 0x09E0
+OFS_LAST = 0x09E9
 
 SEED_RANDOM_S1 = 20261
 SEED_RANDOM_S2 = 40522
 SEED_CALIBRATION = 7
+SEED_POS_1 = 60783
+SEED_POS_2 = 81044
+SEED_POS_SMALL = 101305
 
 # Centre and half-range of each raw feature, the 2nd to 98th percentile of
 # physics-like showers from the project's shower generator
@@ -50,6 +57,11 @@ HIDDEN_TARGET = 300
 # Physics-like showers drive the head about half as hard as the synthetic
 # calibration sample, so z is aimed wider than the wanted +-0.8.
 HEAD_Z_TARGET = 1.6
+
+# du and dv of the random position rows span about +-POS_TARGET on the
+# calibration sample, so physics-like showers reach about half of it and a
+# few clip at -512 or 511.
+POS_TARGET = 700
 
 
 def grid():
@@ -92,6 +104,15 @@ class Bank:
         self.eshift = 0
         self.fill_above = False
 
+        # Position rows (head outputs du and dv), written only for a set of
+        # REVISION 0x03. A padded set writes them and the unused offsets below
+        # them as zeros, so that an older image can be written whole.
+        self.position = False
+        self.padded = False
+        self.whp = np.zeros((POS_N, HEAD_IN), dtype=np.int64)
+        self.rhp = np.zeros((POS_N, 3), dtype=np.int64)
+        self.act2_sample = None
+
     def constants(self):
         """(offset, bytes, value) for every constant, values as stored bits."""
         out = []
@@ -133,6 +154,15 @@ class Bank:
         requant(OFS_HR, self.rh)
         put(OFS_QTHR, 2, 10, self.qthr)
         put(OFS_ESHIFT, 1, 4, self.eshift)
+        if self.padded:
+            for offset in range(OFS_ESHIFT + 1, OFS_HWP):
+                out.append((offset, 1, 0))
+        if self.position or self.padded:
+            for o in range(POS_N):
+                for i in range(HEAD_IN):
+                    put(OFS_HWP + 16 * o + i, 1, 8, self.whp[o, i])
+            requant(OFS_HRP, self.rhp)
+            assert out[-1][0] == OFS_LAST
         return out
 
     def write(self, path, header):
@@ -221,6 +251,7 @@ def random_set(seed, eshift, seed_thr):
     q = requantize(act2, bank.wh[1:2], bank.rh[1:2], -512, 511)[:, 0]
     bank.qthr = int(np.percentile(q, 5))
     bank.eshift = eshift
+    bank.act2_sample = act2
     return bank
 
 
@@ -371,6 +402,83 @@ def wide_bits_set():
     return bank
 
 
+def position_rows(bank, seed, target):
+    """Random du and dv rows calibrated on the hidden activations of a random set."""
+    rng = np.random.default_rng(seed)
+    act2 = bank.act2_sample
+    bank.whp = layer(rng, act2, POS_N, False)
+    for o in range(POS_N):
+        bank.rhp[o] = calibrate(act2, bank.whp[o:o + 1], rng, target, 0.1)[0]
+    bank.position = True
+    return bank
+
+
+def pos_random_set(seed, eshift, seed_thr, pos_seed, target=POS_TARGET):
+    return position_rows(random_set(seed, eshift, seed_thr), pos_seed, target)
+
+
+def pos_constant_set(du, dv):
+    # du and dv from the biases alone, with multiplier 1 and shift 0
+    bank = random_set(SEED_RANDOM_S1, 2, 16)
+    bank.rhp = np.array([(du, 1, 0), (dv, 1, 0)], dtype=np.int64)
+    bank.position = True
+    return bank
+
+
+def pos_zero_set():
+    # Zero weights and biases with live multipliers and shifts, so du = dv = 0
+    bank = random_set(SEED_RANDOM_S1, 2, 16)
+    bank.rhp = np.array([(0, 4095, 0), (0, 4095, 31)], dtype=np.int64)
+    bank.position = True
+    return bank
+
+
+def pos_pm127_set():
+    # Every feature of pm127 clips, so every cluster reaches the head with the
+    # same activations. Row 2 is +127 and row 3 -127 throughout, which clips
+    # du at 511 and dv at -512.
+    bank = pm127_set()
+    bank.whp[0] = 127
+    bank.whp[1] = -127
+    bank.rhp = np.array([(-32768, 4095, 12), (32767, 2048, 10)], dtype=np.int64)
+    bank.position = True
+    return bank
+
+
+def padded_set(bank):
+    bank.padded = True
+    return bank
+
+
+def seed_position_set(du_slope, du_bias, dv_slope, dv_bias, qthr):
+    """du = du_bias + du_slope u and dv = dv_bias + dv_slope v of the seed cell, q = v."""
+    bank = Bank()
+
+    # Seed u and v pass through layer one (neurons 0 and 1) and reach layer
+    # two twice each (neurons 0 and 1 carry u, 2 and 3 carry v), so one head
+    # row can weigh them with up to twice 127.
+    pass_feature(bank, 15, 1)
+    pass_feature(bank, 16, 1)
+    bank.w1[0, 15] = 1
+    bank.w1[1, 16] = 1
+    bank.r1 = unit_requant(L1_N)
+    bank.w2[0, 0] = 1
+    bank.w2[1, 0] = 1
+    bank.w2[2, 1] = 1
+    bank.w2[3, 1] = 1
+    bank.r2 = unit_requant(L2_N)
+    bank.wh[1, 2] = 1
+    bank.rh = unit_requant(HEAD_N)
+    assert du_slope % 2 == 0 and dv_slope % 2 == 0
+    bank.whp[0, 0:2] = du_slope // 2
+    bank.whp[1, 2:4] = dv_slope // 2
+    bank.rhp = np.array([(du_bias, 1, 0), (dv_bias, 1, 0)], dtype=np.int64)
+    bank.position = True
+    bank.qthr = qthr
+    bank.eshift = 3
+    return bank
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     default_out = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
@@ -387,6 +495,27 @@ def main():
         ("exp_round", exp_round_set(), "log correction rounding half to even onto both clamp edges"),
         ("quality_alternate", quality_alternate_set(), "quality cut and saturation from the seed position"),
         ("wide_bits", wide_bits_set(), "random_s1 with every bit above each constant's width set"),
+        ("pos_random", pos_random_set(SEED_RANDOM_S1, 2, 16, SEED_POS_1),
+         f"random_s1 with position rows of seed SEED_POS_1 = {SEED_POS_1}"),
+        ("pos_random2", pos_random_set(SEED_RANDOM_S2, 3, 40, SEED_POS_2),
+         f"random_s2 with position rows of seed SEED_POS_2 = {SEED_POS_2}"),
+        ("pos_pm127", pos_pm127_set(), "pm127 with position rows at +-127"),
+        ("pos_zero", pos_zero_set(), "random_s1 with zero position weights and biases"),
+        ("pos_small", pos_random_set(SEED_RANDOM_S1, 2, 16, SEED_POS_SMALL, 12),
+         f"random_s1 with position rows of seed SEED_POS_SMALL = {SEED_POS_SMALL} giving du and dv within about +-12"),
+        ("pos_unit", pos_constant_set(1, -1), "random_s1 with du = 1 and dv = -1"),
+        ("random_s2_padded", padded_set(random_set(SEED_RANDOM_S2, 3, 40)),
+         "random_s2 padded with zeros to the last offset of REVISION 0x03"),
+        ("pos_edges_a", seed_position_set(200, -700, -146, 510, 0),
+         "du = 200 u - 700 clipping outward, dv = 510 - 146 v reaching -512 exactly"),
+        ("pos_edges_b", seed_position_set(-200, 700, 146, -511, 0),
+         "du = 700 - 200 u clipping inward, dv = 146 v - 511 reaching 511 exactly"),
+        ("pos_edges_c", seed_position_set(146, -512, 200, -700, 0),
+         "du = 146 u - 512 reaching -512 exactly, dv = 200 v - 700 clipping outward"),
+        ("pos_edges_d", seed_position_set(-146, 511, -200, 700, 0),
+         "du = 511 - 146 u reaching 511 exactly, dv = 700 - 200 v clipping inward"),
+        ("pos_counter", seed_position_set(200, -700, 200, -700, 4),
+         "du and dv clipping outward, q = v against QTHR 4"),
     ]
     for name, bank, note in sets:
         path = os.path.join(args.out, f"{name}.bank")

@@ -149,6 +149,7 @@ module aa_tb;
   `include "aa_tb_tests_bringup.svh"
   `include "aa_tb_tests_crc.svh"
   `include "aa_tb_tests_crc_upset.svh"
+  `include "aa_tb_tests_pos.svh"
 `endif
 
   // Report an error, printing the first few in full
@@ -184,7 +185,8 @@ module aa_tb;
     if (!known_gate_test(test_name)) begin
 `else
     if (!known_test(test_name) && !known_reset_test(test_name) && !known_corner_test(test_name) &&
-        !known_bringup_test(test_name) && !known_crc_test(test_name) && !known_crc_upset_test(test_name)) begin
+        !known_bringup_test(test_name) && !known_crc_test(test_name) && !known_crc_upset_test(test_name) &&
+        !known_pos_test(test_name)) begin
 `endif
       tb_error($sformatf("unknown test %s", test_name));
       $fatal(1, "unknown test");

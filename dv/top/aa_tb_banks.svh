@@ -11,6 +11,7 @@ int bank_eshift;
 
 // Bytes of the constant that starts at a bank offset
 function automatic int constant_bytes(int offset);
+  if (offset >= `AA_OFS_HRP && offset < `AA_OFS_END) return ((offset - `AA_OFS_HRP) % 5 == 4) ? 1 : 2;
   if (offset < `AA_OFS_THR) return 2;
   if (offset < `AA_OFS_NBR) return 3;
   if (offset < `AA_OFS_FEAT) return 6;
