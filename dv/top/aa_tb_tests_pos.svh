@@ -1,12 +1,5 @@
 // Cluster-position head tests
 
-import "DPI-C" function void aa_tb_slot_means(
-  input chandle model,
-  input int slot,
-  output int ubar,
-  output int vbar
-);
-
 localparam int POS_LOW = -512;
 localparam int POS_HIGH = 511;
 localparam int POS_FIELD_MAX = 63;
@@ -28,6 +21,8 @@ bit pos_active;
 // Tallies by name, and the crossings seen while the tallies run
 longint pos_count[string];
 bit pos_watch;
+bit pos_clip_kept;
+bit pos_clip_cut;
 int pos_valid_of[longint];
 bit pos_bank_of[longint];
 
@@ -279,44 +274,57 @@ function automatic void pos_cluster(bit bank, int slot, bit [31:0] word, bit [23
   pos_net_t net = pos_network(bank, features);
   int ubar;
   int vbar;
+  int du;
+  int dv;
+  int u_model;
+  int v_model;
+  bit pos_sat;
   bit clip;
   int u_expected;
   int v_expected;
-  aa_tb_slot_means(model, slot, ubar, vbar);
+  aa_model_slot_pos(model, slot, ubar, vbar, du, dv, u_model, v_model, pos_sat);
   clip = net.du_clip || net.dv_clip;
   u_expected = pos_field_clip(pos_floor8(ubar + net.du));
   v_expected = pos_field_clip(pos_floor8(vbar + net.dv));
 
-  // Release 1.0 outputs of the model against this bench's network
+  // The model against this bench's own network and position rule
   if (net.z != corr || net.q != quality) begin
     pos_tally("network differs from the model");
     tb_error($sformatf("crossing %0d slot %0d: bench network z %0d q %0d, model z %0d q %0d", crossing_index, slot,
                        net.z, net.q, corr, quality));
   end
-
-  // Position rule and flag of the model against this bench
-  if (flags[POS_FLAG] !== clip) begin
-    pos_tally("POS_SAT of the model differs from the bench");
-    tb_error($sformatf("crossing %0d slot %0d: model POS_SAT %0b, bench du %0d dv %0d (clip %0b)", crossing_index,
-                       slot, flags[POS_FLAG], net.du_raw, net.dv_raw, clip));
+  if (du != net.du || dv != net.dv || pos_sat !== clip || flags[POS_FLAG] !== clip) begin
+    pos_tally("position outputs differ from the model");
+    tb_error($sformatf("crossing %0d slot %0d: bench du %0d dv %0d (before the clip %0d %0d), model du %0d dv %0d POS_SAT %0b flag %0b",
+                       crossing_index, slot, net.du, net.dv, net.du_raw, net.dv_raw, du, dv, pos_sat,
+                       flags[POS_FLAG]));
+  end
+  if (u_model != u_expected || v_model != v_expected) begin
+    pos_tally("U or V of the model differs from the rule");
+    tb_error($sformatf("crossing %0d slot %0d: model U %0d V %0d, expected U %0d V %0d from ubar %0d du %0d vbar %0d dv %0d",
+                       crossing_index, slot, u_model, v_model, u_expected, v_expected, ubar, net.du, vbar, net.dv));
   end
   if (word_index >= 1 && word_index <= 3) begin
     int u_word = int'(word[`AA_CW_U_LSB+:`AA_CENTROID_W]);
     int v_word = int'(word[`AA_CW_V_LSB+:`AA_CENTROID_W]);
     if (u_word != u_expected || v_word != v_expected || (clip && !word[`AA_CW_LAYER_SAT])) begin
       pos_tally("model word differs from the position rule");
-      tb_error($sformatf("crossing %0d slot %0d: model word %08h has U %0d V %0d LAYER_SAT %0b, expected U %0d V %0d from ubar %0d du %0d vbar %0d dv %0d%s",
+      tb_error($sformatf("crossing %0d slot %0d: model word %08h has U %0d V %0d LAYER_SAT %0b, expected U %0d V %0d%s",
                          crossing_index, slot, word, u_word, v_word, word[`AA_CW_LAYER_SAT], u_expected, v_expected,
-                         ubar, net.du, vbar, net.dv, clip ? " with LAYER_SAT" : ""));
+                         clip ? " with LAYER_SAT" : ""));
     end
   end
 
+  pos_clip_kept |= clip && word_index != 0;
+  pos_clip_cut |= clip && word_index == 0;
+  pos_tally("LAYER_SAT in a word without a clip", word_index != 0 && word[`AA_CW_LAYER_SAT] && !clip);
   pos_tally("clusters");
   pos_tally("kept clusters", word_index != 0);
   pos_tally("cut clusters", word_index == 0);
   pos_tally("POS_SAT clusters", clip);
   pos_tally("POS_SAT kept clusters", clip && word_index != 0);
   pos_tally("POS_SAT cut clusters", clip && word_index == 0);
+  pos_tally("du and dv both clipped", net.du_clip && net.dv_clip);
   pos_tally("position rows fed by nonzero activations", net.position_drive != 0);
   pos_tally("means not a multiple of 8", (ubar & 7) != 0 || (vbar & 7) != 0);
   pos_tally({pos_label[bank], ": clusters"});
@@ -337,6 +345,8 @@ function automatic void pos_crossing();
   words = expected_words[due];
   if (!words[`AA_HDR_VALID]) return;
   bank = words[`AA_HDR_BANK];
+  pos_clip_kept = 1'b0;
+  pos_clip_cut = 1'b0;
   for (int slot = 0; slot < 3; slot++) begin
     bit [239:0] features;
     int raw;
@@ -355,6 +365,14 @@ function automatic void pos_crossing();
   end
   pos_tally("crossings");
   pos_tally("crossings with three clusters", valid_count == 3);
+  pos_tally("header LAYER_SAT without a clip", words[`AA_HDR_LAYER_SAT] && !pos_clip_kept && !pos_clip_cut);
+  pos_tally("header LAYER_SAT from a clip in a cut cluster only",
+            words[`AA_HDR_LAYER_SAT] && pos_clip_cut && !pos_clip_kept);
+  if ((pos_clip_kept || pos_clip_cut) && !words[`AA_HDR_LAYER_SAT]) begin
+    pos_tally("header LAYER_SAT missing for a clip");
+    tb_error($sformatf("crossing %0d: model header %08h without LAYER_SAT for a position clip", crossing_index,
+                       words[31:0]));
+  end
   pos_valid_of[crossing_index] = valid_count;
   pos_bank_of[crossing_index] = bank;
 endfunction
@@ -509,6 +527,12 @@ task automatic test_pos_edges();
   end
   foreach (limits[k]) aims.push_back(limits[k]);
   pos_report(aims);
+
+  // Nothing but a position clip saturates with these sets
+  if (pos_get("LAYER_SAT in a word without a clip") != 0 || pos_get("header LAYER_SAT without a clip") != 0) begin
+    tb_error("LAYER_SAT raised without a clip of du or dv");
+  end
+  check_counters();
 endtask
 
 // Finding 22: the swap changes ESHIFT and the position rows together, with
@@ -639,7 +663,7 @@ task automatic test_pos_zero();
       pos_get("POS_SAT clusters") != 0) begin
     tb_error("zero position rows moved U or V or raised POS_SAT");
   end
-  pos_report('{"reset values: clusters", "pos_zero: clusters", "means not a multiple of 8"});
+  pos_report('{"random_s1: clusters", "pos_zero: clusters", "means not a multiple of 8"});
   read_counter(`AA_CNT_POS_SAT, value);
   $display("[%0d] CNT_POS_SAT reads %0d", cyc, value);
   if (value != 0) tb_error($sformatf("CNT_POS_SAT reads %0d with zero position rows", value));
@@ -728,8 +752,8 @@ task automatic test_pos_counter();
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
   run_crossings(2);
   pos_counter_expect(0, "after CLEAR from saturation");
-  pos_report('{"POS_SAT kept clusters", "POS_SAT cut clusters", "cut clusters", "empty slots",
-               "POS_SAT clusters past 0xFFFF"});
+  pos_report('{"POS_SAT kept clusters", "POS_SAT cut clusters", "du and dv both clipped", "cut clusters",
+               "empty slots", "header LAYER_SAT from a clip in a cut cluster only", "POS_SAT clusters past 0xFFFF"});
 endtask
 
 `AA_TB_TEST(pos_random, 2000000)
