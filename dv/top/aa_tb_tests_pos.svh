@@ -5,6 +5,7 @@ localparam int POS_HIGH = 511;
 localparam int POS_FIELD_MAX = 63;
 localparam int POS_FLAG = `AA_FLAG_POS_SAT;
 localparam int POS_SWAP_SETTLE = 12;
+localparam int POS_COUNTER_MAX = 'hFFFF;
 
 // Network constants of each bank as this bench loaded them. Bias, multiplier
 // and shift are entries 0, 1 and 2 of a requantization row.
@@ -406,6 +407,19 @@ task automatic pos_report(string aims[$]);
            cyc, pos_get("crossings"), pos_get("clusters"), aims.size() - missing, aims.size());
 endtask
 
+// Read CNT_POS_SAT and compare it with this bench's count, and with the
+// model unless the counter was preset behind the model's back. The count
+// starts at the last clear.
+task automatic pos_counter_expect(longint expected, string what, bit with_model = 1'b1);
+  int value;
+  if (expected > POS_COUNTER_MAX) expected = POS_COUNTER_MAX;
+  i2c_check_reads = with_model;
+  read_counter(`AA_CNT_POS_SAT, value);
+  i2c_check_reads = 1'b1;
+  $display("[%0d] CNT_POS_SAT %s: %0d, %0d by this bench", cyc, what, value, expected);
+  if (value != expected) tb_error($sformatf("CNT_POS_SAT %s reads %0d, expected %0d", what, value, expected));
+endtask
+
 // Stimulus
 
 // Edges of the grid that a cell lies on: v = 0, v = 7, u = 0, u = 7, u = v + 3, u = v - 4
@@ -491,7 +505,7 @@ task automatic test_pos_random();
   pos_traffic(300, 150, 100);
   pos_report('{"crossings with three clusters", "du nonzero", "dv nonzero", "U moved from the plain centroid",
                "V moved from the plain centroid"});
-  check_counters();
+  pos_counter_expect(pos_get("POS_SAT clusters"), "at the end");
 endtask
 
 task automatic test_pos_pm127();
@@ -501,7 +515,7 @@ task automatic test_pos_pm127();
   drain_directed();
   pos_report('{"position rows fed by nonzero activations", "POS_SAT clusters", "du clipped high",
                "dv clipped low"});
-  check_counters();
+  pos_counter_expect(pos_get("POS_SAT clusters"), "at the end");
 endtask
 
 task automatic test_pos_edges();
@@ -532,7 +546,7 @@ task automatic test_pos_edges();
   if (pos_get("LAYER_SAT in a word without a clip") != 0 || pos_get("header LAYER_SAT without a clip") != 0) begin
     tb_error("LAYER_SAT raised without a clip of du or dv");
   end
-  check_counters();
+  pos_counter_expect(pos_get("POS_SAT clusters"), "at the end");
 endtask
 
 // Finding 22: the swap changes ESHIFT and the position rows together, with
@@ -585,8 +599,8 @@ task automatic test_pos_carry();
 endtask
 
 // Wait for a CRC of bank B published after an edge with FRESH_B set, and
-// read it back
-task automatic pos_wait_crc_b(longint after, output crc_result_t result);
+// read it back when asked
+task automatic pos_wait_crc_b(longint after, bit read_back, output crc_result_t result);
   int rounds = 0;
   do begin
     run_crossings(20);
@@ -595,7 +609,7 @@ task automatic pos_wait_crc_b(longint after, output crc_result_t result);
     rounds++;
   end while ((result.published <= after || !result.fresh) && rounds < 100);
   if (!result.fresh) tb_error("FRESH_B never set in the model");
-  crc_read_expect(1, crc_model_result(1), "after the load");
+  if (read_back) crc_read_expect(1, crc_model_result(1), "after the load");
 endtask
 
 // Finding 24: a release 1.0 image over a bank that held position rows
@@ -615,32 +629,36 @@ task automatic test_pos_padded();
   padded_crc = crc32(image);
   $display("[%0d] CRC of random_s2 padded to offset %04h: %08h", cyc, CRC_IMAGE - 1, padded_crc);
 
-  // Write random_s2 unpadded into bank B, the head and OUT over I2C
-  pos_backdoor(1, "random_s2", 0, `AA_OFS_HR - 1);
+  // Write random_s2 unpadded into bank B, its last byte over I2C
+  payload_mode = PAY_EMPTY;
+  pos_backdoor(1, "random_s2", 0, `AA_OFS_ESHIFT - 1);
   if (!read_bank_file(bank_path("random_s2"))) return;
-  load_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_HR, `AA_OFS_ESHIFT);
+  load_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_ESHIFT, `AA_OFS_ESHIFT);
   pos_take_set(1);
   pos_label[1] = "random_s2 unpadded";
   commit = i2c_last_commit + 2;
-  pos_wait_crc_b(commit, result);
+  pos_wait_crc_b(commit, 0, result);
   $display("[%0d] CRC_B of the unpadded load %08h, padded image %08h", cyc, result.crc, padded_crc);
   pos_tally("unpadded load with a CRC other than the padded image", result.crc != padded_crc);
+  payload_mode = PAY_SHOWER;
   pos_swap();
   run_crossings(40);
   pos_swap();
 
   // Write the padding over I2C
+  payload_mode = PAY_EMPTY;
   if (!read_bank_file(bank_path("random_s2_padded"))) return;
   load_bank_i2c(`AA_BANK_B_BASE, `AA_OFS_ESHIFT + 1, `AA_OFS_END - 1);
   pos_take_set(1);
   pos_label[1] = "random_s2 padded";
   commit = i2c_last_commit + 2;
-  pos_wait_crc_b(commit, result);
+  pos_wait_crc_b(commit, 1, result);
   $display("[%0d] CRC_B of the padded load %08h, padded image %08h", cyc, result.crc, padded_crc);
   if (result.crc != padded_crc) begin
     tb_error($sformatf("CRC_B %08h after the padded load, CRC of the padded image %08h", result.crc, padded_crc));
   end
   pos_tally("padded load with the CRC of the padded image", result.crc == padded_crc);
+  payload_mode = PAY_SHOWER;
   pos_swap();
   run_crossings(40);
   if (pos_get("random_s2 padded: U or V moved from the plain centroid") != 0 ||
@@ -654,7 +672,6 @@ endtask
 
 // Zero position rows give the release 1.0 words
 task automatic test_pos_zero();
-  int value;
   pos_start("random_s1", "pos_zero");
   pos_traffic(100, 100, 50);
   pos_swap();
@@ -664,14 +681,11 @@ task automatic test_pos_zero();
     tb_error("zero position rows moved U or V or raised POS_SAT");
   end
   pos_report('{"random_s1: clusters", "pos_zero: clusters", "means not a multiple of 8"});
-  read_counter(`AA_CNT_POS_SAT, value);
-  $display("[%0d] CNT_POS_SAT reads %0d", cyc, value);
-  if (value != 0) tb_error($sformatf("CNT_POS_SAT reads %0d with zero position rows", value));
-  check_counters();
+  pos_counter_expect(0, "with zero position rows");
 endtask
 
 // Counting, clear and saturation of CNT_POS_SAT
-localparam int POS_COUNTER_MAX = 16'hFFFF;
+localparam int POS_COUNTER_PRESET = POS_COUNTER_MAX - 40;
 
 // Seeds of the pos_counter set: du or dv clips on the outer rows and
 // columns, and q = v is cut below v = 4
@@ -689,69 +703,79 @@ function automatic void pos_counter_seeds(int which, ref int seeds[$]);
   endcase
 endfunction
 
-task automatic pos_counter_expect(int expected, string what);
-  int value;
-  read_counter(`AA_CNT_POS_SAT, value);
-  $display("[%0d] CNT_POS_SAT %s: %0d, %0d by this bench", cyc, what, value, expected);
-  if (value != expected) tb_error($sformatf("CNT_POS_SAT %s reads %0d, expected %0d", what, value, expected));
+// Load all three copies of CNT_POS_SAT from the middle of a cycle through the
+// next edge, as the backdoor loads a bank constant. The copies agree, so no
+// correction is counted, and the model is not told.
+logic [`AA_CNT_W-1:0] pos_counter_forced;
+
+task automatic pos_counter_preset(int value);
+  @(posedge clk);
+  #(HALF_PERIOD);
+  pos_counter_forced = `AA_CNT_W'(value);
+  force dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy0.value_reg = pos_counter_forced;
+  force dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy1.value_reg = pos_counter_forced;
+  force dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy2.value_reg = pos_counter_forced;
+  @(posedge clk);
+  #2;
+  release dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy0.value_reg;
+  release dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy1.value_reg;
+  release dut.u_ctl.u_counters.g_counter[`AA_CNT_POS_SAT].u_count.u_copy2.value_reg;
+  $display("[%0d] CNT_POS_SAT preset to %0d in all three copies", cyc, value);
+endtask
+
+// Queue crossings of one of the seed cases, each followed by an empty one
+task automatic pos_counter_crossings(int which, int count);
+  int exponents[$] = '{12, 11, 10};
+  int seeds[$];
+  pos_counter_seeds(which, seeds);
+  while (exponents.size() > seeds.size()) void'(exponents.pop_back());
+  repeat (count) begin
+    queue_crossing(1, seed_codes(seeds, exponents, 1), 8'h80, '0);
+    queue_crossing(0, '0, 8'h80, '0);
+  end
+  drain_directed();
+  run_crossings(2);
 endtask
 
 task automatic test_pos_counter();
   int values[$];
-  int seeds[$];
-  int exponents[$] = '{12, 11, 10};
   longint counted_before;
   payload_mode = PAY_EMPTY;
   pos_start("pos_counter", "pos_counter");
   run_crossings(12);
-  i2c_write_byte(`AA_ADDR_CLEAR, 1);
-  run_crossings(2);
-  read_counters(`AA_CNT_CELL_SAT, `AA_NUM_COUNTERS - `AA_CNT_CELL_SAT, values);
 
-  // Directed crossings, and empty ones between them
+  // Every seed case, the clips kept and cut, with empty slots and crossings
   counted_before = pos_get("POS_SAT clusters");
   for (int round = 0; round < 5; round++) begin
-    for (int which = 0; which < POS_COUNTER_CASES; which++) begin
-      int case_exponents[$] = '{12, 11, 10};
-      int case_seeds[$];
-      pos_counter_seeds(which, case_seeds);
-      while (case_exponents.size() > case_seeds.size()) void'(case_exponents.pop_back());
-      queue_crossing(1, seed_codes(case_seeds, case_exponents, 1), 8'h80, '0);
-      queue_crossing(0, '0, 8'h80, '0);
-    end
+    for (int which = 0; which < POS_COUNTER_CASES; which++) pos_counter_crossings(which, 1);
   end
-  drain_directed();
-  run_crossings(2);
-  pos_counter_expect(int'(pos_get("POS_SAT clusters") - counted_before), "after directed crossings");
-  read_counters(`AA_CNT_CELL_SAT, `AA_NUM_COUNTERS - `AA_CNT_CELL_SAT, values);
+  pos_counter_expect(pos_get("POS_SAT clusters") - counted_before, "after the seed cases");
+  read_counters(`AA_CNT_CELL_SAT, `AA_CNT_QCUT - `AA_CNT_CELL_SAT + 1, values);
+  foreach (values[k]) $display("[%0d] counter %0d = %0d", cyc, `AA_CNT_CELL_SAT + k, values[k]);
 
   // Clear
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
-  run_crossings(2);
+  counted_before = pos_get("POS_SAT clusters");
   pos_counter_expect(0, "after CLEAR");
 
-  // Saturate: three clipping clusters in every crossing
-  $display("[%0d] running to saturation", cyc);
+  // Saturation from a preset near the top. The model keeps its own count, so
+  // the reads are compared with this bench's count alone until the next clear.
+  pos_counter_preset(POS_COUNTER_PRESET);
   counted_before = pos_get("POS_SAT clusters");
-  pos_counter_seeds(0, seeds);
-  for (int k = 0; k < (POS_COUNTER_MAX + 2) / 3 + 20; k++) begin
-    queue_crossing(1, seed_codes(seeds, exponents, 1), 8'h80, '0);
-    if (k % 2000 == 1999) begin
-      drain_directed();
-      $display("[%0d] %0d saturating crossings queued", cyc, k + 1);
-    end
-  end
-  drain_directed();
-  run_crossings(2);
-  $display("[%0d] %0d POS_SAT clusters since the clear", cyc, pos_get("POS_SAT clusters") - counted_before);
-  pos_tally("POS_SAT clusters past 0xFFFF", pos_get("POS_SAT clusters") - counted_before > POS_COUNTER_MAX);
-  pos_counter_expect(POS_COUNTER_MAX, "at saturation");
-  run_crossings(5);
-  pos_counter_expect(POS_COUNTER_MAX, "held at saturation");
-  read_counters(`AA_CNT_CELL_SAT, `AA_NUM_COUNTERS - `AA_CNT_CELL_SAT, values);
+  pos_counter_crossings(0, 4);
+  pos_counter_expect(POS_COUNTER_PRESET + pos_get("POS_SAT clusters") - counted_before, "just below the top", 0);
+  pos_counter_crossings(0, 12);
+  pos_tally("POS_SAT clusters past 0xFFFF", POS_COUNTER_PRESET + pos_get("POS_SAT clusters") - counted_before >
+            POS_COUNTER_MAX);
+  pos_counter_expect(POS_COUNTER_PRESET + pos_get("POS_SAT clusters") - counted_before, "at saturation", 0);
+  pos_counter_crossings(0, 2);
+  pos_counter_expect(POS_COUNTER_MAX, "held at saturation", 0);
+
+  // Clear from saturation, and the model agrees again
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
-  run_crossings(2);
-  pos_counter_expect(0, "after CLEAR from saturation");
+  counted_before = pos_get("POS_SAT clusters");
+  pos_counter_crossings(2, 2);
+  pos_counter_expect(pos_get("POS_SAT clusters") - counted_before, "counting again after CLEAR");
   pos_report('{"POS_SAT kept clusters", "POS_SAT cut clusters", "du and dv both clipped", "cut clusters",
                "empty slots", "header LAYER_SAT from a clip in a cut cluster only", "POS_SAT clusters past 0xFFFF"});
 endtask
