@@ -521,7 +521,7 @@ endtask
 task automatic test_pos_edges();
   string aims[$];
   string limits[$];
-  payload_mode = PAY_SHOWER;
+  payload_mode = PAY_EMPTY;
   pos_start("pos_edges_a", "pos_edges_b");
   pos_edge_round();
   pos_swap();
@@ -533,9 +533,8 @@ task automatic test_pos_edges();
   pos_swap();
   pos_edge_round();
   limits = '{"du clipped low", "du clipped high", "du exactly -512", "du exactly 511", "dv clipped low",
-                       "dv clipped high", "dv exactly -512", "dv exactly 511", "U clipped at 0", "U clipped at 63",
-                       "V clipped at 0", "V clipped at 63", "U clipped without POS_SAT",
-                       "V clipped without POS_SAT"};
+             "dv clipped high", "dv exactly -512", "dv exactly 511", "U clipped at 0", "U clipped at 63",
+             "V clipped at 0", "V clipped at 63", "U clipped without POS_SAT", "V clipped without POS_SAT"};
   for (int edge_index = 0; edge_index < POS_EDGES; edge_index++) begin
     aims.push_back({"seeds on the edge ", pos_edge_name(edge_index)});
   end
