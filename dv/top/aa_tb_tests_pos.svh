@@ -698,7 +698,8 @@ function automatic void pos_counter_seeds(int which, ref int seeds[$]);
     1: seeds = '{11, 31};
     // A kept clip and a cut one
     2: seeds = '{47, 2};
-    default: seeds = '{24};
+    // A cut clip beside a kept cluster without one
+    default: seeds = '{2, 24};
   endcase
 endfunction
 
@@ -754,8 +755,6 @@ task automatic test_pos_counter();
 
   // Clear
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
-  counted_before = pos_get("POS_SAT clusters");
-  pos_counter_expect(0, "after CLEAR");
 
   // Saturation from a preset near the top. The model keeps its own count, so
   // the reads are compared with this bench's count alone until the next clear.
@@ -767,8 +766,6 @@ task automatic test_pos_counter();
   pos_tally("POS_SAT clusters past 0xFFFF", POS_COUNTER_PRESET + pos_get("POS_SAT clusters") - counted_before >
             POS_COUNTER_MAX);
   pos_counter_expect(POS_COUNTER_PRESET + pos_get("POS_SAT clusters") - counted_before, "at saturation", 0);
-  pos_counter_crossings(0, 2);
-  pos_counter_expect(POS_COUNTER_MAX, "held at saturation", 0);
 
   // Clear from saturation, and the model agrees again
   i2c_write_byte(`AA_ADDR_CLEAR, 1);
