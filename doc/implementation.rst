@@ -116,9 +116,17 @@ valid bit and flags. aa_out forms U and V in front of its centroid registers
 from the 9-bit sideband means and the captured *du* and *dv*, with one
 11-bit add, the drop of the three low bits and a clip per coordinate. The
 sideband delay lines of aa_top grow by three bits per mean and cluster, and
-the flags that travel with each cluster by one bit. None of these paths has been through ``make synth`` or
-``make pnr`` yet, and the figures of the verification plan and the README
-were taken before them.
+the flags that travel with each cluster by one bit.
+
+The aa_l23 layout at its reduced size (two layer-two neurons, a head of four
+outputs of two inputs) passes on 0d8928d with WC setup +228.1 ps in 27,447
+cells (release RTL +226.2 ps in 27,258), so the second beat, the bias select
+and the switch of lane 0 between 16-bit and 10-bit saturation cost almost no
+margin there. The aa_wts layout on 9aeb4da passes with WC setup +34.0 ps in
+38,921 cells (+45.3 ps in 38,996 on the CRC RTL). Its reduced size keeps one
+head output, placed in the position rows above OUT, so that every head array
+keeps the decoder of its second base. None of the new paths has been through
+``make synth`` (see Runs).
 
 Layout
 ------
@@ -214,6 +222,19 @@ aa_ctl from commit 6f25866 (routing 41 minutes, peak 8.5 GB), both beside a
 ``make synth`` run and testbench builds. A second run of aa_seed, started from
 the release RTL at the start of that work, was stopped in detailed routing to
 free memory for the synthesis, so aa_seed keeps its row of bf309da.
+
+The position head changed aa_l23, aa_wts, aa_ctl, aa_exp, aa_out and aa_feat.
+aa_ctl was laid out from the interface commit 7f7e209, whose aa_ctl is that of
+the final tree (about 70 minutes with routing peaks near 8 GB, beside testbench
+builds), and aa_wts from 9aeb4da and aa_l23 from 0d8928d, two at a time. The
+first run of aa_l23, from 0045f5c, stopped in synthesis because the layout SDC
+gave no budget to the new ports. 0d8928d adds them (``l23_du``, ``l23_dv``,
+``exp_du`` and ``exp_dv`` with the crossing records, ``l23_pos_clip`` with the
+gated layer-one flags). ``make synth`` was not run on the RTL with the position
+head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts,
+which may have nothing above 2 GB beside them, and did not fit after them in
+the time of the change. aa_feat, whose change is the width of the sideband
+means, and aa_exp were not laid out again for the same reason.
 
 Gate level
 ----------

@@ -119,7 +119,7 @@ Known issues). The implementation document describes the sign-off runs
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units, aa_wts (53a0a14) and aa_ctl (6f25866) on the RTL with the CRC readback, worst WC setup +45.3 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0 (see Layout) | `make pnr`, `make pnr-report` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_out, aa_feat and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
@@ -134,19 +134,19 @@ size of the specification (Aachen-MLP interface specification, Layout sizes).
 The table is the output of `make pnr-report`, and the RTL column gives the
 commit each run started from (Aachen-MLP implementation, Runs).
 
-| Unit    | Size used                                                                                                                                       | Cells  | Area (um2) | Util. | WC setup (ps) | WC TNS (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | Unrouted | DRC | RTL     | Result |
-| ------- | ----------------------------------------------------------------------------------------------------------------------------------------------- | ------ | ---------- | ----- | ------------- | ----------- | ------------- | ------------ | ------------ | -------- | --- | ------- | ------ |
-| aa_rx   | whole                                                                                                                                           | 22,734 | 3,428      | 39%   | +302.5        | 0.0         | +377.1        | +8.9         | +3.1         | 0        | 0   | 030e862 | pass   |
-| aa_cal  | AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288                                                                                       | 21,110 | 2,424      | 42%   | +216.4        | 0.0         | +374.5        | +36.0        | +56.0        | 0        | 0   | 030e862 | pass   |
-| aa_seed | AA_NUM_CELLS=24 AA_NUM_LINKS=6 AA_ES_W=432 AA_NBR_W=576 AA_SEED_BCAST=2                                                                         | 26,217 | 3,199      | 42%   | +148.3        | 0.0         | +377.4        | +21.4        | +31.6        | 0        | 0   | bf309da | pass   |
-| aa_clus | AA_NUM_CELLS=8 AA_NUM_LINKS=2 AA_ES_W=144 AA_NBR_W=64 AA_RINGS_W=16                                                                             | 17,672 | 2,115      | 42%   | +310.4        | 0.0         | +385.5        | +30.1        | +47.3        | 0        | 0   | 030e862 | pass   |
-| aa_feat | AA_NUM_CELLS=24 AA_ES_W=432 AA_RINGS_W=48 AA_FEAT_CLUSTERS=1 AA_FEAT_KEPT=65                                                                    | 34,772 | 4,358      | 41%   | +108.7        | 0.0         | +388.3        | +21.5        | +27.2        | 0        | 0   | bf309da | pass   |
-| aa_l1   | AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40                                                                                                          | 27,885 | 3,282      | 42%   | +206.3        | 0.0         | +384.0        | +27.8        | +39.8        | 0        | 0   | acd8d5d | pass   |
-| aa_l23  | AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=32                                                                                  | 27,258 | 3,261      | 41%   | +226.2        | 0.0         | +334.4        | +21.6        | +31.0        | 0        | 0   | 030e862 | pass   |
-| aa_exp  | whole                                                                                                                                           | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
-| aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_IN=1 | 38,996 | 4,033      | 40%   | +45.3         | 0.0         | +156.5        | +33.4        | +65.2        | 0        | 0   | 53a0a14 | pass   |
-| aa_out  | whole                                                                                                                                           | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | acd8d5d | pass   |
-| aa_ctl  | whole                                                                                                                                           | 33,774 | 3,542      | 40%   | +215.9        | 0.0         | +348.7        | +31.1        | +47.2        | 0        | 0   | 6f25866 | pass   |
+| Unit    | Size used                                                                                                                                                         | Cells  | Area (um2) | Util. | WC setup (ps) | WC TNS (ps) | BC setup (ps) | BC hold (ps) | WC hold (ps) | Unrouted | DRC | RTL     | Result |
+| ------- | ----------------------------------------------------------------------------------------------------------------------------------------------------------------- | ------ | ---------- | ----- | ------------- | ----------- | ------------- | ------------ | ------------ | -------- | --- | ------- | ------ |
+| aa_rx   | whole                                                                                                                                                             | 22,734 | 3,428      | 39%   | +302.5        | 0.0         | +377.1        | +8.9         | +3.1         | 0        | 0   | 030e862 | pass   |
+| aa_cal  | AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288                                                                                                         | 21,110 | 2,424      | 42%   | +216.4        | 0.0         | +374.5        | +36.0        | +56.0        | 0        | 0   | 030e862 | pass   |
+| aa_seed | AA_NUM_CELLS=24 AA_NUM_LINKS=6 AA_ES_W=432 AA_NBR_W=576 AA_SEED_BCAST=2                                                                                           | 26,217 | 3,199      | 42%   | +148.3        | 0.0         | +377.4        | +21.4        | +31.6        | 0        | 0   | bf309da | pass   |
+| aa_clus | AA_NUM_CELLS=8 AA_NUM_LINKS=2 AA_ES_W=144 AA_NBR_W=64 AA_RINGS_W=16                                                                                               | 17,672 | 2,115      | 42%   | +310.4        | 0.0         | +385.5        | +30.1        | +47.3        | 0        | 0   | 030e862 | pass   |
+| aa_feat | AA_NUM_CELLS=24 AA_ES_W=432 AA_RINGS_W=48 AA_FEAT_CLUSTERS=1 AA_FEAT_KEPT=65                                                                                      | 34,772 | 4,358      | 41%   | +108.7        | 0.0         | +388.3        | +21.5        | +27.2        | 0        | 0   | bf309da | pass   |
+| aa_l1   | AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40                                                                                                                            | 27,885 | 3,282      | 42%   | +206.3        | 0.0         | +384.0        | +27.8        | +39.8        | 0        | 0   | acd8d5d | pass   |
+| aa_l23  | AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=64                                                                                                    | 27,447 | 3,285      | 41%   | +228.1        | 0.0         | +367.5        | +22.8        | +29.4        | 0        | 0   | 0d8928d | pass   |
+| aa_exp  | whole                                                                                                                                                             | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
+| aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_POS=1 AA_WTS_HEAD_IN=1 | 38,921 | 4,040      | 40%   | +34.0         | 0.0         | +150.2        | +25.1        | +86.0        | 0        | 0   | 9aeb4da | pass   |
+| aa_out  | whole                                                                                                                                                             | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | acd8d5d | pass   |
+| aa_ctl  | whole                                                                                                                                                             | 34,470 | 3,619      | 40%   | +254.4        | 0.0         | +381.6        | +31.0        | +48.7        | 0        | 0   | 7f7e209 | pass   |
 
 ## Known issues
 
