@@ -868,6 +868,48 @@ use. The figure shows that the head corrects the position. It is not a target
 of the requirements, so no threshold is set on it, and wherever it is quoted
 it names this make target.
 
+The true position of a cluster is the centre cell of the generated shower
+that lies within one step of the cluster's seed cell (the larger shower on a
+tie), and clusters without such a shower are left out. U and V are read at
+the centre of their 1/8-cell step, (U + 0.5) / 8. The fit uses generator seeds
+101 and 102 (100,000 clusters, half of each generator mode as in the accuracy
+run), and the residual seeds 1 and 2. ``make position-residual`` takes the
+figure from the C model. ``top_pos_accuracy`` prints the same figure from the
+words that the RTL sends, on its 10,000-cluster run.
+
+Position runs
+"
+
+The position tests ran on the RTL and testbench of f7ec903, from one plain
+build (``make top-build``, no coverage) on a machine that was also running a
+CI run, a layout and the campaign, so the CPU times are those of a loaded
+machine. Every test passed with every aimed case reached.
+
+=====================  ========  ===========================================================
+Test                   CPU (s)   Result
+=====================  ========  ===========================================================
+top_pos_zero           15.4      pass, U = ubar >> 3 on every cluster, no POS flag,
+                                 ``CNT_POS_SAT`` zero
+top_pos_random         13.0      pass
+top_pos_pm127          10.4      pass
+top_pos_edges          24.0      pass
+top_pos_swap           27.4      pass
+top_pos_carry          10.7      pass
+top_pos_padded         78.2      pass
+top_pos_counter        51.4      pass
+top_pos_accuracy       46.9      pass, 10,271 clusters, 100.000% within 2 LSB, U and V
+                                 exact on all 10,271 against the model and the NumPy
+                                 reference, 0 mismatches in the words
+=====================  ========  ===========================================================
+
+On the words of ``top_pos_accuracy`` (9,583 clusters with a shower centre
+within one step) the RMS residual is 0.2831 cell for U and 0.2821 for V with
+the plain centroid, and 0.2442 and 0.2296 with the head. ``make
+position-residual`` on 91,981 clusters of the C model gives 0.2726 and 0.2709
+with the plain centroid and 0.2305 and 0.2179 with the head, with no *du* or
+*dv* clipped. The fit itself, on its own seeds, leaves 0.228 cell for U and
+0.214 for V.
+
 Position cases of the unit benches and the model
 """"""""""""""""""""""""""""""""""""""""""""""""
 
