@@ -111,14 +111,15 @@ Known issues). The implementation document describes the sign-off runs
 | Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 7.88e-6 (2^-16.95) at z = -27373 for each of six raw energies from 1 to 2^24 - 1 | `make run-exp` |
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,971 of the random run | `make run-top_accuracy`, `make run-top_random` |
+| Position correction (a figure of the feature, not a target) | none | RMS residual of U and V against the generator's true shower position on showers the fit did not use: 0.2726 and 0.2709 cell with the plain centroid, 0.2305 and 0.2179 with the head and the fitted weights (91,981 clusters of the C model); from the words the RTL sent in `top_pos_accuracy` on f7ec903, 0.2831 and 0.2821 against 0.2442 and 0.2296 (9,583 clusters), with U and V exact on all 10,271 clusters | `make position-residual`, `make run-top_pos_accuracy` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid full-occupancy crossings carried three clusters | `make run-top_full_occupancy` |
 | One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the CRC readback (testbench and RTL of 6f25866): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,496 corrections counted, each of the 695 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,729 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker and snapshots) over 14,253 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | on the RTL with the CRC readback (6f25866): 105,593 flips over 136,206 crossings, 0 corrupted words | `make upset-sweep` |
-| Clock | 560 MHz at the ASAP7 slow corner | met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
-| Size | none stated | on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
-| Protected registers | configuration and control state triplicated and voted | on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
+| Clock | 560 MHz at the ASAP7 slow corner | not repeated on the RTL with the position head (see Known issues); met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
+| Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
+| Protected registers | configuration and control state triplicated and voted | not repeated on the RTL with the position head; on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_out, aa_feat and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
@@ -210,6 +211,16 @@ missed, and `dv/known_failing.txt` lists no failing test.
 
 - `.ci/run` took 37 min 24 s and 227 core-minutes on commit 778294c, over the limits of 30 minutes and 150 core-minutes, on a machine that was building other testbenches and with the empty compiler cache that every clean clone starts with (its top-level build alone took 87 core-minutes), and the final commit was not timed, because the run ended too late in the work to repeat. The CRC tests add about 23 core-minutes and the spoil rounds of the aa_wts bench about 4, so an idle machine is expected to stay inside both limits, but that is not measured.
 - The six cover points of the CRC readback that were hit too rarely in that run are raised by the later commits, shown by a coverage run of the aa_wts bench alone and by a plain run of `top_crc_snapshot` (see the verification plan, CRC runs), but the full coverage judgement of the final commit has not been run.
+
+### Cluster-position head
+
+- `make synth` was not run on the RTL with the position head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts of the changed units, which allow nothing above 2 GB beside them, and did not fit after them before the change had to land. The clock, size and protected-register figures are therefore those of the RTL with the CRC readback (9678623), and the new paths (the head's second beat and the switch of its lane 0 between 16-bit and 10-bit saturation, the U and V adders of aa_out) are timed only inside the aa_l23 and aa_out layouts.
+- aa_feat (whose change is the width of the sideband means) and aa_exp (the delay line of du, dv and their clip) were not laid out again for the same reason, so their rows are those of bf309da and acd8d5d.
+- `make position-residual` takes its figure from the C model. The figure from the words that the RTL sends comes from the 10,000 clusters of `top_pos_accuracy`, and the true position is the generator's shower centre within one step of the seed cell (Aachen-MLP verification, Position head).
+- `top_pos_counter` brings `CNT_POS_SAT` near saturation by loading all three copies of the counter through the testbench, because counting 65,535 clips takes too long, and the model is not told, so the reads until the next `CLEAR` are checked against the bench's own count only.
+- The floor of the U and V rule cannot be told from a truncation toward zero at the pins, because every negative ubar + du clips to 0 either way, so no test checks the direction of rounding of a negative sum.
+- The cover points of the U and V clips and carries are hit by the control bench and their counts in the top-level position tests were not measured on their own. Mutant rows m34 and m36 moved with the RTL and were not run again outside CI, because their tests build the top-level bench, which also makes the mutant step wait for that bench's baseline.
+- Design review case 61 fails as written only on the plan's windows. On the windows of the specification a head delayed by one cycle would still read `ESHIFT` of cluster 2 inside its window, in its last cycle, so the split by output pair keeps a margin there rather than fixing a failure.
 
 ### Specification
 
