@@ -125,8 +125,10 @@ and the switch of lane 0 between 16-bit and 10-bit saturation cost almost no
 margin there. The aa_wts layout on 9aeb4da passes with WC setup +34.0 ps in
 38,921 cells (+45.3 ps in 38,996 on the CRC RTL). Its reduced size keeps one
 head output, placed in the position rows above OUT, so that every head array
-keeps the decoder of its second base. None of the new paths has been through
-``make synth`` (see Runs).
+keeps the decoder of its second base. The aa_out layout on f7ec903 passes
+with WC setup +76.3 ps in 6,413 cells (+90.4 ps in 5,675 on the release RTL),
+with the U and V adders and clips in front of the centroid registers. None of
+the new paths has been through ``make synth`` (see Runs).
 
 Layout
 ------
@@ -226,7 +228,8 @@ free memory for the synthesis, so aa_seed keeps its row of bf309da.
 The position head changed aa_l23, aa_wts, aa_ctl, aa_exp, aa_out and aa_feat.
 aa_ctl was laid out from the interface commit 7f7e209, whose aa_ctl is that of
 the final tree (about 70 minutes with routing peaks near 8 GB, beside testbench
-builds), and aa_wts from 9aeb4da and aa_l23 from 0d8928d, two at a time. The
+builds), aa_wts from 9aeb4da and aa_l23 from 0d8928d, two at a time, and
+aa_out from f7ec903 beside the end of the aa_wts run. The
 first run of aa_l23, from 0045f5c, stopped in synthesis because the layout SDC
 gave no budget to the new ports. 0d8928d adds them (``l23_du``, ``l23_dv``,
 ``exp_du`` and ``exp_dv`` with the crossing records, ``l23_pos_clip`` with the

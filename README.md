@@ -120,7 +120,7 @@ Known issues). The implementation document describes the sign-off runs
 | Clock | 560 MHz at the ASAP7 slow corner | not repeated on the RTL with the position head (see Known issues); met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | not repeated on the RTL with the position head; on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_out, aa_feat and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da), aa_out (f7ec903) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_feat, aa_exp and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
@@ -146,7 +146,7 @@ commit each run started from (Aachen-MLP implementation, Runs).
 | aa_l23  | AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=64                                                                                                    | 27,447 | 3,285      | 41%   | +228.1        | 0.0         | +367.5        | +22.8        | +29.4        | 0        | 0   | 0d8928d | pass   |
 | aa_exp  | whole                                                                                                                                                             | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
 | aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_POS=1 AA_WTS_HEAD_IN=1 | 38,921 | 4,040      | 40%   | +34.0         | 0.0         | +150.2        | +25.1        | +86.0        | 0        | 0   | 9aeb4da | pass   |
-| aa_out  | whole                                                                                                                                                             | 5,675  | 841        | 42%   | +90.4         | 0.0         | +258.2        | +25.6        | +36.0        | 0        | 0   | acd8d5d | pass   |
+| aa_out  | whole                                                                                                                                                             | 6,413  | 929        | 41%   | +76.3         | 0.0         | +246.5        | +23.4        | +32.7        | 0        | 0   | f7ec903 | pass   |
 | aa_ctl  | whole                                                                                                                                                             | 34,470 | 3,619      | 40%   | +254.4        | 0.0         | +381.6        | +31.0        | +48.7        | 0        | 0   | 7f7e209 | pass   |
 
 ## Known issues
