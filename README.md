@@ -113,7 +113,7 @@ Known issues). The implementation document describes the sign-off runs
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,971 of the random run | `make run-top_accuracy`, `make run-top_random` |
 | Position correction (a figure of the feature, not a target) | none | RMS residual of U and V against the generator's true shower position on showers the fit did not use: 0.2726 and 0.2709 cell with the plain centroid, 0.2305 and 0.2179 with the head and the fitted weights (91,981 clusters of the C model); from the words the RTL sent in `top_pos_accuracy` on f7ec903, 0.2831 and 0.2821 against 0.2442 and 0.2296 (9,583 clusters), with U and V exact on all 10,271 clusters | `make position-residual`, `make run-top_pos_accuracy` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid full-occupancy crossings carried three clusters | `make run-top_full_occupancy` |
-| One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the CRC readback (testbench and RTL of 6f25866): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,496 corrections counted, each of the 695 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
+| One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the position head (testbench and RTL of f7ec903): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,634 corrections counted, each of the 700 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,729 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker and snapshots) over 14,253 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | on the RTL with the CRC readback (6f25866): 105,593 flips over 136,206 crossings, 0 corrupted words | `make upset-sweep` |
