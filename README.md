@@ -116,7 +116,7 @@ Known issues). The implementation document describes the sign-off runs
 | One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the position head (testbench and RTL of f7ec903): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,634 corrections counted, each of the 700 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,729 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker and snapshots) over 14,253 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
-| Every bank bit flipped once | no corrupted word | on the RTL with the CRC readback (6f25866): 105,593 flips over 136,206 crossings, 0 corrupted words | `make upset-sweep` |
+| Every bank bit flipped once | no corrupted word | on the RTL with the position head (f7ec903): 107,615 flips over 138,542 crossings, 0 corrupted words, 0 failed flips | `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | not repeated on the RTL with the position head (see Known issues); met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | not repeated on the RTL with the position head; on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
