@@ -910,6 +910,16 @@ with the plain centroid and 0.2305 and 0.2179 with the head, with no *du* or
 *dv* clipped. The fit itself, on its own seeds, leaves 0.228 cell for U and
 0.214 for V.
 
+``make campaign`` on the RTL and testbench of f7ec903 ran 200,000 crossings
+(8 seeds of 25,000) with 0 corrupted words, 0 ``m_valid`` faults and 0 failed
+assertions, counted 197,634 corrections and upset each of the 700 control
+registers of the upset scan in every seed. The scan classes the delay line of
+*du*, *dv* and their clip in aa_exp, the *du* and *dv* registers of aa_out and
+the slot valid bit of the second head beat in aa_l23 as data, and the
+registered bias and saturation selects of the head as control. ``make
+upset-sweep`` on the same build flipped every bank bit once, position rows
+included (107,615 flips over 138,542 crossings), with 0 corrupted words.
+
 Position cases of the unit benches and the model
 """"""""""""""""""""""""""""""""""""""""""""""""
 
