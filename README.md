@@ -219,7 +219,7 @@ missed, and `dv/known_failing.txt` lists no failing test.
 - `make position-residual` takes its figure from the C model. The figure from the words that the RTL sends comes from the 10,000 clusters of `top_pos_accuracy`, and the true position is the generator's shower centre within one step of the seed cell (Aachen-MLP verification, Position head).
 - `top_pos_counter` brings `CNT_POS_SAT` near saturation by loading all three copies of the counter through the testbench, because counting 65,535 clips takes too long, and the model is not told, so the reads until the next `CLEAR` are checked against the bench's own count only.
 - The floor of the U and V rule cannot be told from a truncation toward zero at the pins, because every negative ubar + du clips to 0 either way, so no test checks the direction of rounding of a negative sum.
-- Mutant rows m34 and m36 name `top_crc_snapshot` after the control bench, so the mutant step waits for the top-level bench's baseline, although the requirements keep mutant rows on unit benches.
+- Mutant rows m34 and m36 name `top_crc_snapshot` after the control bench, so these two rows wait for the top-level build, although the requirements say that mutants do not wait for the top level. They came with the CRC readback, whose snapshot needs a publication between two reads that only the top level gives.
 - Design review case 61 fails as written only on the plan's windows. On the windows of the specification a head delayed by one cycle would still read `ESHIFT` of cluster 2 inside its window, in its last cycle, so the split by output pair keeps a margin there rather than fixing a failure.
 
 ### Specification
