@@ -48,7 +48,9 @@ At reset values it changes no release 1.0 output word. Its CI run missed the
 CI time limits on a shared machine (see Known issues).
 
 The tree also holds the second later feature, the cluster-position head
-(`REVISION` 0x03), with its specification, design review cases and tests. It
+(`REVISION` 0x03), with its specification, design review cases, tests, layouts
+of aa_l23, aa_wts, aa_out and aa_ctl, campaign and sweep. `make synth` and the
+layouts of aa_feat and aa_exp were not repeated on it (see Known issues). It
 turns the network into 24-32-16-4, whose two new head outputs correct the
 centroid in the cluster word, flags a clip of those outputs in `LAYER_SAT` and
 counts it in `CNT_POS_SAT`. At the reset values of its constants, and with a
@@ -96,26 +98,23 @@ missing and calls it. Outside CI you run `make campaign`, `make upset-sweep`,
 ## Measured results
 
 The simulation figures come from one `.ci/run` of a clean clone of commit
-778294c, the RTL with the CRC readback, on a machine that also ran testbench
-builds. That run passed lint, elaboration, the proofs, all 84 tests and the
-mutant table, and failed the coverage judgement on six cover points of the
-CRC readback hit fewer than ten times, two walker functions that needed the
-exclusion of every constant function and the zlib check, which leaves no data.
-The later commits add the exclusions, nine more probes of each register to
-`top_crc_snapshot` and spoil rounds to the aa_wts bench for those points (see
-Known issues). The implementation document describes the sign-off runs
-(Aachen-MLP implementation).
+f7ec903, the RTL with the position head, on a machine that also ran a layout,
+the campaign, the bank-bit sweep and a gate-level build. That run passed
+lint, elaboration, the proofs, all 93 tests, the coverage judgement and the
+mutant table, and missed the CI time limits (see Known issues). The later
+commits change documents and the known-issues list only. The implementation
+document describes the sign-off runs (Aachen-MLP implementation).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB | `make run-top_accuracy` |
+| Corrected energy accuracy | 99% of 100,000 clusters within 2 LSB of float64 | 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB; with the fitted position weights 10,271 clusters, 100.000% within 2 LSB (`top_pos_accuracy`) | `make run-top_accuracy`, `make run-top_pos_accuracy` |
 | Exponential stage error | at most 2^-14 relative over all 65,536 inputs | largest 7.88e-6 (2^-16.95) at z = -27373 for each of six raw energies from 1 to 2^24 - 1 | `make run-exp` |
-| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 10,971 of the random run | `make run-top_accuracy`, `make run-top_random` |
+| Bit-exact with the C model | every output word | 0 mismatches over 52,435 crossings of the accuracy run and 11,218 of the random run, and in every position test, U and V exact on every cluster | `make run-top_accuracy`, `make run-top_random`, `make run-top_pos_*` |
 | Position correction (a figure of the feature, not a target) | none | RMS residual of U and V against the generator's true shower position on showers the fit did not use: 0.2726 and 0.2709 cell with the plain centroid, 0.2305 and 0.2179 with the head and the fitted weights (91,981 clusters of the C model); from the words the RTL sent in `top_pos_accuracy` on f7ec903, 0.2831 and 0.2821 against 0.2442 and 0.2296 (9,583 clusters), with U and V exact on all 10,271 clusters | `make position-residual`, `make run-top_pos_accuracy` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 valid full-occupancy crossings carried three clusters | `make run-top_full_occupancy` |
 | One upset and one glitch per crossing | no corrupted word in 200,000 crossings | on the RTL with the position head (testbench and RTL of f7ec903): 200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 `m_valid` faults, 0 failed assertions, 197,634 corrections counted, each of the 700 scanned control registers upset in every seed, each of the 10 glitch points about 2,500 times per seed | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
-| Every control flop flipped once | no corrupted word | 5,729 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker and snapshots) over 14,253 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
+| Every control flop flipped once | no corrupted word | 5,805 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker, the snapshots and the head's selects) over 14,347 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | on the RTL with the position head (f7ec903): 107,615 flips over 138,542 crossings, 0 corrupted words, 0 failed flips | `make upset-sweep` |
 | Clock | 560 MHz at the ASAP7 slow corner | not repeated on the RTL with the position head (see Known issues); met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
 | Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
@@ -123,10 +122,10 @@ Known issues). The implementation document describes the sign-off runs
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da), aa_out (f7ec903) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_feat, aa_exp and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
-| Formal proofs | every job proves | 9 of 9 jobs pass | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 852 of 852 lines and 324 of 324 branches (100%) over the 80 data files of the CI run of 778294c, judged again with the exclusions of the walker functions; every cover point of release 1.0 hit at least ten times, and the six new points of the CRC readback hit 0 to 4 times in that run (see Known issues) | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 36 rows (deliberate test bugs), six of them drawn from the CRC walker and snapshots: 32 killed, m04, m37 and m38 proved equivalent, m30 waived with its reason, none open, in the CI run of 778294c | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed on a shared machine: the run of 778294c took 37 min 24 s wall and 227 core-minutes (checks 569 s, tests 10,655 s, mutants 2,444 s of CPU) with 84 tests, beside testbench builds and with an empty compiler cache; release 1.0 (af5a293) took 21 min 20 s and 117 core-minutes (see Known issues) | `.ci/run` |
+| Formal proofs | every job proves | 9 of 9 jobs pass, the aa_out proof with the U and V rule, the POS flag and the event counts | `make formal` |
+| Coverage | 90% of lines and branches, every cover point | 871 of 871 lines and 342 of 342 branches (100%) over the 89 data files of the CI run of f7ec903, every cover point hit at least ten times, the nine of the position head among them (clip of *du* or *dv* at each limit, U and V clipped at 0 and at 63, carries into U and V, an empty slot beside a POS flag) | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 42 live rows (deliberate test bugs), six of them from the two pools of the position head (second head beat, U and V rule, POS flag): 38 killed, m04, m37 and m38 proved equivalent, m30 waived with its reason, none open, in the CI run of f7ec903 | `make mutants`, `make mutants-equiv` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: the run of f7ec903 took 57 min 14 s wall and 277 core-minutes (checks 712 s, tests 12,418 s of which the top-level build 4,140 s, mutants 3,522 s of CPU) with an empty compiler cache, on a machine that also ran a layout, the campaign, the sweep and a gate-level build; the run of the CRC tree on the CI machine took 35 min 8 s (see Known issues) | `.ci/run` |
 
 ### Layout
 
@@ -151,8 +150,9 @@ commit each run started from (Aachen-MLP implementation, Runs).
 
 ## Known issues
 
-Every item is a weakness or a part not built, with its reason. No target is
-missed, and `dv/known_failing.txt` lists no failing test.
+Every item is a weakness, a run not made or a missed target, with its reason.
+The CI time target is missed (see Verification), and `dv/known_failing.txt`
+lists no failing test.
 
 ### Synthesis, layout and gate level
 
@@ -184,6 +184,7 @@ missed, and `dv/known_failing.txt` lists no failing test.
 ### Verification
 
 - The ends of the blocked window are placed to the cycle only without a relock and with relocks at phase 9 of crossing n + 4 or phase 5 of crossing n + 9 (other relocks are checked for the bank only, by `top_relock_bank`), and the swap check does not judge a swap still open when a run ends or a reset comes, so a fault in the last fourteen cycles before either is not reported.
+- CI misses its time limits. The run of f7ec903 took 57 min 14 s and 277 core-minutes beside other heavy runs and with an empty compiler cache, and the run of the CRC tree on the CI machine 35 min 8 s. The compile options of the top-level bench now apply -O1 to the test processes as intended, which took its build from 5,204 to about 2,900 s of CPU on a lightly loaded machine, and the longest tests start first, but the 93 tests still need about 11,400 s of CPU without the build, so the 150 core-minutes are not reached. About a fifth of the simulation time goes to re-evaluating the voters of the copies that the upset injector makes writable (`public_flat_rw`), which would need another way of injecting upsets.
 - The top-level build and tests set most of the CI time, because Verilator cannot split five testbench coroutines or one scheduling function, and the campaign-style tests spend over 95% of each run on bank loading, I2C waits and counter reads, because every run starts from its own reset.
 - On a shared machine the mutant step finishes later and a proof or a mutant row can time out, because the benches run at a lower priority, the memory guard of `make ci` reads the free memory only at the start and the wall-clock limits count time lost to load; with any local change every mutant baseline runs in its own copy.
 - CI runs `top_reset_counters` from seed 7 only (`FULL=1` adds seeds 3 and 11), because a full I2C read of the control space takes about 222,000 cycles, which also makes `top_reset_ports` long.
