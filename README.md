@@ -120,8 +120,8 @@ document describes the sign-off runs (Aachen-MLP implementation).
 | Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | not repeated on the RTL with the position head; on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da), aa_out (f7ec903) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_feat, aa_exp and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
-| Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
+| Gate-level test | the netlist passes one top-level test | not run on the RTL with the position head, whose build with aa_l23, aa_out and aa_feat as gates did not finish in time (see Known issues); every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
+| Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback or the position head; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass, the aa_out proof with the U and V rule, the POS flag and the event counts | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 871 of 871 lines and 342 of 342 branches (100%) over the 89 data files of the CI run of f7ec903, every cover point hit at least ten times, the nine of the position head among them (clip of *du* or *dv* at each limit, U and V clipped at 0 and at 63, carries into U and V, an empty slot beside a POS flag) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 42 live rows (deliberate test bugs), six of them from the two pools of the position head (second head beat, U and V rule, POS flag): 38 killed, m04, m37 and m38 proved equivalent, m30 waived with its reason, none open, in the CI run of f7ec903 | `make mutants`, `make mutants-equiv` |
@@ -216,6 +216,7 @@ lists no failing test.
 ### Cluster-position head
 
 - `make synth` was not run on the RTL with the position head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts of the changed units, which allow nothing above 2 GB beside them, and did not fit after them before the change had to land. The clock, size and protected-register figures are therefore those of the RTL with the CRC readback (9678623), and the new paths (the head's second beat and the switch of its lane 0 between 16-bit and 10-bit saturation, the U and V adders of aa_out) are timed only inside the aa_l23 and aa_out layouts.
+- `make gate-top GATE_FROM=unit GATE_UNIT="l23 out feat" GATE_WEIGHTS="pos_random pos_pm127"` was started on f7ec903 after the three units had been synthesized alone at full size (154,080, 6,507 and 154,780 cells), but the Verilator build of the 315,000 gates had not finished when the change landed, because it ran beside the CI run, the campaign and the sweep. No gate-level run therefore covers the position head, and `make gate-reset` was not repeated either.
 - aa_feat (whose change is the width of the sideband means) and aa_exp (the delay line of du, dv and their clip) were not laid out again for the same reason, so their rows are those of bf309da and acd8d5d.
 - `make position-residual` takes its figure from the C model. The figure from the words that the RTL sends comes from the 10,000 clusters of `top_pos_accuracy`, and the true position is the generator's shower centre within one step of the seed cell (Aachen-MLP verification, Position head).
 - `top_pos_counter` brings `CNT_POS_SAT` near saturation by loading all three copies of the counter through the testbench, because counting 65,535 clips takes too long, and the model is not told, so the reads until the next `CLEAR` are checked against the bench's own count only.
