@@ -237,7 +237,10 @@ gated layer-one flags). ``make synth`` was not run on the RTL with the position
 head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts,
 which may have nothing above 2 GB beside them, and did not fit after them in
 the time of the change. aa_feat, whose change is the width of the sideband
-means, and aa_exp were not laid out again for the same reason.
+means, and aa_exp were not laid out again for the same reason. aa_l23, aa_out
+and aa_feat were synthesized alone at full size on f7ec903 (``make gate-syn``,
+154,080, 6,507 and 154,780 cells), but the Verilator build of ``make gate-top``
+with the three as gates had not finished when the change landed.
 
 Gate level
 ----------
