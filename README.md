@@ -186,6 +186,7 @@ lists no failing test.
 - The ends of the blocked window are placed to the cycle only without a relock and with relocks at phase 9 of crossing n + 4 or phase 5 of crossing n + 9 (other relocks are checked for the bank only, by `top_relock_bank`), and the swap check does not judge a swap still open when a run ends or a reset comes, so a fault in the last fourteen cycles before either is not reported.
 - CI misses its time limits. The run of f7ec903 took 57 min 14 s and 277 core-minutes beside other heavy runs and with an empty compiler cache, and the run of the CRC tree on the CI machine 35 min 8 s. The compile options of the top-level bench now apply -O1 to the test processes as intended, which took its build from 5,204 s of CPU in the CI run of the CRC tree to 2,864 s in a build of its own (4,140 s in the run of f7ec903 beside other runs), and the longest tests start first, but the 93 tests still need about 11,400 s of CPU without the build, so the 150 core-minutes are not reached. About a fifth of the simulation time goes to re-evaluating the voters of the copies that the upset injector makes writable (`public_flat_rw`), which would need another way of injecting upsets.
 - The top-level build and tests set most of the CI time, because Verilator cannot split five testbench coroutines or one scheduling function, and the campaign-style tests spend over 95% of each run on bank loading, I2C waits and counter reads, because every run starts from its own reset.
+- The aa_wts bench grew with the position rows from 295 to 544 s of CPU, and in the loaded run of f7ec903 its mutant rows m02 and m08 were killed after 813 and 815 s, close to the 900 s limit of a row, so a slower or busier machine can time them out.
 - On a shared machine the mutant step finishes later and a proof or a mutant row can time out, because the benches run at a lower priority, the memory guard of `make ci` reads the free memory only at the start and the wall-clock limits count time lost to load; with any local change every mutant baseline runs in its own copy.
 - CI runs `top_reset_counters` from seed 7 only (`FULL=1` adds seeds 3 and 11), because a full I2C read of the control space takes about 222,000 cycles, which also makes `top_reset_ports` long.
 - Only `top_mask_tp` and `top_bank_map_i2c` drive I2C at drawn timing, because the other tests use the shortest timing of the specification, and the swap window tests and `top_reset_ports` cannot run at another.
