@@ -2,8 +2,6 @@
 UNIT_TESTS += wts
 
 WTS_BUILD := $(BUILD)/wts
-# Keep the bank registers as word loops in the generated C++, which halves its size
-WTS_FLAGS := --expand-limit 16
 WTS_SOURCES := rtl/common/aa_tmr_copy.v rtl/common/aa_tmr_reg.v rtl/common/aa_or_tree.v \
                -f rtl/wts/aa_wts.f dv/bind/aa_wts_chk.sv dv/bind/aa_wts_backdoor.sv \
                dv/unit/wts/aa_wts_ref.sv dv/unit/wts/tb_wts.sv
@@ -13,7 +11,7 @@ WTS_SOURCES := rtl/common/aa_tmr_copy.v rtl/common/aa_tmr_reg.v rtl/common/aa_or
 run-wts:
 	@echo "wts: building bench in $(WTS_BUILD)"
 	@mkdir -p $(WTS_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) $(WTS_FLAGS) -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ \
+	$(VERILATOR) $(VSIM_FLAGS) -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ \
 	  -Mdir $(WTS_BUILD)/obj --top-module tb_wts -o Vtb_wts $(WTS_SOURCES)
 	@echo "wts: running bench"
 	$(WTS_BUILD)/obj/Vtb_wts $(VSIM_RUN)
