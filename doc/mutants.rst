@@ -78,9 +78,11 @@ alone.
 
 Each row runs the unit bench of its unit. ``ctl`` also contains the output
 packer, ``mut_cal`` is the cell calibration bench and ``wts`` the banked store
-bench. Top-level tests are listed only for units without a bench of their own,
-and after the control bench for the CRC registers, whose snapshot needs
-``top_crc_snapshot`` to see a publication between the reads.
+bench. Top-level tests are listed only for units without a bench of their own.
+The CRC draw named ``top_crc_snapshot`` after the control bench for the CRC
+registers, whose snapshot needs a publication between the reads, but the
+control bench kills both rows drawn there (m34 and m36), so they now name it
+alone and no row waits for the top-level build.
 
 Locating a row
 ^^^^^^^^^^^^^^
@@ -324,9 +326,9 @@ to m33) was killed again, and m04 passed its bench as before.
 ===  ===========  ==================  ====================  ======================  =====================
 Row  Pool         Line                Fault                 Tests                   Result
 ===  ===========  ==================  ====================  ======================  =====================
-m34  crc-control  aa_ctl_regs.v:292   ``==`` to ``!=``      ctl, top_crc_snapshot   killed by ctl
+m34  crc-control  aa_ctl_regs.v:292   ``==`` to ``!=``      ctl                     killed by ctl
 m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                     killed by wts
-m36  crc-control  aa_ctl_regs.v:349   ``||`` to ``&&``      ctl, top_crc_snapshot   killed by ctl
+m36  crc-control  aa_ctl_regs.v:349   ``||`` to ``&&``      ctl                     killed by ctl
 m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     passes wts, equivalent
 m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     passes wts, equivalent
 m39  crc-data     aa_wts.v:363        ``&`` to ``|``        wts                     killed by wts

@@ -49,8 +49,8 @@ CI time limits on a shared machine (see Known issues).
 
 The tree also holds the second later feature, the cluster-position head
 (`REVISION` 0x03), with its specification, design review cases, tests, layouts
-of aa_l23, aa_wts, aa_out and aa_ctl, campaign and sweep. `make synth` and the
-layouts of aa_feat and aa_exp were not repeated on it (see Known issues). It
+of every changed unit, synthesis, gate-level runs, campaign and sweep (see
+Measured results). It
 turns the network into 24-32-16-4, whose two new head outputs correct the
 centroid in the cluster word, flags a clip of those outputs in `LAYER_SAT` and
 counts it in `CNT_POS_SAT`. At the reset values of its constants, and with a
@@ -116,12 +116,12 @@ document describes the sign-off runs (Aachen-MLP implementation).
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, each of the 232 combinations of glitch kind, cycle and offset in each of 8 rounds, 0 corrupted words | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,805 flips (8 bits of each bank register, every reset chain stage, every register of the CRC walker, the snapshots and the head's selects) over 14,347 crossings, 0 corrupted words, exact upset counts per group | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | on the RTL with the position head (f7ec903): 107,615 flips over 138,542 crossings, 0 corrupted words, 0 failed flips | `make upset-sweep` |
-| Clock | 560 MHz at the ASAP7 slow corner | not repeated on the RTL with the position head (see Known issues); met before placement on 9678623 (the RTL with the CRC readback): setup +442.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +592.1 ps setup and +264.9 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
-| Size | none stated | not repeated on the RTL with the position head; on 9678623: 2,156,444 cells, 153,336 flops, 231,703 um2, no latch (synthesis step 87 minutes and 5.3 GB on a loaded machine); the release RTL had 2,152,954 cells and 152,765 flops | `make synth` |
-| Protected registers | configuration and control state triplicated and voted | not repeated on the RTL with the position head; on 9678623: 136 protected registers of 34,745 bits in 104,235 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da), aa_out (f7ec903) and aa_ctl (7f7e209, whose aa_ctl is that of this tree), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; aa_feat, aa_exp and the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
-| Gate-level test | the netlist passes one top-level test | not run on the RTL with the position head, whose build with aa_l23, aa_out and aa_feat as gates did not finish in time (see Known issues); every data-path unit as gates from the `make synth` netlist of 50d63d5, aa_wts as RTL, in three builds (aa_rx, aa_cal, aa_seed, aa_clus and aa_exp with the logic of aa_top, 241,687 cells; aa_feat and aa_l23, 277,086; aa_l1, 198,947), and aa_ctl, aa_out and the logic of aa_top (41,184 cells), each with the random and the all plus-or-minus-127 weights, 300 crossings and 8,927 slots per run, 0 mismatches; on the `make synth` netlist of 9678623 with the testbench of 6f25866, aa_ctl, aa_out and the logic of aa_top as gates (42,930 cells, 1.86 GB build) passed with both weight sets, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
-| Reset from X | control outputs and state known after reset | not repeated on the RTL with the CRC readback or the position head; passed on the `make synth` netlist of 50d63d5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates: from X through the shortest reset, ID, REVISION, CTRL and STATUS read before and after the lock, all 30 counters read back zero, 9,629 `m_valid` pulses checked, 150,364 cycles in 31 minutes and 0.37 GB | `make gate-reset` |
+| Clock | 560 MHz at the ASAP7 slow corner | met before placement on bc7bce5 (the RTL with the position head): setup +423.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal clock; reset trees buffered +581.1 ps setup and +293.3 ps hold; no net over a slew, capacitance or fanout limit once the reset trees are buffered | `make synth` (timing step `make synth-report`) |
+| Size | none stated | on bc7bce5: 2,184,383 cells, 156,040 flops, 235,711 um2, no latch (synthesis step 42 minutes and 5.4 GB); the RTL with the CRC readback (9678623) had 2,156,444 cells and 153,336 flops | `make synth` |
+| Protected registers | configuration and control state triplicated and voted | on bc7bce5: 137 protected registers of 35,409 bits in 106,227 flops; 21 kept voters of 538 bits, among them the three reset tree voters over six kept synchronizer chains | `make synth` (count step `make synth-count`) |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | met by all 11 units; on the RTL with the position head aa_l23 (0d8928d), aa_wts (9aeb4da), aa_out (f7ec903), aa_ctl (7f7e209, whose aa_ctl is that of this tree), aa_feat and aa_exp (bc7bce5), worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; the other units keep earlier rows (see Layout and Known issues) | `make pnr`, `make pnr-report` |
+| Gate-level test | the netlist passes one top-level test | on bc7bce5, aa_l23, aa_out and aa_feat as gates from their own synthesis at full size (154,080, 6,507 and 154,780 cells, build 6.6 GB), every other unit as RTL, with the pos_random and pos_pm127 banks, 300 crossings and 9,174 slots per run, 0 mismatches (475 and 838 clusters); earlier, every data-path unit as gates from the `make synth` netlist of 50d63d5 in three builds, and aa_ctl, aa_out and the logic of aa_top from that of 9678623, 0 mismatches | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
+| Reset from X | control outputs and state known after reset | passed on the `make synth` netlist of bc7bce5 with aa_rx, aa_ctl, aa_out and aa_top's own logic (reset synchronizers and tree voters) as gates, 70,284 cells: from X through the shortest reset, 9,894 `m_valid` pulses checked after the lock, 57 minutes and 0.38 GB | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass, the aa_out proof with the U and V rule, the POS flag and the event counts | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 871 of 871 lines and 342 of 342 branches (100%) over the 89 data files of the CI run of f7ec903, every cover point hit at least ten times, the nine of the position head among them (clip of *du* or *dv* at each limit, U and V clipped at 0 and at 63, carries into U and V, an empty slot beside a POS flag) | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 42 live rows (deliberate test bugs), six of them from the two pools of the position head (second head beat, U and V rule, POS flag): 38 killed, m04, m37 and m38 proved equivalent, m30 waived with its reason, none open, in the CI run of f7ec903 | `make mutants`, `make mutants-equiv` |
@@ -140,10 +140,10 @@ commit each run started from (Aachen-MLP implementation, Runs).
 | aa_cal  | AA_NUM_CELLS=16 AA_NUM_LINKS=4 AA_CODES_W=112 AA_ES_W=288                                                                                                         | 21,110 | 2,424      | 42%   | +216.4        | 0.0         | +374.5        | +36.0        | +56.0        | 0        | 0   | 030e862 | pass   |
 | aa_seed | AA_NUM_CELLS=24 AA_NUM_LINKS=6 AA_ES_W=432 AA_NBR_W=576 AA_SEED_BCAST=2                                                                                           | 26,217 | 3,199      | 42%   | +148.3        | 0.0         | +377.4        | +21.4        | +31.6        | 0        | 0   | bf309da | pass   |
 | aa_clus | AA_NUM_CELLS=8 AA_NUM_LINKS=2 AA_ES_W=144 AA_NBR_W=64 AA_RINGS_W=16                                                                                               | 17,672 | 2,115      | 42%   | +310.4        | 0.0         | +385.5        | +30.1        | +47.3        | 0        | 0   | 030e862 | pass   |
-| aa_feat | AA_NUM_CELLS=24 AA_ES_W=432 AA_RINGS_W=48 AA_FEAT_CLUSTERS=1 AA_FEAT_KEPT=65                                                                                      | 34,772 | 4,358      | 41%   | +108.7        | 0.0         | +388.3        | +21.5        | +27.2        | 0        | 0   | bf309da | pass   |
+| aa_feat | AA_NUM_CELLS=24 AA_ES_W=432 AA_RINGS_W=48 AA_FEAT_CLUSTERS=1 AA_FEAT_KEPT=65                                                                                      | 34,785 | 4,357      | 41%   | +109.7        | 0.0         | +388.6        | +22.5        | +33.6        | 0        | 0   | bc7bce5 | pass   |
 | aa_l1   | AA_L1_N=4 AA_L1W_W=768 AA_L1_ACTS_W=40                                                                                                                            | 27,885 | 3,282      | 42%   | +206.3        | 0.0         | +384.0        | +27.8        | +39.8        | 0        | 0   | acd8d5d | pass   |
 | aa_l23  | AA_L2_N=2 AA_L2W_W=512 AA_L2_ACTS_W=20 AA_HEAD_IN=2 AA_HW_W=64                                                                                                    | 27,447 | 3,285      | 41%   | +228.1        | 0.0         | +367.5        | +22.8        | +29.4        | 0        | 0   | 0d8928d | pass   |
-| aa_exp  | whole                                                                                                                                                             | 20,232 | 2,696      | 41%   | +312.2        | 0.0         | +380.7        | +11.8        | +6.9         | 0        | 0   | acd8d5d | pass   |
+| aa_exp  | whole                                                                                                                                                             | 20,689 | 2,875      | 41%   | +312.1        | 0.0         | +384.9        | +13.5        | +6.7         | 0        | 0   | bc7bce5 | pass   |
 | aa_wts  | AA_WTS_CAL_CELLS=1 AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1 AA_WTS_L1_N=1 AA_WTS_L1_IN=2 AA_WTS_L2_N=1 AA_WTS_L2_IN=1 AA_WTS_HEAD_N=1 AA_WTS_HEAD_POS=1 AA_WTS_HEAD_IN=1 | 38,921 | 4,040      | 40%   | +34.0         | 0.0         | +150.2        | +25.1        | +86.0        | 0        | 0   | 9aeb4da | pass   |
 | aa_out  | whole                                                                                                                                                             | 6,413  | 929        | 41%   | +76.3         | 0.0         | +246.5        | +23.4        | +32.7        | 0        | 0   | f7ec903 | pass   |
 | aa_ctl  | whole                                                                                                                                                             | 34,470 | 3,619      | 40%   | +254.4        | 0.0         | +381.6        | +31.0        | +48.7        | 0        | 0   | 7f7e209 | pass   |
@@ -186,7 +186,7 @@ lists no failing test.
 - The ends of the blocked window are placed to the cycle only without a relock and with relocks at phase 9 of crossing n + 4 or phase 5 of crossing n + 9 (other relocks are checked for the bank only, by `top_relock_bank`), and the swap check does not judge a swap still open when a run ends or a reset comes, so a fault in the last fourteen cycles before either is not reported.
 - CI misses its time limits. The run of f7ec903 took 57 min 14 s and 277 core-minutes beside other heavy runs and with an empty compiler cache, and the run of the CRC tree on the CI machine 35 min 8 s. The compile options of the top-level bench now apply -O1 to the test processes as intended, which took its build from 5,204 s of CPU in the CI run of the CRC tree to 2,864 s in a build of its own (4,140 s in the run of f7ec903 beside other runs), and the longest tests start first, but the 93 tests still need about 11,400 s of CPU without the build, so the 150 core-minutes are not reached. About a fifth of the simulation time goes to re-evaluating the voters of the copies that the upset injector makes writable (`public_flat_rw`), which would need another way of injecting upsets.
 - The top-level build and tests set most of the CI time, because Verilator cannot split five testbench coroutines or one scheduling function, and the campaign-style tests spend over 95% of each run on bank loading, I2C waits and counter reads, because every run starts from its own reset.
-- The aa_wts bench grew with the position rows from 295 to 544 s of CPU, and in the loaded run of f7ec903 its mutant rows m02 and m08 were killed after 813 and 815 s, close to the 900 s limit of a row, so a slower or busier machine can time them out.
+- The aa_wts bench builds with its bank registers expanded, which took its run from about 350 s to 86 s, and in a run of the rows that name it beside two layouts (`make mutants MUTANT_IDS="m02 m08 m12 m35 m37 m38 m39 m34 m36" MUTANT_PARALLEL=3` on 8112a2d) m02 and m08 were killed after 184 and 182 s against the 900 s limit of a row. A full `.ci/run` with this change was not run before landing.
 - On a shared machine the mutant step finishes later and a proof or a mutant row can time out, because the benches run at a lower priority, the memory guard of `make ci` reads the free memory only at the start and the wall-clock limits count time lost to load; with any local change every mutant baseline runs in its own copy.
 - CI runs `top_reset_counters` from seed 7 only (`FULL=1` adds seeds 3 and 11), because a full I2C read of the control space takes about 222,000 cycles, which also makes `top_reset_ports` long.
 - Only `top_mask_tp` and `top_bank_map_i2c` drive I2C at drawn timing, because the other tests use the shortest timing of the specification, and the swap window tests and `top_reset_ports` cannot run at another.
@@ -216,13 +216,9 @@ lists no failing test.
 
 ### Cluster-position head
 
-- `make synth` was not run on the RTL with the position head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts of the changed units, which allow nothing above 2 GB beside them, and did not fit after them before the change had to land. The clock, size and protected-register figures are therefore those of the RTL with the CRC readback (9678623), and the new paths (the head's second beat and the switch of its lane 0 between 16-bit and 10-bit saturation, the U and V adders of aa_out) are timed only inside the aa_l23 and aa_out layouts.
-- `make gate-top GATE_FROM=unit GATE_UNIT="l23 out feat" GATE_WEIGHTS="pos_random pos_pm127"` was started on f7ec903 after the three units had been synthesized alone at full size (154,080, 6,507 and 154,780 cells), but the Verilator build of the 315,000 gates had not finished when the change landed, because it ran beside the CI run, the campaign and the sweep. No gate-level run therefore covers the position head, and `make gate-reset` was not repeated either.
-- aa_feat (whose change is the width of the sideband means) and aa_exp (the delay line of du, dv and their clip) were not laid out again for the same reason, so their rows are those of bf309da and acd8d5d.
 - `make position-residual` takes its figure from the C model. The figure from the words that the RTL sends comes from the 10,000 clusters of `top_pos_accuracy`, and the true position is the generator's shower centre within one step of the seed cell (Aachen-MLP verification, Position head).
 - `top_pos_counter` brings `CNT_POS_SAT` near saturation by loading all three copies of the counter through the testbench, because counting 65,535 clips takes too long, and the model is not told, so the reads until the next `CLEAR` are checked against the bench's own count only.
 - The floor of the U and V rule cannot be told from a truncation toward zero at the pins, because every negative ubar + du clips to 0 either way, so no test checks the direction of rounding of a negative sum.
-- Mutant rows m34 and m36 name `top_crc_snapshot` after the control bench, so these two rows wait for the top-level build, although the requirements say that mutants do not wait for the top level. They came with the CRC readback, whose snapshot needs a publication between two reads that only the top level gives.
 - Design review case 61 fails as written only on the plan's windows. On the windows of the specification a head delayed by one cycle would still read `ESHIFT` of cluster 2 inside its window, in its last cycle, so the split by output pair keeps a margin there rather than fixing a failure.
 
 ### Specification
