@@ -7,9 +7,11 @@ design as one netlist, ``make pnr`` places and routes every unit on its own,
 and the gate-level checks simulate synthesized netlists against the C model
 and from X. None of these runs is part of CI. They need the flow, whose folder
 you name in ``FLOW_HOME``, and the reset check also needs Icarus Verilog. The
-figures of the last runs, unit by unit, are given in the verification plan
-(Aachen-MLP verification, Sign-off runs), and the README gives the summary
-with the make target of each figure.
+figures of the last runs are given in full under Measured results, each with
+its make target and the tree it ran on, and those of the release runs, unit by
+unit, in the verification plan (Aachen-MLP verification, Sign-off runs). The
+weaknesses of these runs are listed in Aachen-MLP known issues (Synthesis,
+layout and gate level).
 
 Synthesis
 ---------
@@ -127,8 +129,9 @@ margin there. The aa_wts layout on 9aeb4da passes with WC setup +34.0 ps in
 head output, placed in the position rows above OUT, so that every head array
 keeps the decoder of its second base. The aa_out layout on f7ec903 passes
 with WC setup +76.3 ps in 6,413 cells (+90.4 ps in 5,675 on the release RTL),
-with the U and V adders and clips in front of the centroid registers. None of
-the new paths has been through ``make synth`` (see Runs).
+with the U and V adders and clips in front of the centroid registers.
+``make synth`` on bc7bce5 times the new paths with the rest of the design,
+before placement (see Runs).
 
 Layout
 ------
@@ -197,6 +200,46 @@ a single clock-to-output of 20 or 40 ps, so input hold of every unit rests on
 the clock tree of the receiving unit. aa_rx needed 230 hold buffers after
 clock tree synthesis.
 
+Results
+^^^^^^^
+
+The table gives the last run of every unit as ``make pnr-report`` prints it,
+with the commit that the run started from in the RTL column (see Runs). Every
+unit passes. Sizes and cell counts are those of the flow's report, so a
+reduced unit is given at its layout size.
+
+=======  =================================  ======  =====  =====  ========  ======  ========  =======  =======  ========  ===  =======  ======
+Unit     Size used                          Cells   Area   Util.  WC setup  WC TNS  BC setup  BC hold  WC hold  Unrouted  DRC  RTL      Result
+                                                    (um2)         (ps)      (ps)    (ps)      (ps)     (ps)
+=======  =================================  ======  =====  =====  ========  ======  ========  =======  =======  ========  ===  =======  ======
+aa_rx    whole                              22,734  3,428  39%    +302.5    0.0     +377.1    +8.9     +3.1     0         0    030e862  pass
+aa_cal   AA_NUM_CELLS=16 AA_NUM_LINKS=4     21,110  2,424  42%    +216.4    0.0     +374.5    +36.0    +56.0    0         0    030e862  pass
+         AA_CODES_W=112 AA_ES_W=288
+aa_seed  AA_NUM_CELLS=24 AA_NUM_LINKS=6     26,217  3,199  42%    +148.3    0.0     +377.4    +21.4    +31.6    0         0    bf309da  pass
+         AA_ES_W=432 AA_NBR_W=576
+         AA_SEED_BCAST=2
+aa_clus  AA_NUM_CELLS=8 AA_NUM_LINKS=2      17,672  2,115  42%    +310.4    0.0     +385.5    +30.1    +47.3    0         0    030e862  pass
+         AA_ES_W=144 AA_NBR_W=64
+         AA_RINGS_W=16
+aa_feat  AA_NUM_CELLS=24 AA_ES_W=432        34,785  4,357  41%    +109.7    0.0     +388.6    +22.5    +33.6    0         0    bc7bce5  pass
+         AA_RINGS_W=48 AA_FEAT_CLUSTERS=1
+         AA_FEAT_KEPT=65
+aa_l1    AA_L1_N=4 AA_L1W_W=768             27,885  3,282  42%    +206.3    0.0     +384.0    +27.8    +39.8    0         0    acd8d5d  pass
+         AA_L1_ACTS_W=40
+aa_l23   AA_L2_N=2 AA_L2W_W=512             27,447  3,285  41%    +228.1    0.0     +367.5    +22.8    +29.4    0         0    0d8928d  pass
+         AA_L2_ACTS_W=20 AA_HEAD_IN=2
+         AA_HW_W=64
+aa_exp   whole                              20,689  2,875  41%    +312.1    0.0     +384.9    +13.5    +6.7     0         0    bc7bce5  pass
+aa_wts   AA_WTS_CAL_CELLS=1                 38,921  4,040  40%    +34.0     0.0     +150.2    +25.1    +86.0    0         0    9aeb4da  pass
+         AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1
+         AA_WTS_L1_N=1 AA_WTS_L1_IN=2
+         AA_WTS_L2_N=1 AA_WTS_L2_IN=1
+         AA_WTS_HEAD_N=1 AA_WTS_HEAD_POS=1
+         AA_WTS_HEAD_IN=1
+aa_out   whole                              6,413   929    41%    +76.3     0.0     +246.5    +23.4    +32.7    0         0    f7ec903  pass
+aa_ctl   whole                              34,470  3,619  40%    +254.4    0.0     +381.6    +31.0    +48.7    0         0    7f7e209  pass
+=======  =================================  ======  =====  =====  ========  ======  ========  =======  =======  ========  ===  =======  ======
+
 Runs
 ^^^^
 
@@ -233,14 +276,18 @@ aa_out from f7ec903 beside the end of the aa_wts run. The
 first run of aa_l23, from 0045f5c, stopped in synthesis because the layout SDC
 gave no budget to the new ports. 0d8928d adds them (``l23_du``, ``l23_dv``,
 ``exp_du`` and ``exp_dv`` with the crossing records, ``l23_pos_clip`` with the
-gated layer-one flags). ``make synth`` was not run on the RTL with the position
-head, because its 80 to 90 minutes and 5.8 GB could not run beside the layouts,
-which may have nothing above 2 GB beside them, and did not fit after them in
-the time of the change. aa_feat, whose change is the width of the sideband
-means, and aa_exp were not laid out again for the same reason. aa_l23, aa_out
-and aa_feat were synthesized alone at full size on f7ec903 (``make gate-syn``,
-154,080, 6,507 and 154,780 cells), but the Verilator build of ``make gate-top``
-with the three as gates had not finished when the change landed.
+gated layer-one flags). ``make synth``, whose 80 to 90 minutes and 5.8 GB could
+not run beside the layouts, which may have nothing above 2 GB beside them, ran
+after them on bc7bce5 (synthesis step 42 minutes and 5.4 GB), and aa_feat,
+whose change is the width of the sideband means, and aa_exp were laid out from
+the same commit. aa_l23, aa_out and aa_feat were synthesized alone at full
+size on f7ec903 (``make gate-syn``, 154,080, 6,507 and 154,780 cells), and
+``make gate-top`` ran the three as gates on bc7bce5 (build 6.6 GB).
+
+The position head also changed the MAC array and requantization files that
+aa_l1 shares with aa_l23 (``aa_mac_array.v``, ``aa_requant.v`` and the new
+``aa_mac_pick.v``), but aa_l1 was not laid out again, so its row is still
+that of acd8d5d and its current array is timed only by ``make synth``.
 
 Gate level
 ----------
@@ -275,6 +322,8 @@ plus-or-minus-127 weight sets. aa_wts (1,395,776 cells) runs as RTL in every
 gate run. Its netlist is estimated, not measured, at about 15 GB to compile in
 Icarus and about 29 GB in Verilator, and the weight sets need it as RTL anyway,
 because they are loaded through the backdoor bound into its RTL store.
+On the RTL with the position head, aa_feat, aa_l23 and aa_out ran as gates
+from their own synthesis (bc7bce5, see Measured results).
 
 Cell models
 ^^^^^^^^^^^
@@ -302,3 +351,153 @@ of a cycle shrank to zero and the banks kept their reset values (297 of 8,927
 slots mismatched). The netlist build now runs every file in the testbench's
 time unit (``--timescale-override``), and ``gate_random`` reads every constant
 of both banks back from the RTL store after loading and fails on a difference.
+
+Measured results
+----------------
+
+The table gives every measured result in full, and the README gives one short
+row per target. The simulation figures come from one ``.ci/run`` of a clean
+clone of commit f7ec903, the RTL with the position head, on a machine that
+also ran a layout, the campaign, the bank-bit sweep and a gate-level build.
+That run passed lint, elaboration, the proofs, all 93 tests, the coverage
+judgement and the mutant table, and it missed the CI time limits. The later
+commits change no RTL. They change the documents, the build of the aa_wts
+bench, the tests named by mutant rows m34 and m36 and a script that compares
+the cover points of two runs. Every other figure names the tree it ran on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 46 18
+
+   * - Target
+     - Requirement
+     - Measured
+     - Make target
+   * - Corrected energy accuracy
+     - 99% of 100,000 clusters within 2 LSB of float64
+     - 100,217 clusters, 100.000% within 2 LSB, worst miss 1 LSB; with the
+       fitted position weights 10,271 clusters, 100.000% within 2 LSB
+       (``top_pos_accuracy``)
+     - ``make run-top_accuracy``, ``make run-top_pos_accuracy``
+   * - Exponential stage error
+     - at most 2^-14 relative over all 65,536 inputs
+     - largest 7.88e-6 (2^-16.95) at z = -27373 for each of six raw energies
+       from 1 to 2^24 - 1
+     - ``make run-exp``
+   * - Bit-exact with the C model
+     - every output word
+     - 0 mismatches over 52,435 crossings of the accuracy run and 11,218 of the
+       random run, and in every position test, U and V exact on every cluster
+     - ``make run-top_accuracy``, ``make run-top_random``,
+       ``make run-top_pos_*``
+   * - Position correction (a figure of the feature, not a target)
+     - none
+     - RMS residual of U and V against the generator's true shower position on
+       showers the fit did not use: 0.2726 and 0.2709 cell with the plain
+       centroid, 0.2305 and 0.2179 with the head and the fitted weights (91,981
+       clusters of the C model); from the words the RTL sent in
+       ``top_pos_accuracy`` on f7ec903, 0.2831 and 0.2821 against 0.2442 and
+       0.2296 (9,583 clusters), with U and V exact on all 10,271 clusters
+     - ``make position-residual``, ``make run-top_pos_accuracy``
+   * - Three clusters per crossing at full occupancy
+     - no drops
+     - 502 of 502 valid full-occupancy crossings carried three clusters
+     - ``make run-top_full_occupancy``
+   * - One upset and one glitch per crossing
+     - no corrupted word in 200,000 crossings
+     - on the RTL with the position head (testbench and RTL of f7ec903):
+       200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 ``m_valid``
+       faults, 0 failed assertions, 197,634 corrections counted, each of the
+       700 scanned control registers upset in every seed, each of the 10 glitch
+       points about 2,500 times per seed
+     - ``make campaign``
+   * - Every glitch point paired with an upset of another copy
+     - no corrupted word
+     - 2,000 crossings, each of the 232 combinations of glitch kind, cycle and
+       offset in each of 8 rounds, 0 corrupted words
+     - ``make run-top_campaign_valid``
+   * - Every control flop flipped once
+     - no corrupted word
+     - 5,805 flips (8 bits of each bank register, every reset chain stage,
+       every register of the CRC walker, the snapshots and the head's selects)
+       over 14,347 crossings, 0 corrupted words, exact upset counts per group
+     - ``make run-top_upset_flops``
+   * - Every bank bit flipped once
+     - no corrupted word
+     - on the RTL with the position head (f7ec903): 107,615 flips over 138,542
+       crossings, 0 corrupted words, 0 failed flips
+     - ``make upset-sweep``
+   * - Clock
+     - 560 MHz at the ASAP7 slow corner
+     - met before placement on bc7bce5 (the RTL with the position head): setup
+       +423.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal
+       clock; reset trees buffered +581.1 ps setup and +293.3 ps hold; no net
+       over a slew, capacitance or fanout limit once the reset trees are
+       buffered
+     - ``make synth`` (timing step ``make synth-report``)
+   * - Size
+     - none stated
+     - on bc7bce5: 2,184,383 cells, 156,040 flops, 235,711 um2, no latch
+       (synthesis step 42 minutes and 5.4 GB); the RTL with the CRC readback
+       (9678623) had 2,156,444 cells and 153,336 flops
+     - ``make synth``
+   * - Protected registers
+     - configuration and control state triplicated and voted
+     - on bc7bce5: 137 protected registers of 35,409 bits in 106,227 flops; 21
+       kept voters of 538 bits, among them the three reset tree voters over six
+       kept synchronizer chains
+     - ``make synth`` (count step ``make synth-count``)
+   * - Layout at 560 MHz
+     - every unit routed, no DRC, no negative slack at WC and BC
+     - met by all 11 units; on the RTL with the position head aa_l23 (0d8928d),
+       aa_wts (9aeb4da), aa_out (f7ec903), aa_ctl (7f7e209, whose aa_ctl is
+       that of this tree), aa_feat and aa_exp (bc7bce5), worst WC setup +34.0
+       ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; the other units
+       keep earlier rows (see Layout, Results)
+     - ``make pnr``, ``make pnr-report``
+   * - Gate-level test
+     - the netlist passes one top-level test
+     - on bc7bce5, aa_l23, aa_out and aa_feat as gates from their own synthesis
+       at full size (154,080, 6,507 and 154,780 cells, build 6.6 GB), every
+       other unit as RTL, with the pos_random and pos_pm127 banks, 300
+       crossings and 9,174 slots per run, 0 mismatches (475 and 838 clusters);
+       earlier, every data-path unit as gates from the ``make synth`` netlist
+       of 50d63d5 in three builds, and aa_ctl, aa_out and the logic of aa_top
+       from that of 9678623, 0 mismatches
+     - ``make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"``
+   * - Reset from X
+     - control outputs and state known after reset
+     - passed on the ``make synth`` netlist of bc7bce5 with aa_rx, aa_ctl,
+       aa_out and aa_top's own logic (reset synchronizers and tree voters) as
+       gates, 70,284 cells: from X through the shortest reset, 9,894
+       ``m_valid`` pulses checked after the lock, 57 minutes and 0.38 GB
+     - ``make gate-reset``
+   * - Formal proofs
+     - every job proves
+     - 9 of 9 jobs pass, the aa_out proof with the U and V rule, the POS flag
+       and the event counts
+     - ``make formal``
+   * - Coverage
+     - 90% of lines and branches, every cover point
+     - 871 of 871 lines and 342 of 342 branches (100%) over the 89 data files
+       of the CI run of f7ec903, every cover point hit at least ten times, the
+       nine of the position head among them (clip of *du* or *dv* at each
+       limit, U and V clipped at 0 and at 63, carries into U and V, an empty
+       slot beside a POS flag)
+     - ``make coverage``
+   * - Mutants
+     - every row killed or proved equivalent, at most two waived
+     - 42 live rows (deliberate test bugs), six of them from the two pools of
+       the position head (second head beat, U and V rule, POS flag): 38 killed,
+       m04, m37 and m38 proved equivalent, m30 waived with its reason, none
+       open, in the CI run of f7ec903
+     - ``make mutants``, ``make mutants-equiv``
+   * - CI time
+     - at most 30 minutes on 8 cores and 150 core-minutes
+     - missed: the run of f7ec903 took 57 min 14 s wall and 277 core-minutes
+       (checks 712 s, tests 12,418 s of which the top-level build 4,140 s,
+       mutants 3,522 s of CPU) with an empty compiler cache, on a machine that
+       also ran a layout, the campaign, the sweep and a gate-level build; the
+       run of the CRC tree on the CI machine took 35 min 8 s (Aachen-MLP known
+       issues, Verification)
+     - ``.ci/run``
