@@ -26,6 +26,9 @@ Synthesis, layout and gate level
   detailed routing for memory and aa_l1 did not fit the time. The four units
   laid out again after the checks (aa_rx, aa_cal, aa_clus and aa_l23) gave
   their earlier figures to the last digit.
+* aa_l1 was not laid out again after the position head changed the MAC array
+  and requantization files that it shares with aa_l23 (7f4f2af, 8d96c16), so
+  its current array is timed only by ``make synth``, before placement.
 * ``gate_random`` runs without the upset injector, the checkers and the
   cover, reset and swap tests, because they name RTL internals.
 * Only the Icarus bench checks reset from X, because Verilator starts
