@@ -1628,9 +1628,10 @@ value at the next fall of the filtered SCL and the spike filter accepts rises
 and falls strictly in turn. The decode now has no such arm. Its last arm is a
 plain ``else`` that handles the acknowledge slot, and every acknowledge takes
 it. The table shows the figures before this change and before the reset of the
-comparison stages. The README records the figures of a later ``.ci/run``, on
-the tree before the last change of aa_out, whose judgement failed only because
-``top_campaign`` failed and left no data file. The aa_ctl bench and the
+comparison stages. A later ``.ci/run``, on the tree before the last change of
+aa_out, failed its judgement only because ``top_campaign`` failed and left no
+data file, and the CI run of f7ec903 passed it (Aachen-MLP implementation,
+Measured results). The aa_ctl bench and the
 top-level tests ``top_resets``, ``top_counters``, ``top_bank_i2c``,
 ``top_cover_control``, ``top_upset_flops``, ``top_glitch_valid``,
 ``top_glitch_valid_upset`` and ``top_campaign_valid``, run on the changed RTL
@@ -1914,8 +1915,9 @@ no corrupted word over 200,000 crossings            top_campaign        ``make c
 fixed latency of ten crossings                      every test          ``make top``
 ==================================================  ==================  ==========================
 
-Results are kept in the known-issues list and in the README, each with the
-make target that measured it.
+The README gives the measured results, each with the make target that
+measured it, and the implementation document gives them in full (Aachen-MLP
+implementation, Measured results).
 
 Status
 ------
@@ -1926,66 +1928,54 @@ tests that run and fail are listed with their reason in
 ``dv/known_failing.txt``. The README gives the measured results of the last
 recorded runs, each with its make target and the tree it ran on.
 
-The following points are known weak:
+The known weaknesses of the tests are listed in Aachen-MLP known issues.
 
-* ``top_bank_i2c`` writes only parts of each bank over I2C and fills the rest
-  through the backdoor, because two whole banks take about 18 million cycles,
-* the upset counters are checked only within bounds, because the testbench
-  cannot tell register-file copies from control-state copies by path,
-* ``top_resets`` starts its hardware resets only at phase 4 of the crossing
-  grid, and ``top_reset_counters`` and ``top_reset_ports`` start theirs at
-  phases 12 and 13 and at phases drawn from the fixed seed,
-* ``top_campaign`` runs 3,000 crossings in CI. ``make campaign`` ran all
-  200,000 crossings and ``make upset-sweep`` every bank bit on the RTL with
-  the CRC readback, with the testbench of commit 6f25866 (before the merge of
-  the CRC upset tests), run from one top-level build as ``dv/scripts/campaign.sh``
-  and the two sweep parts of ``make upset-sweep``, with the results given in
-  the README. The release RTL (commit af5a293) had passed both as well,
-* the blocked window after a swap is placed to the cycle by the window tests,
-  whose one-byte writes are judged in cycles 1, 2, 70, 139, 140 and 141 after
-  the swap strobe, and by ``top_swap_window_relock`` at both ends of two
-  windows shortened by a relock, one at phase 9 of crossing *n* + 4 and one at
-  phase 5 of crossing *n* + 9. The testbench times each byte from the first
-  edge with SCL high for its eighth bit, as the I2C target section gives, and
-  tells the model of a bank byte after the crossing that starts in its judging
-  cycle and of a control byte before it. Relocks at other phases and a swap
-  carried by a relock strobe are not placed at the ends of a window. These
-  tests and the other swap tests are in the list of ``make test``, but no run
-  of them on the current testbench is recorded in this plan,
-* the swap check was run on the RTL before the final merge, with the bank
-  change allowed anywhere in the fourteen cycles after the strobe, in
-  ``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
-  ``top_campaign`` and ``top_swap_check_faults``. Every armed swap executed
-  exactly once (11 of 11, 5 of 5, 2 of 2, 13 of 13 with relocks at every
-  phase, and 1 of 1), with one bank change, one swap event and one
-  count, its count visible three cycles after the strobe, and no unarmed
-  command changed anything. The self-test reported each of its three planted
-  faults. ``top_cover_control`` saw no swap event from the first edge to the
-  end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
-  refused there, and in cycles 140, 141 and 142 taken. The model of that run
-  refused the byte of cycle 140, which the specification now places after the
-  window,
-* on the final RTL, with the bank change required at the end of cycle 1,
-  ``top_swap_window_first``, ``top_swap_window_middle`` and
-  ``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),
-  ``top_swap_window_last`` failed and was then listed as a known failure (it
-  has passed since and is off the list), and ``top_swap_check_faults``
-  passed (8.3 s) with each planted fault reported. In these runs the swap
-  check counted one swap event at power-up, before the first edge, and none
-  after it. The other swap tests were not run again on the final RTL,
-* ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
-  the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
-  and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
-  corrupted word and no ``m_valid`` outside its slot, but the phase-copy
-  repair assertion of the aa_ctl checker fired once, on upsets of phase copies
-  1 and 2 in phase 13 and phase 0 of the next crossing. The pairing then kept
-  the upsets of consecutive crossings at least two cycles apart. On the final
-  RTL (``make run-top_campaign_valid``, 84.6 s of CPU time) it drew 2,000
-  pairs in nine rounds: 241, 239, 238, 52, 17, 240, 244, 244, 242 and 243 for
-  glitch points 0 to 9, at least 8 in every bin, with no corrupted word, no
-  ``m_valid`` outside its slot and no failed assertion. The spacing has since
-  been removed, because the checker now judges each phase copy on its own. The
-  run without it has not been made.
+``make campaign`` and ``make upset-sweep`` passed on the release RTL
+(af5a293) and on the RTL with the CRC readback, with the testbench of commit
+6f25866 (before the merge of the CRC upset tests), run from one top-level
+build as ``dv/scripts/campaign.sh`` and the two sweep parts of ``make
+upset-sweep``. On that tree the campaign ran 200,000 crossings with 0
+corrupted words and counted 197,496 corrections, and the sweep made 105,593
+flips over 136,206 crossings with 0 corrupted words. Their runs on f7ec903 are
+given under Position head.
+
+The swap check was run on the RTL before the final merge, with the bank
+change allowed anywhere in the fourteen cycles after the strobe, in
+``top_cover_control``, ``top_swaps``, ``top_bank_i2c``, ``top_relock_bank``,
+``top_campaign`` and ``top_swap_check_faults``. Every armed swap executed
+exactly once (11 of 11, 5 of 5, 2 of 2, 13 of 13 with relocks at every
+phase, and 1 of 1), with one bank change, one swap event and one
+count, its count visible three cycles after the strobe, and no unarmed
+command changed anything. The self-test reported each of its three planted
+faults. ``top_cover_control`` saw no swap event from the first edge to the
+end of reset. A write judged in cycles 0, 1, 70 and 139 after the strobe was
+refused there, and in cycles 140, 141 and 142 taken. The model of that run
+refused the byte of cycle 140, which the specification now places after the
+window.
+
+On the final RTL, with the bank change required at the end of cycle 1,
+``top_swap_window_first``, ``top_swap_window_middle`` and
+``top_swap_window_after`` passed (40.6 s, 43.5 s and 34.3 s of CPU time),
+``top_swap_window_last`` failed and was then listed as a known failure (it
+has passed since and is off the list), and ``top_swap_check_faults``
+passed (8.3 s) with each planted fault reported. In these runs the swap
+check counted one swap event at power-up, before the first edge, and none
+after it.
+
+``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
+the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
+and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
+corrupted word and no ``m_valid`` outside its slot, but the phase-copy
+repair assertion of the aa_ctl checker fired once, on upsets of phase copies
+1 and 2 in phase 13 and phase 0 of the next crossing. The pairing then kept
+the upsets of consecutive crossings at least two cycles apart. On the final
+RTL (``make run-top_campaign_valid``, 84.6 s of CPU time) it drew 2,000
+pairs in nine rounds: 241, 239, 238, 52, 17, 240, 244, 244, 242 and 243 for
+glitch points 0 to 9, at least 8 in every bin, with no corrupted word, no
+``m_valid`` outside its slot and no failed assertion. The spacing has since
+been removed, because the checker now judges each phase copy on its own.
+Every swap test and ``top_campaign_valid`` without the spacing are in the test
+list of the CI run of f7ec903, which passed all 93 tests.
 
 Formal proofs
 -------------
@@ -2493,7 +2483,7 @@ Limits of the tests and checkers
 --------------------------------
 
 The tests and checkers above leave the gaps below. Each is listed once more,
-in one line with its cause, among the known issues of the README.
+in one line with its cause, in Aachen-MLP known issues.
 
 Upsets and their counts
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -2548,8 +2538,11 @@ The swap check judges a swap only when the fourteen cycles after its strobe
 have passed. A swap still open when a run ends or a reset comes is not judged,
 so a missing bank change, event or count in the last fourteen cycles before
 either is not reported. The ends of the blocked window are placed to the cycle
-only as listed under Status. Other relocks are checked by
-``top_relock_bank``, for the bank of every crossing only.
+only without a relock and with the relocks of ``top_swap_window_relock``, at
+phase 9 of crossing *n* + 4 or phase 5 of crossing *n* + 9. Relocks at other
+phases and a swap carried by a relock strobe are not placed at the ends of a
+window, and other relocks are checked by ``top_relock_bank``, for the bank of
+every crossing only.
 
 I2C timing and run length
 ^^^^^^^^^^^^^^^^^^^^^^^^^
