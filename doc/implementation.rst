@@ -356,14 +356,15 @@ Measured results
 ----------------
 
 The table gives every measured result in full, and the README gives one short
-row per target. The simulation figures come from one ``.ci/run`` of a clean
-clone of commit f7ec903, the RTL with the position head, on a machine that
-also ran a layout, the campaign, the bank-bit sweep and a gate-level build.
-That run passed lint, elaboration, the proofs, all 93 tests, the coverage
-judgement and the mutant table, and it missed the CI time limits. The later
-commits change no RTL. They change the documents, the build of the aa_wts
-bench, the tests named by mutant rows m34 and m36 and a script that compares
-the cover points of two runs. Every other figure names the tree it ran on.
+row per target. The figures of the CI targets come from one ``.ci/run`` of a
+clean clone of commit f7ec903, the RTL with the position head, on a machine
+that also ran a layout, the campaign, the bank-bit sweep and a gate-level
+build. The CI run passed lint, elaboration, the proofs, all 93 tests, the
+coverage judgement and the mutant table, and it missed the CI time limits. The
+campaign and the sweep ran on the same commit. The later commits change no
+RTL. They change the documents, the build of the aa_wts bench, the tests named
+by mutant rows m34 and m36 and a script that compares the cover points of two
+runs. Every other figure names the tree it ran on.
 
 .. list-table::
    :header-rows: 1

@@ -85,8 +85,9 @@ missing and calls it. Outside CI you run `make campaign`, `make upset-sweep`,
 ## Measured results
 
 Each row gives the figure, the commit it ran on and the make target that
-measured it. The simulation figures come from one `.ci/run` of a clean clone
-of f7ec903, and the later commits change no RTL.
+measured it. The figures of the CI targets come from one `.ci/run` of a clean
+clone of f7ec903, the campaign and the sweep ran on the same commit, and the
+later commits change no RTL.
 [doc/implementation.rst](doc/implementation.rst) gives every row in full
 (Measured results) and the layout of every unit (Layout, Results).
 
