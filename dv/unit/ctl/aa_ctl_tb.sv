@@ -248,9 +248,13 @@ module aa_ctl_tb;
     return d;
   endfunction
 
+  // A mutant run stops at the first error, because one failing check decides it
+  bit stop_at_first_error = $test$plusargs("stop_at_first_error");
+
   task automatic fail(string what);
     errors++;
     $display("[%0d] ERROR %s", cyc, what);
+    if (stop_at_first_error) $fatal(1, "FAIL: stopped at the first error");
     if (errors > 20) $fatal(1, "FAIL: too many errors");
   endtask
 
@@ -526,159 +530,165 @@ module aa_ctl_tb;
   int bytes_out = 0;
   int data_pointer = 0;
 
-  task automatic i2c_start();
-    if (scl_low) begin
+  bit [7:0] read_expected[$];
+
+  // Keep the bus and register tasks in a class. Verilator compiles a class task once, but
+  // inlines a module task at every call, and the inlined I2C bytes took minutes to compile.
+  class i2c;
+
+    static task automatic start();
+      if (scl_low) begin
+        wait_cycles(HALF / 2);
+        sda_low = 1'b0;
+        wait_cycles(HALF / 2);
+        scl_low = 1'b0;
+        wait_cycles(HALF);
+      end
+      sda_low = 1'b1;
+      wait_cycles(HALF);
+      scl_low = 1'b1;
+    endtask
+
+    static task automatic stop();
+      wait_cycles(HALF / 2);
+      sda_low = 1'b1;
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      wait_cycles(HALF);
+      sda_low = 1'b0;
+      wait_cycles(HALF);
+    endtask
+
+    static task automatic bit_out(bit value);
+      wait_cycles(HALF / 2);
+      sda_low = !value;
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      eighth_rise = cyc;
+      wait_cycles(HALF);
+      scl_low = 1'b1;
+    endtask
+
+    static task automatic bit_in(output bit value);
       wait_cycles(HALF / 2);
       sda_low = 1'b0;
       wait_cycles(HALF / 2);
       scl_low = 1'b0;
+      wait_cycles(HALF / 2);
+      value = i2c_sda;
+      wait_cycles(HALF / 2);
+      scl_low = 1'b1;
+    endtask
+
+    // Send a byte; a control-space data byte is queued for the model at its commit
+    static task automatic byte_out(bit [7:0] value, int commit_addr, output bit ack);
+      bit level;
+      for (int i = 7; i >= 1; i--) bit_out(value[i]);
+      wait_cycles(HALF / 2);
+      sda_low = !value[0];
+      wait_cycles(HALF / 2);
+      scl_low = 1'b0;
+      eighth_rise = cyc;
+      bytes_out++;
+      if (commit_addr >= 0 && commit_addr < 'h8000)
+        pending.push_back('{commit_addr, value, cyc + COMMIT_CYCLES + 1});
       wait_cycles(HALF);
-    end
-    sda_low = 1'b1;
-    wait_cycles(HALF);
-    scl_low = 1'b1;
-  endtask
+      scl_low = 1'b1;
+      bit_in(level);
+      ack = !level;
+    endtask
 
-  task automatic i2c_stop();
-    wait_cycles(HALF / 2);
-    sda_low = 1'b1;
-    wait_cycles(HALF / 2);
-    scl_low = 1'b0;
-    wait_cycles(HALF);
-    sda_low = 1'b0;
-    wait_cycles(HALF);
-  endtask
+    static task automatic byte_in(bit ack, output bit [7:0] value);
+      bit level;
+      for (int i = 7; i >= 0; i--) begin
+        bit_in(level);
+        value[i] = level;
+      end
+      bit_out(!ack);
+    endtask
 
-  task automatic i2c_bit_out(bit value);
-    wait_cycles(HALF / 2);
-    sda_low = !value;
-    wait_cycles(HALF / 2);
-    scl_low = 1'b0;
-    eighth_rise = cyc;
-    wait_cycles(HALF);
-    scl_low = 1'b1;
-  endtask
+    static task automatic address(int addr, output bit ack);
+      bit ack_dev;
+      bit ack_hi;
+      bit ack_lo;
+      start();
+      byte_out({DEVICE, 1'b0}, -1, ack_dev);
+      byte_out(addr[15:8], -1, ack_hi);
+      byte_out(addr[7:0], -1, ack_lo);
+      ack = ack_dev && ack_hi && ack_lo;
+      data_pointer = addr;
+    endtask
 
-  task automatic i2c_bit_in(output bit value);
-    wait_cycles(HALF / 2);
-    sda_low = 1'b0;
-    wait_cycles(HALF / 2);
-    scl_low = 1'b0;
-    wait_cycles(HALF / 2);
-    value = i2c_sda;
-    wait_cycles(HALF / 2);
-    scl_low = 1'b1;
-  endtask
+    // Write bytes from a pointer and return the acknowledge of each
+    static task automatic write(int addr, bit [7:0] data[$], output bit acks[$]);
+      bit ack;
+      acks.delete();
+      address(addr, ack);
+      if (!ack) fail($sformatf("address phase of write to %h not acknowledged", addr));
+      foreach (data[i]) begin
+        byte_out(data[i], data_pointer, ack);
+        acks.push_back(ack);
+        data_pointer = (data_pointer + 1) & 'hFFFF;
+      end
+      stop();
+    endtask
 
-  // Send a byte; a control-space data byte is queued for the model at its commit
-  task automatic i2c_byte_out(bit [7:0] value, int commit_addr, output bit ack);
-    bit level;
-    for (int i = 7; i >= 1; i--) i2c_bit_out(value[i]);
-    wait_cycles(HALF / 2);
-    sda_low = !value[0];
-    wait_cycles(HALF / 2);
-    scl_low = 1'b0;
-    eighth_rise = cyc;
-    bytes_out++;
-    if (commit_addr >= 0 && commit_addr < 'h8000)
-      pending.push_back('{commit_addr, value, cyc + COMMIT_CYCLES + 1});
-    wait_cycles(HALF);
-    scl_low = 1'b1;
-    i2c_bit_in(level);
-    ack = !level;
-  endtask
+    // Read bytes from a pointer, taking the model's byte as the target loads each one
+    static task automatic read(int addr, int count, output bit [7:0] data[$]);
+      bit ack;
+      bit [7:0] value;
+      data.delete();
+      read_expected.delete();
+      address(addr, ack);
+      if (!ack) fail($sformatf("address phase of read from %h not acknowledged", addr));
+      start();
+      if (crc_publish_pending) begin
+        crc_publish_rise = scl_rises + 9;
+        crc_publish_pending = 1'b0;
+      end
+      byte_out({DEVICE, 1'b1}, -1, ack);
+      if (!ack) fail("read address not acknowledged");
+      for (int i = 0; i < count; i++) begin
+        read_expected.push_back(expected_read((addr + i) & 'hFFFF));
+        byte_in(i != count - 1, value);
+        data.push_back(value);
+      end
+      data_pointer = (addr + count) & 'hFFFF;
+      stop();
+    endtask
 
-  task automatic i2c_byte_in(bit ack, output bit [7:0] value);
-    bit level;
-    for (int i = 7; i >= 0; i--) begin
-      i2c_bit_in(level);
-      value[i] = level;
-    end
-    i2c_bit_out(!ack);
-  endtask
+    // Control-space and unused-space writes are always acknowledged once the phase has locked
+    static task automatic write_reg(int addr, bit [7:0] value);
+      bit acks[$];
+      write(addr, '{value}, acks);
+      if (!acks[0]) fail($sformatf("write to %h not acknowledged", addr));
+    endtask
 
-  task automatic i2c_address(int addr, output bit ack);
-    bit ack_dev;
-    bit ack_hi;
-    bit ack_lo;
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b0}, -1, ack_dev);
-    i2c_byte_out(addr[15:8], -1, ack_hi);
-    i2c_byte_out(addr[7:0], -1, ack_lo);
-    ack = ack_dev && ack_hi && ack_lo;
-    data_pointer = addr;
-  endtask
+    static task automatic check_read(int addr, int count);
+      bit [7:0] data[$];
+      read(addr, count, data);
+      foreach (data[i]) begin
+        if (data[i] !== read_expected[i])
+          fail($sformatf("read %h = %h, expected %h", addr + i, data[i], read_expected[i]));
+      end
+    endtask
 
-  // Write bytes from a pointer and return the acknowledge of each
-  task automatic i2c_write(int addr, bit [7:0] data[$], output bit acks[$]);
-    bit ack;
-    acks.delete();
-    i2c_address(addr, ack);
-    if (!ack) fail($sformatf("address phase of write to %h not acknowledged", addr));
-    foreach (data[i]) begin
-      i2c_byte_out(data[i], data_pointer, ack);
-      acks.push_back(ack);
-      data_pointer = (data_pointer + 1) & 'hFFFF;
-    end
-    i2c_stop();
-  endtask
+    static task automatic read_counter(int index, output int value, output int expected);
+      bit [7:0] data[$];
+      read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
+      value = {data[1], data[0]};
+      expected = {read_expected[1], read_expected[0]};
+    endtask
 
-  // Read bytes from a pointer, taking the model's byte as the target loads each one
-  bit [7:0] read_expected[$];
+    static task automatic expect_counter(int index, string name);
+      int value;
+      int expected;
+      read_counter(index, value, expected);
+      if (value != expected) fail($sformatf("%s = %0d, expected %0d", name, value, expected));
+      else $display("[%0d] %s = %0d", cyc, name, value);
+    endtask
 
-  task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
-    bit ack;
-    bit [7:0] value;
-    data.delete();
-    read_expected.delete();
-    i2c_address(addr, ack);
-    if (!ack) fail($sformatf("address phase of read from %h not acknowledged", addr));
-    i2c_start();
-    if (crc_publish_pending) begin
-      crc_publish_rise = scl_rises + 9;
-      crc_publish_pending = 1'b0;
-    end
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
-    if (!ack) fail("read address not acknowledged");
-    for (int i = 0; i < count; i++) begin
-      read_expected.push_back(expected_read((addr + i) & 'hFFFF));
-      i2c_byte_in(i != count - 1, value);
-      data.push_back(value);
-    end
-    data_pointer = (addr + count) & 'hFFFF;
-    i2c_stop();
-  endtask
-
-  // Control-space and unused-space writes are always acknowledged once the phase has locked
-  task automatic write_reg(int addr, bit [7:0] value);
-    bit acks[$];
-    i2c_write(addr, '{value}, acks);
-    if (!acks[0]) fail($sformatf("write to %h not acknowledged", addr));
-  endtask
-
-  task automatic check_read(int addr, int count);
-    bit [7:0] data[$];
-    i2c_read(addr, count, data);
-    foreach (data[i]) begin
-      if (data[i] !== read_expected[i])
-        fail($sformatf("read %h = %h, expected %h", addr + i, data[i], read_expected[i]));
-    end
-  endtask
-
-  task automatic read_counter(int index, output int value, output int expected);
-    bit [7:0] data[$];
-    i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
-    value = {data[1], data[0]};
-    expected = {read_expected[1], read_expected[0]};
-  endtask
-
-  task automatic expect_counter(int index, string name);
-    int value;
-    int expected;
-    read_counter(index, value, expected);
-    if (value != expected) fail($sformatf("%s = %0d, expected %0d", name, value, expected));
-    else $display("[%0d] %s = %0d", cyc, name, value);
-  endtask
+  endclass
 
   // Packer inputs as the reference sees them
   function automatic pack_out_t expected_pack();
@@ -701,38 +711,43 @@ module aa_ctl_tb;
     return pack(x);
   endfunction
 
-  // Hold one set of cluster results long enough for a whole crossing to use it
-  task automatic check_packing(string name);
-    pack_out_t expected;
-    int seen;
-    expected = expected_pack();
-    wait_phase(0);
-    wait_phase(0);
-    wait_phase(13);
-    wait_phase(0);
-    seen = 0;
-    repeat (`AA_CYCLES) begin
-      if (m_valid) seen++;
-      if (out_evt_valid) begin
-        if (!m_valid) fail($sformatf("%s: output event away from m_valid", name));
-        if (out_evt_crossing !== expected.crossing_flags ||
-            out_evt_clusters !== expected.cluster_counts)
-          fail($sformatf(
-               "%s: output event %b %h, expected %b %h",
-               name,
-               out_evt_crossing,
-               out_evt_clusters,
-               expected.crossing_flags,
-               expected.cluster_counts
-               ));
+  // Output packing check, a class for the same reason as the bus tasks
+  class packing;
+
+    // Hold one set of cluster results long enough for a whole crossing to use it
+    static task automatic check(string name);
+      pack_out_t expected;
+      int seen;
+      expected = expected_pack();
+      wait_phase(0);
+      wait_phase(0);
+      wait_phase(13);
+      wait_phase(0);
+      seen = 0;
+      repeat (`AA_CYCLES) begin
+        if (m_valid) seen++;
+        if (out_evt_valid) begin
+          if (!m_valid) fail($sformatf("%s: output event away from m_valid", name));
+          if (out_evt_crossing !== expected.crossing_flags ||
+              out_evt_clusters !== expected.cluster_counts)
+            fail($sformatf(
+                 "%s: output event %b %h, expected %b %h",
+                 name,
+                 out_evt_crossing,
+                 out_evt_clusters,
+                 expected.crossing_flags,
+                 expected.cluster_counts
+                 ));
+        end
+        if (m_data !== expected.words)
+          fail($sformatf("%s: m_data %h, expected %h", name, m_data, expected.words));
+        wait_cycles(1);
       end
-      if (m_data !== expected.words)
-        fail($sformatf("%s: m_data %h, expected %h", name, m_data, expected.words));
-      wait_cycles(1);
-    end
-    if (seen != 1) fail($sformatf("%s: m_valid seen %0d times in a crossing", name, seen));
-    $display("[%0d] packing %s: %h", cyc, name, m_data);
-  endtask
+      if (seen != 1) fail($sformatf("%s: m_valid seen %0d times in a crossing", name, seen));
+      $display("[%0d] packing %s: %h", cyc, name, m_data);
+    endtask
+
+  endclass
 
   // Tests
 
@@ -769,17 +784,17 @@ module aa_ctl_tb;
     else $display("[%0d] START taken at edge %0d after its first sample", cyc, START_EDGES);
     wait_cycles(HALF - START_EDGES - 1);
     scl_low = 1'b1;
-    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    i2c::byte_out({DEVICE, 1'b0}, -1, ack);
     if (!ack) fail("device address in the first transfer after reset not acknowledged");
-    i2c_byte_out(8'h00, -1, ack);
-    i2c_byte_out(8'h00, -1, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     if (!ack) fail("read address before the lock not acknowledged");
     expected = expected_read(`AA_ADDR_ID);
-    i2c_byte_in(1'b0, value);
+    i2c::byte_in(1'b0, value);
     if (value !== expected) fail($sformatf("ID read %h before the lock, expected %h", value, expected));
-    i2c_stop();
+    i2c::stop();
 
     // Every register at its reset value, read-only writes and a general call
     test_register_map();
@@ -790,26 +805,26 @@ module aa_ctl_tb;
     wait_cycles(1);
     rx_link_err = '0;
     wts_upset = 1'b0;
-    i2c_write(`AA_ADDR_LINK_DELAY + 6, '{8'h07, 8'h06, 8'h05, 8'h04}, acks);
+    i2c::write(`AA_ADDR_LINK_DELAY + 6, '{8'h07, 8'h06, 8'h05, 8'h04}, acks);
     foreach (acks[i]) if (!acks[i]) fail("LINK_DELAY byte before the lock not acknowledged");
-    i2c_write(`AA_ADDR_TP_LINKS, '{8'h3C, 8'h0A}, acks);
+    i2c::write(`AA_ADDR_TP_LINKS, '{8'h3C, 8'h0A}, acks);
     foreach (acks[i]) if (!acks[i]) fail("TP_LINKS byte before the lock not acknowledged");
-    write_reg(`AA_ADDR_CTRL, 8'h01);
+    i2c::write_reg(`AA_ADDR_CTRL, 8'h01);
     if (arm_set_count != arm_set_expected) fail("CTRL.ARM before the lock did not pulse ctl_arm_set");
 
     // The stand-in store takes the byte for the inactive bank and refuses the next one
     wts_refuse = 1'b0;
-    i2c_address(16'hA123, ack);
-    i2c_byte_out(8'h77, 16'hA123, ack);
+    i2c::address(16'hA123, ack);
+    i2c::byte_out(8'h77, 16'hA123, ack);
     if (!ack) fail("bank write before the lock not acknowledged");
     if (!last_req_we || last_req_addr != 16'hA123 || last_req_data != 8'h77)
       fail("bank write before the lock carries the wrong address or data");
     wts_refuse = 1'b1;
-    i2c_byte_out(8'h78, 16'hA124, ack);
+    i2c::byte_out(8'h78, 16'hA124, ack);
     if (ack) fail("refused bank write before the lock was acknowledged");
     wts_refuse = 1'b0;
-    i2c_stop();
-    i2c_read(16'h8040, 2, data);
+    i2c::stop();
+    i2c::read(16'h8040, 2, data);
     foreach (data[i]) begin
       if (data[i] !== (8'h5A ^ (8'h40 + i)))
         fail($sformatf("bank read %0d before the lock returned %h", i, data[i]));
@@ -818,13 +833,13 @@ module aa_ctl_tb;
     // The store reports the swap armed, and STATUS shows it with LOCKED clear
     wts_armed = 1'b1;
     wts_blocked = 1'b1;
-    check_read(`AA_ADDR_ID, 4);
-    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
-    check_read(`AA_ADDR_TP_LINKS, 2);
-    check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
-    expect_counter(`AA_CNT_LINK0 + 11, "CNT_LINK11 before the lock");
-    expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED before the lock");
-    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS before the lock");
+    i2c::check_read(`AA_ADDR_ID, 4);
+    i2c::check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+    i2c::check_read(`AA_ADDR_TP_LINKS, 2);
+    i2c::check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
+    i2c::expect_counter(`AA_CNT_LINK0 + 11, "CNT_LINK11 before the lock");
+    i2c::expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED before the lock");
+    i2c::expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS before the lock");
   endtask
 
   // Lock on a strobe that carries the swap armed before it
@@ -837,8 +852,8 @@ module aa_ctl_tb;
     if (locked !== ref_model.locked) fail("not locked after the first strobe");
     wts_armed = 1'b0;
     wts_blocked = 1'b0;
-    write_reg(`AA_ADDR_CLEAR, 8'h03);
-    check_read(`AA_ADDR_STATUS, 1);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h03);
+    i2c::check_read(`AA_ADDR_STATUS, 1);
   endtask
 
   // Read the whole register map once at its reset values, then write to read-only registers
@@ -846,75 +861,75 @@ module aa_ctl_tb;
     bit acks[$];
     bit ack;
     $display("[%0d] test: register map at reset, read-only writes, general call", cyc);
-    check_read(`AA_ADDR_ID, REGISTER_MAP_BYTES);
-    i2c_write(`AA_ADDR_ID, '{8'h00, 8'hFE}, acks);
+    i2c::check_read(`AA_ADDR_ID, REGISTER_MAP_BYTES);
+    i2c::write(`AA_ADDR_ID, '{8'h00, 8'hFE}, acks);
     foreach (acks[i]) if (!acks[i]) fail("write to ID or REVISION not acknowledged");
-    i2c_write(`AA_ADDR_STATUS, '{8'hFF}, acks);
+    i2c::write(`AA_ADDR_STATUS, '{8'hFF}, acks);
     if (!acks[0]) fail("write to STATUS not acknowledged");
-    i2c_write(`AA_ADDR_MISALIGN, '{8'h87}, acks);
+    i2c::write(`AA_ADDR_MISALIGN, '{8'h87}, acks);
     if (!acks[0]) fail("write to MISALIGN0 not acknowledged");
-    i2c_write(`AA_ADDR_LINK_ERR_STICKY, '{8'hFF, 8'h0F}, acks);
+    i2c::write(`AA_ADDR_LINK_ERR_STICKY, '{8'hFF, 8'h0F}, acks);
     foreach (acks[i]) if (!acks[i]) fail("write to LINK_ERR_STICKY not acknowledged");
-    i2c_write(`AA_ADDR_COUNTERS, '{8'h34, 8'h12}, acks);
+    i2c::write(`AA_ADDR_COUNTERS, '{8'h34, 8'h12}, acks);
     foreach (acks[i]) if (!acks[i]) fail("write to CNT_LINK0 not acknowledged");
-    check_read(`AA_ADDR_ID, 4);
-    check_read(`AA_ADDR_MISALIGN, 1);
-    check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
-    check_read(`AA_ADDR_COUNTERS, 2);
+    i2c::check_read(`AA_ADDR_ID, 4);
+    i2c::check_read(`AA_ADDR_MISALIGN, 1);
+    i2c::check_read(`AA_ADDR_LINK_ERR_STICKY, 2);
+    i2c::check_read(`AA_ADDR_COUNTERS, 2);
 
     // A general call is not answered
-    i2c_start();
-    i2c_byte_out(8'h00, -1, ack);
+    i2c::start();
+    i2c::byte_out(8'h00, -1, ack);
     if (ack) fail("general call acknowledged");
-    i2c_stop();
-    check_read(`AA_ADDR_ID, 1);
+    i2c::stop();
+    i2c::check_read(`AA_ADDR_ID, 1);
   endtask
 
   task automatic test_registers();
     bit acks[$];
     bit [7:0] data[$];
     $display("[%0d] test: identification and auto-increment", cyc);
-    check_read(`AA_ADDR_ID, 2);
-    i2c_write(`AA_ADDR_LINK_DELAY, '{8'h03, 8'h05, 8'hFF, 8'h01}, acks);
+    i2c::check_read(`AA_ADDR_ID, 2);
+    i2c::write(`AA_ADDR_LINK_DELAY, '{8'h03, 8'h05, 8'hFF, 8'h01}, acks);
     foreach (acks[i]) if (!acks[i]) fail("LINK_DELAY byte not acknowledged");
-    check_read(`AA_ADDR_LINK_DELAY, 12);
+    i2c::check_read(`AA_ADDR_LINK_DELAY, 12);
 
     $display("[%0d] test: wide registers commit on their top byte", cyc);
-    i2c_write(`AA_ADDR_LINK_MASK, '{8'hA5}, acks);
+    i2c::write(`AA_ADDR_LINK_MASK, '{8'hA5}, acks);
     if (cfg_link_mask !== 12'h000) fail("LINK_MASK changed on its low byte");
-    i2c_write(`AA_ADDR_LINK_MASK + 1, '{8'hF3}, acks);
-    i2c_write(`AA_ADDR_TP_CELLS, '{8'h11, 8'h22, 8'h33, 8'h94}, acks);
-    i2c_write(`AA_ADDR_TP_LINKS, '{8'h0F, 8'h08}, acks);
-    check_read(`AA_ADDR_LINK_MASK, 12);
+    i2c::write(`AA_ADDR_LINK_MASK + 1, '{8'hF3}, acks);
+    i2c::write(`AA_ADDR_TP_CELLS, '{8'h11, 8'h22, 8'h33, 8'h94}, acks);
+    i2c::write(`AA_ADDR_TP_LINKS, '{8'h0F, 8'h08}, acks);
+    i2c::check_read(`AA_ADDR_LINK_MASK, 12);
 
     $display("[%0d] test: control bits and arm pulses", cyc);
-    write_reg(`AA_ADDR_CTRL, 8'h03);
+    i2c::write_reg(`AA_ADDR_CTRL, 8'h03);
     if (arm_set_count != arm_set_expected) fail("CTRL.ARM write did not pulse ctl_arm_set");
-    write_reg(`AA_ADDR_CTRL, 8'h02);
+    i2c::write_reg(`AA_ADDR_CTRL, 8'h02);
     if (arm_clr_count != arm_clr_expected) fail("CTRL.ARM clear did not pulse ctl_arm_clr");
     wts_armed = 1'b1;
-    check_read(`AA_ADDR_CTRL, 1);
+    i2c::check_read(`AA_ADDR_CTRL, 1);
     wts_armed = 1'b0;
 
     $display("[%0d] test: unused addresses", cyc);
-    i2c_write(16'h0005, '{8'h55}, acks);
+    i2c::write(16'h0005, '{8'h55}, acks);
     if (!acks[0]) fail("write to an unused address not acknowledged");
-    i2c_write(16'h4000, '{8'h66}, acks);
+    i2c::write(16'h4000, '{8'h66}, acks);
     if (!acks[0]) fail("write to an unused address not acknowledged");
-    i2c_read(16'h0005, 1, data);
+    i2c::read(16'h0005, 1, data);
     if (data[0] !== read_expected[0]) fail("unused address did not read zero");
-    i2c_read(16'hFFFF, 2, data);
+    i2c::read(16'hFFFF, 2, data);
     if (data[0] !== read_expected[0] || data[1] !== read_expected[1])
       fail("pointer did not wrap to ID");
 
     $display("[%0d] test: misalignment status", cyc);
     rx_misaligned = 12'h801;
     rx_offset = 36'h5_0000_0003;
-    check_read(`AA_ADDR_MISALIGN, 12);
+    i2c::check_read(`AA_ADDR_MISALIGN, 12);
 
     // Offsets held for aligned links must read as zero
     rx_offset = 36'h5_7654_3213;
-    check_read(`AA_ADDR_MISALIGN, 12);
+    i2c::check_read(`AA_ADDR_MISALIGN, 12);
     rx_misaligned = '0;
     rx_offset = '0;
   endtask
@@ -924,22 +939,22 @@ module aa_ctl_tb;
     bit [7:0] value;
     bit [7:0] expected;
     $display("[%0d] test: repeated start and wrong device address", cyc);
-    i2c_start();
-    i2c_byte_out({7'h2D, 1'b0}, -1, ack);
+    i2c::start();
+    i2c::byte_out({7'h2D, 1'b0}, -1, ack);
     if (ack) fail("another device address was acknowledged");
-    i2c_byte_out(8'h00, -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
     if (ack) fail("byte after a wrong address was acknowledged");
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b0}, -1, ack);
     if (!ack) fail("address after a repeated start not acknowledged");
-    i2c_byte_out(8'h00, -1, ack);
-    i2c_byte_out(8'h01, -1, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
+    i2c::byte_out(8'h01, -1, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     expected = expected_read(`AA_ADDR_REVISION);
-    i2c_byte_in(1'b0, value);
+    i2c::byte_in(1'b0, value);
     if (value !== expected) fail($sformatf("REVISION read %h after repeated start", value));
-    i2c_stop();
+    i2c::stop();
   endtask
 
   task automatic test_commit_cycle();
@@ -947,8 +962,8 @@ module aa_ctl_tb;
     int rise;
     $display("[%0d] test: data byte commits %0d cycles after the eighth SCL rise", cyc,
              COMMIT_CYCLES);
-    i2c_address(`AA_ADDR_LINK_DELAY + 5, ack);
-    for (int i = 7; i >= 1; i--) i2c_bit_out(i == 1);
+    i2c::address(`AA_ADDR_LINK_DELAY + 5, ack);
+    for (int i = 7; i >= 1; i--) i2c::bit_out(i == 1);
     wait_cycles(HALF / 2);
     sda_low = 1'b1;
     wait_cycles(HALF / 2);
@@ -967,9 +982,9 @@ module aa_ctl_tb;
       );
     wait_cycles(HALF - COMMIT_CYCLES - 1);
     scl_low = 1'b1;
-    i2c_bit_in(ack);
+    i2c::bit_in(ack);
     if (ack) fail("LINK_DELAY5 write not acknowledged");
-    i2c_stop();
+    i2c::stop();
   endtask
 
   task automatic test_bank_access();
@@ -979,8 +994,8 @@ module aa_ctl_tb;
     $display("[%0d] test: bank write, refusal and read", cyc);
     wts_refuse  = 1'b0;
     wts_latency = 5;
-    i2c_address(16'h8010, acks[0]);
-    i2c_byte_out(8'h12, 16'h8010, acks[0]);
+    i2c::address(16'h8010, acks[0]);
+    i2c::byte_out(8'h12, 16'h8010, acks[0]);
     rise = eighth_rise;
     if (!acks[0]) fail("accepted bank write not acknowledged");
     if (last_req_cycle != rise + COMMIT_CYCLES)
@@ -990,17 +1005,17 @@ module aa_ctl_tb;
     if (!last_req_we || last_req_addr != 16'h8010 || last_req_data != 8'h12)
       fail("bank write request carries the wrong address or data");
     wts_refuse = 1'b1;
-    i2c_byte_out(8'h34, 16'h8011, acks[0]);
+    i2c::byte_out(8'h34, 16'h8011, acks[0]);
     if (acks[0]) fail("refused bank write was acknowledged");
     if (last_req_addr != 16'h8011) fail("refused write went to the wrong address");
     wts_refuse  = 1'b0;
     wts_latency = 8;
-    i2c_byte_out(8'h56, 16'h8012, acks[0]);
+    i2c::byte_out(8'h56, 16'h8012, acks[0]);
     if (!acks[0]) fail("bank write after a refusal not acknowledged");
     if (last_req_addr != 16'h8012) fail("pointer did not advance past the refused byte");
-    i2c_stop();
+    i2c::stop();
     wts_latency = 1;
-    i2c_read(16'hA0F0, 3, data);
+    i2c::read(16'hA0F0, 3, data);
     foreach (data[i]) begin
       if (data[i] !== (8'h5A ^ (8'hF0 + i)))
         fail($sformatf("bank read %0d returned %h", i, data[i]));
@@ -1021,8 +1036,8 @@ module aa_ctl_tb;
     wait_phase(9);
     strobe_now(FCMD_BAD_RESYNC);
     wait_cycles(`AA_CYCLES);
-    expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
-    expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
+    i2c::expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
+    i2c::expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
   endtask
 
   task automatic test_relock();
@@ -1032,18 +1047,18 @@ module aa_ctl_tb;
     wait_cycles(2 * FILL_CYCLE);
     send_fcmd(FCMD_RESYNC);
     wait_cycles(3 * `AA_CYCLES);
-    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
+    i2c::expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
   endtask
 
   task automatic test_bunch_counter();
     bit acks[$];
     $display("[%0d] test: BC0 preset and orbit wrap", cyc);
-    i2c_write(`AA_ADDR_BC0_PRESET, '{8'h23, 8'h01, 8'h26, 8'h01}, acks);
+    i2c::write(`AA_ADDR_BC0_PRESET, '{8'h23, 8'h01, 8'h26, 8'h01}, acks);
     send_fcmd(FCMD_BC0);
     wait_cycles(6 * `AA_CYCLES);
     send_fcmd(FCMD_BC0_RESYNC);
     wait_cycles(2 * `AA_CYCLES);
-    check_read(`AA_ADDR_BC0_PRESET, 4);
+    i2c::check_read(`AA_ADDR_BC0_PRESET, 4);
   endtask
 
   task automatic test_link_counters();
@@ -1057,17 +1072,17 @@ module aa_ctl_tb;
     rx_link_err = 12'h002;
     wait_cycles(1);
     rx_link_err = '0;
-    expect_counter(0, "CNT_LINK0");
-    expect_counter(1, "CNT_LINK1");
-    expect_counter(11, "CNT_LINK11");
-    i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
+    i2c::expect_counter(0, "CNT_LINK0");
+    i2c::expect_counter(1, "CNT_LINK1");
+    i2c::expect_counter(11, "CNT_LINK11");
+    i2c::read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
     if (data != read_expected) fail($sformatf("LINK_ERR_STICKY %h", {data[1], data[0]}));
     send_fcmd(FCMD_RESYNC);
-    i2c_read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
+    i2c::read(`AA_ADDR_LINK_ERR_STICKY, 2, data);
     if (data != read_expected) fail("resync did not clear LINK_ERR_STICKY");
     send_fcmd(FCMD_LINK_RESET);
     wait_cycles(2);
-    expect_counter(1, "CNT_LINK1 after link reset");
+    i2c::expect_counter(1, "CNT_LINK1 after link reset");
   endtask
 
   task automatic test_status_and_events();
@@ -1080,17 +1095,17 @@ module aa_ctl_tb;
     wts_unarmed_swap = 1'b1;
     wait_cycles(1);
     wts_unarmed_swap = 1'b0;
-    i2c_read(`AA_ADDR_STATUS, 1, data);
+    i2c::read(`AA_ADDR_STATUS, 1, data);
     if (data[0] !== read_expected[0])
       fail($sformatf("STATUS %h, expected %h", data[0], read_expected[0]));
-    write_reg(`AA_ADDR_CLEAR, 8'h02);
-    i2c_read(`AA_ADDR_STATUS, 1, data);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h02);
+    i2c::read(`AA_ADDR_STATUS, 1, data);
     if (data[0] !== read_expected[0])
       fail($sformatf("STATUS %h after clear, expected %h", data[0], read_expected[0]));
     wts_active_bank = 1'b0;
     wts_blocked = 1'b0;
-    expect_counter(`AA_CNT_UNARMED, "CNT_UNARMED");
-    expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED");
+    i2c::expect_counter(`AA_CNT_UNARMED, "CNT_UNARMED");
+    i2c::expect_counter(`AA_CNT_REFUSED, "CNT_REFUSED");
 
     // Events count only when valid
     out_evt_crossing_in = 2'b11;
@@ -1104,16 +1119,16 @@ module aa_ctl_tb;
     out_evt_valid_in = 1'b1;
     wait_cycles(1);
     out_evt_valid_in = 1'b0;
-    expect_counter(`AA_CNT_CELL_SAT, "CNT_CELL_SAT");
-    expect_counter(`AA_CNT_SEED_OVF, "CNT_SEED_OVF");
-    expect_counter(`AA_CNT_FEAT_SAT, "CNT_FEAT_SAT");
-    expect_counter(`AA_CNT_L1_SAT, "CNT_L1_SAT");
-    expect_counter(`AA_CNT_L2_SAT, "CNT_L2_SAT");
-    expect_counter(`AA_CNT_HEAD_SAT, "CNT_HEAD_SAT");
-    expect_counter(`AA_CNT_OUT_SAT, "CNT_OUT_SAT");
-    expect_counter(`AA_CNT_EXP_CLAMP, "CNT_EXP_CLAMP");
-    expect_counter(`AA_CNT_QCUT, "CNT_QCUT");
-    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT");
+    i2c::expect_counter(`AA_CNT_CELL_SAT, "CNT_CELL_SAT");
+    i2c::expect_counter(`AA_CNT_SEED_OVF, "CNT_SEED_OVF");
+    i2c::expect_counter(`AA_CNT_FEAT_SAT, "CNT_FEAT_SAT");
+    i2c::expect_counter(`AA_CNT_L1_SAT, "CNT_L1_SAT");
+    i2c::expect_counter(`AA_CNT_L2_SAT, "CNT_L2_SAT");
+    i2c::expect_counter(`AA_CNT_HEAD_SAT, "CNT_HEAD_SAT");
+    i2c::expect_counter(`AA_CNT_OUT_SAT, "CNT_OUT_SAT");
+    i2c::expect_counter(`AA_CNT_EXP_CLAMP, "CNT_EXP_CLAMP");
+    i2c::expect_counter(`AA_CNT_QCUT, "CNT_QCUT");
+    i2c::expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT");
 
     // Upset group events and swaps
     rx_upset = 1'b1;
@@ -1122,9 +1137,9 @@ module aa_ctl_tb;
     wts_swapped = 1'b1;
     wait_cycles(1);
     wts_swapped = 1'b0;
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL");
-    expect_counter(`AA_CNT_SWAP, "CNT_SWAP");
-    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL");
+    i2c::expect_counter(`AA_CNT_SWAP, "CNT_SWAP");
+    i2c::expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
   endtask
 
   task automatic test_register_upset();
@@ -1136,7 +1151,7 @@ module aa_ctl_tb;
     ref_model.upset(1);
     wait_cycles(3);
     if (u_dut.u_regs.u_link_mask.u_copy1.value_reg !== value) fail("upset copy not repaired");
-    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
+    i2c::expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG");
   endtask
 
   task automatic test_saturation_and_clear();
@@ -1151,18 +1166,18 @@ module aa_ctl_tb;
     wts_upset = 1'b1;
     wait_cycles(65540);
     if (ref_model.counter[`AA_CNT_UPSET_WTS] != 16'hFFFF) fail("model counter did not saturate");
-    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS saturated");
+    i2c::expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS saturated");
 
     // Clear while the counter increments in every cycle
-    i2c_address(`AA_ADDR_CLEAR, ack);
-    i2c_byte_out(8'h01, data_pointer, ack);
+    i2c::address(`AA_ADDR_CLEAR, ack);
+    i2c::byte_out(8'h01, data_pointer, ack);
     wait_cycles(100);
     wts_upset = 1'b0;
-    i2c_stop();
+    i2c::stop();
 
     // The model counts an event in its own cycle, and the store's event may take up to five
     // cycles more to reach the counter
-    read_counter(`AA_CNT_UPSET_WTS, value, expected);
+    i2c::read_counter(`AA_CNT_UPSET_WTS, value, expected);
     if (value < expected || value > expected + UPSET_COUNT_CYCLES - 1)
       fail($sformatf(
            "count after clear %0d, expected %0d to %0d",
@@ -1173,21 +1188,21 @@ module aa_ctl_tb;
     else $display("[%0d] clear won over the same-cycle increment, count %0d", cyc, value);
 
     // The high byte moves between the two byte reads
-    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h01);
     wts_upset = 1'b1;
     wait_cycles(SNAPSHOT_LOW);
     wts_upset = 1'b0;
-    i2c_address(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::address(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     low_expected = expected_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS);
     wts_upset = 1'b1;
     wait_cycles(SNAPSHOT_STEP);
     wts_upset = 1'b0;
-    i2c_byte_in(1'b1, low);
+    i2c::byte_in(1'b1, low);
     high_expected = expected_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_UPSET_WTS + 1);
-    i2c_byte_in(1'b0, high);
-    i2c_stop();
+    i2c::byte_in(1'b0, high);
+    i2c::stop();
     if (int'(high_expected) == ref_model.counter[`AA_CNT_UPSET_WTS] / 256)
       fail("model high byte did not move between the byte reads");
     if ({high, low} != {high_expected, low_expected})
@@ -1201,7 +1216,7 @@ module aa_ctl_tb;
            }
            ));
     else $display("[%0d] counter read low byte first: %0d", cyc, {high, low});
-    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after snapshot");
+    i2c::expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after snapshot");
 
     // Saturate the position counter at three per event, then clear it
     out_evt_crossing_in = 2'b00;
@@ -1210,21 +1225,21 @@ module aa_ctl_tb;
     wait_cycles(21846);
     out_evt_valid_in = 1'b0;
     if (ref_model.counter[`AA_CNT_POS_SAT] != 16'hFFFF) fail("model position counter did not saturate");
-    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT saturated");
-    expect_counter(`AA_CNT_QCUT, "CNT_QCUT beside a saturated CNT_POS_SAT");
+    i2c::expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT saturated");
+    i2c::expect_counter(`AA_CNT_QCUT, "CNT_QCUT beside a saturated CNT_POS_SAT");
     out_evt_valid_in = 1'b1;
     wait_cycles(3);
     out_evt_valid_in = 1'b0;
-    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT held at saturation");
-    write_reg(`AA_ADDR_CLEAR, 8'h01);
-    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after clear");
+    i2c::expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT held at saturation");
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h01);
+    i2c::expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after clear");
     out_evt_clusters_in = 16'h4000;
     out_evt_valid_in = 1'b1;
     wait_cycles(1);
     out_evt_valid_in = 1'b0;
     out_evt_clusters_in = '0;
-    expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after one event");
-    check_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_POS_SAT, 4);
+    i2c::expect_counter(`AA_CNT_POS_SAT, "CNT_POS_SAT after one event");
+    i2c::check_read(`AA_ADDR_COUNTERS + 2 * `AA_CNT_POS_SAT, 4);
   endtask
 
   // Strobes that meet the relock decision at its edges
@@ -1244,9 +1259,9 @@ module aa_ctl_tb;
     wait_phase(13);
     strobe_now(FCMD_LINK_RESET);
     wait_cycles(3 * `AA_CYCLES);
-    expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
-    expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
-    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
+    i2c::expect_counter(`AA_CNT_STROBE, "CNT_STROBE");
+    i2c::expect_counter(`AA_CNT_FCMD, "CNT_FCMD");
+    i2c::expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC");
   endtask
 
   // Flip one copy of each kind of control flop, the pins' first synchronizer stage
@@ -1260,7 +1275,7 @@ module aa_ctl_tb;
     // Phase copy upsets move one copy's output enables, which the packer checker flags.
     // Only that checker is turned off, so the aa_ctl checker judges every upset below.
     aa_chk_pkg::out_chk_on = 1'b0;
-    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h01);
 
     for (int k = 0; k < 4; k++) begin
       int flip_cycle;
@@ -1314,8 +1329,8 @@ module aa_ctl_tb;
       pipe_upset_in[unit] = 1'b0;
     end
     wait_cycles(20);
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after control upsets");
-    check_read(`AA_ADDR_LINK_DELAY, 12);
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after control upsets");
+    i2c::check_read(`AA_ADDR_LINK_DELAY, 12);
     aa_chk_pkg::out_chk_on = 1'b1;
   endtask
 
@@ -1367,12 +1382,12 @@ module aa_ctl_tb;
     bit ack;
     bit [7:0] value;
     $display("[%0d] test: SCL spike and filter upsets in the acknowledge slot", cyc);
-    i2c_address(`AA_ADDR_LINK_DELAY + 2, ack);
+    i2c::address(`AA_ADDR_LINK_DELAY + 2, ack);
     if (!ack) fail("address phase of the spiked write not acknowledged");
     for (int kind = 0; kind < SPIKE_KINDS; kind++) begin
       value = 8'(kind + 2);
       $display("[%0d] acknowledge slot disturbance %0d", cyc, kind);
-      for (int i = 7; i >= 1; i--) i2c_bit_out(value[i]);
+      for (int i = 7; i >= 1; i--) i2c::bit_out(value[i]);
       wait_cycles(HALF / 2);
       sda_low = !value[0];
       wait_cycles(HALF / 2);
@@ -1385,9 +1400,9 @@ module aa_ctl_tb;
       if (!ack) fail($sformatf("byte %0d of the spiked write not acknowledged", kind));
       data_pointer = (data_pointer + 1) & 'hFFFF;
     end
-    i2c_stop();
-    check_read(`AA_ADDR_LINK_DELAY, 12);
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after SCL disturbances");
+    i2c::stop();
+    i2c::check_read(`AA_ADDR_LINK_DELAY, 12);
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after SCL disturbances");
   endtask
 
   // SDA must be sampled high at this many edges between a STOP and a START
@@ -1403,7 +1418,7 @@ module aa_ctl_tb;
     wait_cycles(HALF);
     sda_low = 1'b0;
     wait_cycles(samples);
-    i2c_start();
+    i2c::start();
   endtask
 
   task automatic test_bus_free();
@@ -1416,16 +1431,16 @@ module aa_ctl_tb;
              BUS_FREE_SAMPLES, BUS_FREE_SAMPLES - 1);
 
     // Take both conditions at the shortest bus-free time
-    i2c_address(`AA_ADDR_LINK_DELAY + 6, ack);
-    i2c_byte_out(8'h01, data_pointer, ack);
+    i2c::address(`AA_ADDR_LINK_DELAY + 6, ack);
+    i2c::byte_out(8'h01, data_pointer, ack);
     data_pointer = data_pointer + 1;
     i2c_stop_start(BUS_FREE_SAMPLES);
-    i2c_byte_out(address, -1, ack);
+    i2c::byte_out(address, -1, ack);
     if (!ack) fail("device address not acknowledged after the shortest bus-free time");
-    i2c_byte_out(8'h00, -1, ack);
-    i2c_byte_out(8'(`AA_ADDR_LINK_DELAY + 8), -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
+    i2c::byte_out(8'(`AA_ADDR_LINK_DELAY + 8), -1, ack);
     data_pointer = `AA_ADDR_LINK_DELAY + 8;
-    i2c_byte_out(8'h03, data_pointer, ack);
+    i2c::byte_out(8'h03, data_pointer, ack);
     if (!ack) fail("write after the shortest bus-free time not acknowledged");
     data_pointer = data_pointer + 1;
 
@@ -1433,7 +1448,7 @@ module aa_ctl_tb;
     // data bit and seven address bits then form a byte written at the pointer.
     $display("[%0d] START %0d samples after a STOP that ends a write", cyc, BUS_FREE_SAMPLES - 1);
     i2c_stop_start(BUS_FREE_SAMPLES - 1);
-    for (int i = 7; i >= 2; i--) i2c_bit_out(address[i]);
+    for (int i = 7; i >= 2; i--) i2c::bit_out(address[i]);
     wait_cycles(HALF / 2);
     sda_low = !address[1];
     wait_cycles(HALF / 2);
@@ -1451,26 +1466,26 @@ module aa_ctl_tb;
     scl_low = 1'b0;
     wait_cycles(HALF);
     scl_low = 1'b1;
-    i2c_bit_in(level);
+    i2c::bit_in(level);
     if (!level) fail("device address acknowledged after a hidden START");
     data_pointer = data_pointer + 1;
-    i2c_stop();
-    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+    i2c::stop();
+    i2c::check_read(`AA_ADDR_LINK_DELAY + 6, 4);
 
     // Hide both conditions after a read, which leaves the target ignoring the bus
     $display("[%0d] START %0d samples after a STOP that ends a read", cyc, BUS_FREE_SAMPLES - 1);
-    i2c_address(`AA_ADDR_LINK_DELAY + 9, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::address(`AA_ADDR_LINK_DELAY + 9, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     if (!ack) fail("read address not acknowledged");
     expected = expected_read(`AA_ADDR_LINK_DELAY + 9);
-    i2c_byte_in(1'b0, value);
+    i2c::byte_in(1'b0, value);
     if (value !== expected) fail($sformatf("LINK_DELAY9 read %h, expected %h", value, expected));
     i2c_stop_start(BUS_FREE_SAMPLES - 1);
-    i2c_byte_out(address, -1, ack);
+    i2c::byte_out(address, -1, ack);
     if (ack) fail("device address acknowledged after a hidden START that followed a read");
-    i2c_stop();
-    check_read(`AA_ADDR_LINK_DELAY + 6, 4);
+    i2c::stop();
+    i2c::check_read(`AA_ADDR_LINK_DELAY + 6, 4);
   endtask
 
   task automatic test_packing();
@@ -1486,15 +1501,15 @@ module aa_ctl_tb;
     exp_energy = {16'd900, 16'd300, 16'd300};
     exp_quality = {10'h3F0, 10'd5, 10'd7};
     exp_flags = {7'b0010000, 7'b0000000, 7'b0000100};
-    check_packing("ties keep slot order");
+    packing::check("ties keep slot order");
     exp_quality = {10'h3EF, 10'd5, 10'd7};
     exp_energy  = {16'd900, 16'd301, 16'd300};
-    check_packing("cut and reorder");
+    packing::check("cut and reorder");
     exp_valid = 3'b010;
     exp_flags = {7'b1111111, 7'b0100000, 7'b1111111};
-    check_packing("single cluster");
+    packing::check("single cluster");
     exp_valid = 3'b000;
-    check_packing("empty crossing");
+    packing::check("empty crossing");
 
     // Corrected centroid: carries out of the fraction bits, floor below zero, clips at 0 and 63
     exp_valid = 3'b111;
@@ -1505,23 +1520,23 @@ module aa_ctl_tb;
     exp_du = {-10'sd1, 10'sd1, 10'sd511};
     sb_v = {9'd15, 9'd255, 9'd8};
     exp_dv = {10'sd1, -10'sd512, -10'sd9};
-    check_packing("position carries and clips");
+    packing::check("position carries and clips");
     sb_u = {9'd504, 9'd500, 9'd3};
     exp_du = {10'sd7, 10'sd3, -10'sd3};
     sb_v = {9'd64, 9'd9, 9'd1};
     exp_dv = {-10'sd1, -10'sd2, -10'sd2};
-    check_packing("position at the field edges");
+    packing::check("position at the field edges");
 
     // A position clip raises LAYER_SAT and counts for kept and cut clusters alike
     exp_quality = {10'd20, 10'h3F0, 10'd40};
     out_qthr = 10'd10;
     exp_flags = {7'b1000000, 7'b1000000, 7'b0000000};
-    check_packing("position saturation kept");
+    packing::check("position saturation kept");
     out_qthr = 10'd30;
-    check_packing("position saturation cut");
+    packing::check("position saturation cut");
     exp_valid = 3'b011;
     exp_flags = {7'b1000000, 7'b1000000, 7'b1000000};
-    check_packing("position flag of an empty slot");
+    packing::check("position flag of an empty slot");
     exp_du = '0;
     exp_dv = '0;
     exp_flags = '0;
@@ -1588,7 +1603,7 @@ module aa_ctl_tb;
         sb_v[`AA_UBAR_W*slot+:`AA_UBAR_W] = mean;
         exp_dv[`AA_POS_W*slot+:`AA_POS_W] = delta;
       end
-      check_packing($sformatf("position %0d", n));
+      packing::check($sformatf("position %0d", n));
     end
 
     // Keep the release centroid with zero corrections and no flag
@@ -1596,7 +1611,7 @@ module aa_ctl_tb;
     exp_flags = '0;
     exp_du = '0;
     exp_dv = '0;
-    check_packing("zero corrections");
+    packing::check("zero corrections");
   endtask
 
   // Glitch the packed words for one cycle at each sampling edge
@@ -1604,7 +1619,7 @@ module aa_ctl_tb;
     bit [127:0] expected;
     $display("[%0d] test: single-cycle glitches before the output registers", cyc);
     exp_valid = 3'b111;
-    check_packing("before glitches");
+    packing::check("before glitches");
     expected = expected_pack().words;
     aa_chk_pkg::out_chk_on = 1'b0;
     for (int p = 10; p <= 13; p++) begin
@@ -1643,7 +1658,7 @@ module aa_ctl_tb;
   task automatic test_phase_copy_boundary();
     $display("[%0d] test: one phase copy upset in consecutive cycles across a crossing boundary",
              cyc);
-    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h01);
     for (int copy = 0; copy < 3; copy++) begin
       wait_phase(13);
       flip_phase_copy(copy);
@@ -1656,7 +1671,7 @@ module aa_ctl_tb;
       if (phase !== 4'd1) fail($sformatf("phase %0d after the second upset, expected 1", phase));
     end
     wait_cycles(20);
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after consecutive phase copy upsets");
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after consecutive phase copy upsets");
   endtask
 
   // Flip two different phase copies in consecutive cycles, every ordered pair,
@@ -1666,7 +1681,7 @@ module aa_ctl_tb;
   task automatic test_phase_copy_pairs();
     int expected_phase;
     $display("[%0d] test: two different phase copies upset in consecutive cycles", cyc);
-    write_reg(`AA_ADDR_CLEAR, 8'h01);
+    i2c::write_reg(`AA_ADDR_CLEAR, 8'h01);
     foreach (PAIR_PHASES[position]) begin
       for (int first = 0; first < 3; first++) begin
         for (int second = 0; second < 3; second++) begin
@@ -1689,7 +1704,7 @@ module aa_ctl_tb;
       end
     end
     wait_cycles(20);
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after upsets of two copies in consecutive cycles");
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after upsets of two copies in consecutive cycles");
   endtask
 
   task automatic test_reset_mid_transaction();
@@ -1697,9 +1712,9 @@ module aa_ctl_tb;
     bit [7:0] value;
     bit [7:0] expected;
     $display("[%0d] test: reset in mid-transaction, then access in the first cycle", cyc);
-    i2c_address(`AA_ADDR_LINK_DELAY, ack);
-    i2c_bit_out(1'b1);
-    i2c_bit_out(1'b0);
+    i2c::address(`AA_ADDR_LINK_DELAY, ack);
+    i2c::bit_out(1'b1);
+    i2c::bit_out(1'b0);
     auto_strobe = 1'b0;
     @(posedge clk);
     #1;
@@ -1717,19 +1732,19 @@ module aa_ctl_tb;
     auto_strobe = 1'b1;
     wait_cycles(HALF);
     scl_low = 1'b1;
-    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    i2c::byte_out({DEVICE, 1'b0}, -1, ack);
     if (!ack) fail("access right after reset not acknowledged");
-    i2c_byte_out(8'h00, -1, ack);
-    i2c_byte_out(8'h20, -1, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::byte_out(8'h00, -1, ack);
+    i2c::byte_out(8'h20, -1, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     expected = expected_read(`AA_ADDR_ORBIT_LAST);
-    i2c_byte_in(1'b0, value);
+    i2c::byte_in(1'b0, value);
     if (value !== expected)
       fail($sformatf("ORBIT_LAST low byte %h after reset, expected %h", value, expected));
-    i2c_stop();
-    check_read(`AA_ADDR_LINK_DELAY, 12);
-    expect_counter(`AA_CNT_STROBE, "CNT_STROBE after reset");
+    i2c::stop();
+    i2c::check_read(`AA_ADDR_LINK_DELAY, 12);
+    i2c::expect_counter(`AA_CNT_STROBE, "CNT_STROBE after reset");
   endtask
 
   // Strobe a number of cycles after the eighth SCL rise of a later byte of the controller
@@ -1770,7 +1785,7 @@ module aa_ctl_tb;
     int strobes;
     strobes = crossings;
     strobe_after_byte(LOCK_BYTE[point], LOCK_DELAY[point], word, off_phase);
-    i2c_write(`AA_ADDR_LINK_DELAY + point, '{8'(point + 1), 8'(point + 3), 8'(point + 5)}, acks);
+    i2c::write(`AA_ADDR_LINK_DELAY + point, '{8'(point + 1), 8'(point + 3), 8'(point + 5)}, acks);
     foreach (acks[i]) if (!acks[i]) fail($sformatf("%s: byte %0d not acknowledged", name, i));
     if (strobe_at < 0 || strobe_at >= cyc) fail($sformatf("%s: strobe not inside the transfer", name));
     strobe_at = -1;
@@ -1779,7 +1794,7 @@ module aa_ctl_tb;
   // A read of registers that the lock leaves alone, with the strobe in its third data byte
   task automatic read_across_strobe(bit [7:0] word, bit off_phase, string name);
     strobe_after_byte(4, 2 * 9 * HALF + 300, word, off_phase);
-    check_read(`AA_ADDR_LINK_DELAY, 6);
+    i2c::check_read(`AA_ADDR_LINK_DELAY, 6);
     if (strobe_at < 0 || strobe_at >= cyc) fail($sformatf("%s: strobe not inside the transfer", name));
     strobe_at = -1;
   endtask
@@ -1803,16 +1818,16 @@ module aa_ctl_tb;
     end
     read_across_strobe(FCMD_RESYNC, 1'b1, "read across a relock");
     wait_cycles(3 * `AA_CYCLES);
-    expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC after relocks in transfers");
-    expect_counter(`AA_CNT_STROBE, "CNT_STROBE after relocks in transfers");
+    i2c::expect_counter(`AA_CNT_RESYNC, "CNT_RESYNC after relocks in transfers");
+    i2c::expect_counter(`AA_CNT_STROBE, "CNT_STROBE after relocks in transfers");
   endtask
 
   // The trees are driven directly here, so two cycles of rst are the shortest legal reset
   task automatic test_reset_in_acknowledge();
     bit [7:0] address = {DEVICE, 1'b0};
     $display("[%0d] test: shortest reset while the target acknowledges", cyc);
-    i2c_start();
-    for (int i = 7; i >= 0; i--) i2c_bit_out(address[i]);
+    i2c::start();
+    for (int i = 7; i >= 0; i--) i2c::bit_out(address[i]);
     wait_cycles(HALF / 2);
     sda_low = 1'b0;
     if (i2c_sda_oe !== 1'b1) fail("target not acknowledging before the reset");
@@ -1835,9 +1850,9 @@ module aa_ctl_tb;
     wait_cycles(HALF);
 
     // Read back every upset counter, which the reset must leave at zero
-    expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after a short reset");
-    expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG after a short reset");
-    expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after a short reset");
+    i2c::expect_counter(`AA_CNT_UPSET_WTS, "CNT_UPSET_WTS after a short reset");
+    i2c::expect_counter(`AA_CNT_UPSET_REG, "CNT_UPSET_REG after a short reset");
+    i2c::expect_counter(`AA_CNT_UPSET_CTL, "CNT_UPSET_CTL after a short reset");
   endtask
 
   // CRC register base of bank A or B
@@ -1852,7 +1867,7 @@ module aa_ctl_tb;
     crc_publish_bank = publish_bank;
     crc_publish_delta = delta;
     crc_publish_pending = 1'b1;
-    i2c_read(crc_base(bank), `AA_CRC_BYTES, data);
+    i2c::read(crc_base(bank), `AA_CRC_BYTES, data);
     if (crc_publish_rise >= 0) fail($sformatf("%s: publication not placed at the fetch", name));
     foreach (data[i]) begin
       if (data[i] !== read_expected[i])
@@ -1894,24 +1909,24 @@ module aa_ctl_tb;
     $display("[%0d] test: CRC_A and CRC_B reads interleaved, results changing", cyc);
     crc_churn = 1'b1;
     for (int bank = 0; bank < 2; bank++) begin
-      check_read(crc_base(bank), 1);
-      check_read(crc_base(1 - bank), `AA_CRC_BYTES);
-      check_read(crc_base(bank) + 1, `AA_CRC_BYTES - 1);
+      i2c::check_read(crc_base(bank), 1);
+      i2c::check_read(crc_base(1 - bank), `AA_CRC_BYTES);
+      i2c::check_read(crc_base(bank) + 1, `AA_CRC_BYTES - 1);
     end
 
     // Both registers and the unused bytes after each in one transfer
-    check_read(`AA_ADDR_CRC_A, 16);
+    i2c::check_read(`AA_ADDR_CRC_A, 16);
 
     $display("[%0d] test: CRC register writes dropped", cyc);
     crc_churn = 1'b0;
-    check_read(`AA_ADDR_CRC_B, 1);
-    i2c_write(`AA_ADDR_CRC_A, '{8'h11, 8'h22, 8'h33, 8'h44, 8'h01}, acks);
+    i2c::check_read(`AA_ADDR_CRC_B, 1);
+    i2c::write(`AA_ADDR_CRC_A, '{8'h11, 8'h22, 8'h33, 8'h44, 8'h01}, acks);
     foreach (acks[i]) if (!acks[i]) fail($sformatf("write to CRC_A byte %0d not acknowledged", i));
-    i2c_write(`AA_ADDR_CRC_B, '{8'h55, 8'h66, 8'h77, 8'h88, 8'h01}, acks);
+    i2c::write(`AA_ADDR_CRC_B, '{8'h55, 8'h66, 8'h77, 8'h88, 8'h01}, acks);
     foreach (acks[i]) if (!acks[i]) fail($sformatf("write to CRC_B byte %0d not acknowledged", i));
-    check_read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1);
-    check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
-    check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
+    i2c::check_read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1);
+    i2c::check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
+    i2c::check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
     $display("[%0d] CRC results published by the stand-in store so far: %0d", cyc,
              crc_publications);
   endtask
@@ -1925,18 +1940,18 @@ module aa_ctl_tb;
     bit [7:0] data[$];
     $display("[%0d] test: reset in a CRC read, then a CRC read from the first cycle", cyc);
     crc_churn = 1'b1;
-    check_read(`AA_ADDR_CRC_B, 1);
-    i2c_address(`AA_ADDR_CRC_A, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::check_read(`AA_ADDR_CRC_B, 1);
+    i2c::address(`AA_ADDR_CRC_A, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     for (int i = 0; i < 2; i++) begin
       expected = expected_read(`AA_ADDR_CRC_A + i);
-      i2c_byte_in(1'b1, value);
+      i2c::byte_in(1'b1, value);
       if (value !== expected) fail($sformatf("CRC_A byte %0d = %h before the reset, expected %h", i,
                                              value, expected));
     end
-    i2c_bit_in(value[0]);
-    i2c_bit_in(value[0]);
+    i2c::bit_in(value[0]);
+    i2c::bit_in(value[0]);
     crc_churn = 1'b0;
     auto_strobe = 1'b0;
     @(posedge clk);
@@ -1960,28 +1975,28 @@ module aa_ctl_tb;
     auto_strobe = 1'b1;
     wait_cycles(HALF);
     scl_low = 1'b1;
-    i2c_byte_out({DEVICE, 1'b0}, -1, ack);
+    i2c::byte_out({DEVICE, 1'b0}, -1, ack);
     if (!ack) fail("CRC read right after reset not acknowledged");
-    i2c_byte_out(8'(`AA_ADDR_CRC_A >> 8), -1, ack);
-    i2c_byte_out(8'(`AA_ADDR_CRC_A + 1), -1, ack);
-    i2c_start();
-    i2c_byte_out({DEVICE, 1'b1}, -1, ack);
+    i2c::byte_out(8'(`AA_ADDR_CRC_A >> 8), -1, ack);
+    i2c::byte_out(8'(`AA_ADDR_CRC_A + 1), -1, ack);
+    i2c::start();
+    i2c::byte_out({DEVICE, 1'b1}, -1, ack);
     for (int i = 1; i < `AA_CRC_BYTES; i++) begin
       expected = expected_read(`AA_ADDR_CRC_A + i);
-      i2c_byte_in(i != `AA_CRC_BYTES - 1, value);
+      i2c::byte_in(i != `AA_CRC_BYTES - 1, value);
       if (value !== expected || value !== 8'h00)
         fail($sformatf("CRC_A byte %0d = %h after reset, expected %h", i, value, expected));
     end
-    i2c_stop();
-    i2c_read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1, data);
+    i2c::stop();
+    i2c::read(`AA_ADDR_CRC_B + 1, `AA_CRC_BYTES - 1, data);
     foreach (data[i]) begin
       if (data[i] !== read_expected[i] || data[i] !== 8'h00)
         fail($sformatf("CRC_B byte %0d = %h after reset, expected %h", i + 1, data[i],
                        read_expected[i]));
     end
-    check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
-    check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
-    check_read(`AA_ADDR_REVISION, 1);
+    i2c::check_read(`AA_ADDR_CRC_A, `AA_CRC_BYTES);
+    i2c::check_read(`AA_ADDR_CRC_B, `AA_CRC_BYTES);
+    i2c::check_read(`AA_ADDR_REVISION, 1);
   endtask
 
   initial begin

@@ -56,58 +56,65 @@ package aa_wts_ref_pkg;
   localparam int G_QTHR = 19;
   localparam int G_ESHIFT = 20;
 
-  function automatic group_t group(int index);
-    case (index)
-      G_GAIN:        return '{'h0000, 2, 48, 2, 12, 48, 0};
-      G_THR:         return '{'h0060, 3, 48, 3, 18, 48, 0};
-      G_SEED_THR:    return '{'h00F0, 3, 1, 3, 18, 1, 0};
-      G_NBR:         return '{'h0100, 6, 48, 6, 48, 48, 0};
-      G_FEAT_OFFSET: return '{'h0220, 5, 24, 2, 16, 24, 0};
-      G_FEAT_SCALE:  return '{'h0222, 5, 24, 2, 12, 24, 0};
-      G_FEAT_SHIFT:  return '{'h0224, 5, 24, 1, 5, 24, 0};
-      G_L1W:         return '{'h0300, 1, 768, 1, 8, 768, 0};
-      G_L1_BIAS:     return '{'h0600, 5, 32, 2, 16, 32, 0};
-      G_L1_MULT:     return '{'h0602, 5, 32, 2, 12, 32, 0};
-      G_L1_SHIFT:    return '{'h0604, 5, 32, 1, 5, 32, 0};
-      G_L2W:         return '{'h0700, 1, 512, 1, 8, 512, 0};
-      G_L2_BIAS:     return '{'h0900, 5, 16, 2, 16, 16, 0};
-      G_L2_MULT:     return '{'h0902, 5, 16, 2, 12, 16, 0};
-      G_L2_SHIFT:    return '{'h0904, 5, 16, 1, 5, 16, 0};
-      G_HW:          return '{'h0980, 1, 64, 1, 8, 32, 'h09C0};
-      G_HEAD_BIAS:   return '{'h09A0, 5, 4, 2, 16, 2, 'h09E0};
-      G_HEAD_MULT:   return '{'h09A2, 5, 4, 2, 12, 2, 'h09E2};
-      G_HEAD_SHIFT:  return '{'h09A4, 5, 4, 1, 5, 2, 'h09E4};
-      G_QTHR:        return '{'h09B0, 2, 1, 2, 10, 1, 0};
-      default:       return '{'h09B2, 1, 1, 1, 4, 1, 0};
-    endcase
-  endfunction
+  // Keep the bank map lookups in a class. Verilator compiles a class function once, but
+  // inlines a package function at every call with its group loop unrolled, which made the
+  // bench take minutes to compile.
+  class bank_map;
 
-  // Find the constant that holds a bank offset
-  function automatic bit locate(int offset, output int group_index, output int index);
-    group_index = -1;
-    index = -1;
-    for (int g = 0; g < GROUPS; g++) begin
-      group_t entry = group(g);
-      for (int region = 0; region < 2; region++) begin
-        int first = region ? entry.split : 0;
-        int count = region ? entry.count - entry.split : entry.split;
-        int relative = offset - (region ? entry.upper : entry.base);
-        if (relative < 0 || relative >= entry.stride * count) continue;
-        if (relative % entry.stride >= entry.bytes) continue;
-        group_index = g;
-        index = first + relative / entry.stride;
-        return 1'b1;
+    static function automatic group_t group(int index);
+      case (index)
+        G_GAIN:        return '{'h0000, 2, 48, 2, 12, 48, 0};
+        G_THR:         return '{'h0060, 3, 48, 3, 18, 48, 0};
+        G_SEED_THR:    return '{'h00F0, 3, 1, 3, 18, 1, 0};
+        G_NBR:         return '{'h0100, 6, 48, 6, 48, 48, 0};
+        G_FEAT_OFFSET: return '{'h0220, 5, 24, 2, 16, 24, 0};
+        G_FEAT_SCALE:  return '{'h0222, 5, 24, 2, 12, 24, 0};
+        G_FEAT_SHIFT:  return '{'h0224, 5, 24, 1, 5, 24, 0};
+        G_L1W:         return '{'h0300, 1, 768, 1, 8, 768, 0};
+        G_L1_BIAS:     return '{'h0600, 5, 32, 2, 16, 32, 0};
+        G_L1_MULT:     return '{'h0602, 5, 32, 2, 12, 32, 0};
+        G_L1_SHIFT:    return '{'h0604, 5, 32, 1, 5, 32, 0};
+        G_L2W:         return '{'h0700, 1, 512, 1, 8, 512, 0};
+        G_L2_BIAS:     return '{'h0900, 5, 16, 2, 16, 16, 0};
+        G_L2_MULT:     return '{'h0902, 5, 16, 2, 12, 16, 0};
+        G_L2_SHIFT:    return '{'h0904, 5, 16, 1, 5, 16, 0};
+        G_HW:          return '{'h0980, 1, 64, 1, 8, 32, 'h09C0};
+        G_HEAD_BIAS:   return '{'h09A0, 5, 4, 2, 16, 2, 'h09E0};
+        G_HEAD_MULT:   return '{'h09A2, 5, 4, 2, 12, 2, 'h09E2};
+        G_HEAD_SHIFT:  return '{'h09A4, 5, 4, 1, 5, 2, 'h09E4};
+        G_QTHR:        return '{'h09B0, 2, 1, 2, 10, 1, 0};
+        default:       return '{'h09B2, 1, 1, 1, 4, 1, 0};
+      endcase
+    endfunction
+
+    // Find the constant that holds a bank offset
+    static function automatic bit locate(int offset, output int group_index, output int index);
+      group_index = -1;
+      index = -1;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_t entry = group(g);
+        for (int region = 0; region < 2; region++) begin
+          int first = region ? entry.split : 0;
+          int count = region ? entry.count - entry.split : entry.split;
+          int relative = offset - (region ? entry.upper : entry.base);
+          if (relative < 0 || relative >= entry.stride * count) continue;
+          if (relative % entry.stride >= entry.bytes) continue;
+          group_index = g;
+          index = first + relative / entry.stride;
+          return 1'b1;
+        end
       end
-    end
-    return 1'b0;
-  endfunction
+      return 1'b0;
+    endfunction
 
-  // First offset of a constant
-  function automatic int first_offset(int group_index, int index);
-    group_t entry = group(group_index);
-    if (index >= entry.split) return entry.upper + entry.stride * (index - entry.split);
-    return entry.base + entry.stride * index;
-  endfunction
+    // First offset of a constant
+    static function automatic int first_offset(int group_index, int index);
+      group_t entry = group(group_index);
+      if (index >= entry.split) return entry.upper + entry.stride * (index - entry.split);
+      return entry.base + entry.stride * index;
+    endfunction
+
+  endclass
 
   // Grid coordinates of a cell, row by row
   function automatic void cell_position(int cell_index, output int u, output int v);
@@ -194,7 +201,7 @@ package aa_wts_ref_pkg;
     function void reset();
       for (int bank = 0; bank < 2; bank++) begin
         for (int g = 0; g < GROUPS; g++) begin
-          group_t entry = group(g);
+          group_t entry = bank_map::group(g);
           value[bank][g].delete();
           for (int index = 0; index < entry.count; index++) begin
             if (g == G_GAIN) value[bank][g].push_back(48'(GAIN_ONE));
@@ -283,7 +290,7 @@ package aa_wts_ref_pkg;
 
     // Backdoor load of a whole constant, as the testbench writes the copies
     function void set(bit bank, int group_index, int index, bit [47:0] data);
-      group_t entry = group(group_index);
+      group_t entry = bank_map::group(group_index);
       value[bank][group_index][index] = data & ((48'd1 << entry.width) - 48'd1);
     endfunction
 
@@ -296,9 +303,9 @@ package aa_wts_ref_pkg;
         refused = 1'b1;
         return 1'b0;
       end
-      if (locate(offset, group_index, index)) begin
-        group_t entry = group(group_index);
-        int position = offset - first_offset(group_index, index);
+      if (bank_map::locate(offset, group_index, index)) begin
+        group_t entry = bank_map::group(group_index);
+        int position = offset - bank_map::first_offset(group_index, index);
         if (position < entry.bytes - 1) begin
           hold[position] = data;
         end else begin
@@ -315,9 +322,9 @@ package aa_wts_ref_pkg;
     function bit [7:0] read(bit bank, int offset);
       int group_index;
       int index;
-      if (!locate(offset, group_index, index)) return 8'h00;
+      if (!bank_map::locate(offset, group_index, index)) return 8'h00;
       begin
-        int position = offset - first_offset(group_index, index);
+        int position = offset - bank_map::first_offset(group_index, index);
         bit [47:0] stored = value[bank][group_index][index];
         return stored[8*position+:8];
       end

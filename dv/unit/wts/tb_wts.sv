@@ -181,23 +181,27 @@ module tb_wts;
   bit backdoor_bank;
   int backdoor_offset;
 
+  // A mutant run stops at the first error, because one failing check decides it
+  bit stop_at_first_error = $test$plusargs("stop_at_first_error");
+
   // Report an error, stopping after many
   function automatic void fail(string text);
     errors++;
     $display("[%0d] ERROR %s", cycle, text);
+    if (stop_at_first_error) $fatal(1, "FAIL: wts bench stopped at the first error");
     if (errors >= 20) $fatal(1, "FAIL: wts bench stopped after %0d errors", errors);
   endfunction
 
   function automatic int bytes_of(int array);
-    return group(array).bytes;
+    return bank_map::group(array).bytes;
   endfunction
 
   function automatic int count_of(int array);
-    return group(array).count;
+    return bank_map::group(array).count;
   endfunction
 
   function automatic int first_of(int array, int index);
-    return first_offset(array, index);
+    return bank_map::first_offset(array, index);
   endfunction
 
   // Load a whole constant into the model, as the backdoor does into the copies
@@ -210,83 +214,90 @@ module tb_wts;
     foreach (image_valid[bank, array]) image_valid[bank][array] = 1'b0;
   endfunction
 
-  // Section bus image of one group, constant k in bits width*k and up
-  function automatic bit [IMAGE_W-1:0] expected_image(bit bank, int array);
-    if (!image_valid[bank][array]) begin
-      group_t entry = group(array);
-      bit [IMAGE_W-1:0] image = '0;
-      for (int index = 0; index < entry.count; index++) begin
-        bit [47:0] value = ref_model.get(bank, array, index);
-        for (int b = 0; b < entry.width; b++) image[entry.width*index+b] = value[b];
+  // Keep the section bus checks in a class. Verilator compiles a class function once, but
+  // inlines a module function at every call, and the 22 inlined checks of every cycle
+  // took minutes to compile.
+  class section_bus;
+
+    // Section bus image of one group, constant k in bits width*k and up
+    static function automatic bit [IMAGE_W-1:0] expected_image(bit bank, int array);
+      if (!image_valid[bank][array]) begin
+        group_t entry = bank_map::group(array);
+        bit [IMAGE_W-1:0] image = '0;
+        for (int index = 0; index < entry.count; index++) begin
+          bit [47:0] value = ref_model.get(bank, array, index);
+          for (int b = 0; b < entry.width; b++) image[entry.width*index+b] = value[b];
+        end
+        image_cache[bank][array] = image;
+        image_valid[bank][array] = 1'b1;
       end
-      image_cache[bank][array] = image;
-      image_valid[bank][array] = 1'b1;
-    end
-    return image_cache[bank][array];
-  endfunction
+      return image_cache[bank][array];
+    endfunction
 
-  // Bank of the crossing a reader serves in this cycle, or -1 when nothing observable is served
-  function automatic int served_bank(int reader, output int index);
-    int first = WINDOW[reader];
-    index = -1;
-    for (int k = ref_model.crossing_start.size() - 1; k >= 0; k--) begin
-      longint age = cycle - ref_model.crossing_start[k];
-      if (age < first) continue;
-      if (age >= first + `AA_CYCLES) break;
+    // Bank of the crossing a reader serves in this cycle, or -1 when nothing observable is served
+    static function automatic int served_bank(int reader, output int index);
+      int first = WINDOW[reader];
+      index = -1;
+      for (int k = ref_model.crossing_start.size() - 1; k >= 0; k--) begin
+        longint age = cycle - ref_model.crossing_start[k];
+        if (age < first) continue;
+        if (age >= first + `AA_CYCLES) break;
 
-      // Skip crossings started before the last relock, which the fill counter flushes
-      if (k < flushed_from) return -1;
-      index = k;
-      return int'(ref_model.crossing_bank[k]);
-    end
+        // Skip crossings started before the last relock, which the fill counter flushes
+        if (k < flushed_from) return -1;
+        index = k;
+        return int'(ref_model.crossing_bank[k]);
+      end
 
-    // Crossings begun before the reset ended read the reset history, which is bank A
-    return (flushed_from == 0) ? 0 : -1;
-  endfunction
+      // Crossings begun before the reset ended read the reset history, which is bank A
+      return (flushed_from == 0) ? 0 : -1;
+    endfunction
 
-  // Compare one section bus with the model
-  function automatic void check_bus(string name, int reader, int array, bit [IMAGE_W-1:0] bus);
-    int index;
-    int bank = served_bank(reader, index);
-    if (bank < 0) begin
-      flushed_skips++;
-      return;
-    end
-    if (bus !== expected_image(bank[0], array))
-      fail($sformatf("%s differs from the bank %0d image (phase %0d)", name, bank, phase));
-  endfunction
+    // Compare one section bus with the model
+    static function automatic void check(string name, int reader, int array, bit [IMAGE_W-1:0] bus);
+      int index;
+      int bank = served_bank(reader, index);
+      if (bank < 0) begin
+        flushed_skips++;
+        return;
+      end
+      if (bus !== expected_image(bank[0], array))
+        fail($sformatf("%s differs from the bank %0d image (phase %0d)", name, bank, phase));
+    endfunction
+
+  endclass
 
   // Compare every section bus, counting the cycles that serve the relocked crossing
   function automatic void check_buses();
     int bank;
     int index;
     for (int r = 0; r < READERS; r++) begin
-      void'(served_bank(r, index));
+      void'(section_bus::served_bank(r, index));
       if (relock_index >= 0 && index == relock_index) relock_checks[r]++;
     end
-    check_bus("cal_gain", 0, G_GAIN, IMAGE_W'(cal_gain));
-    check_bus("cal_thr", 0, G_THR, IMAGE_W'(cal_thr));
-    check_bus("seed_thr", 1, G_SEED_THR, IMAGE_W'(seed_thr));
-    check_bus("seed_nbr", 1, G_NBR, IMAGE_W'(seed_nbr));
-    check_bus("clus_nbr", 2, G_NBR, IMAGE_W'(clus_nbr));
-    check_bus("feat_offset", 3, G_FEAT_OFFSET, IMAGE_W'(feat_offset));
-    check_bus("feat_scale", 3, G_FEAT_SCALE, IMAGE_W'(feat_scale));
-    check_bus("feat_shift", 3, G_FEAT_SHIFT, IMAGE_W'(feat_shift));
-    check_bus("l1_weight", 4, G_L1W, IMAGE_W'(l1_weight));
-    check_bus("l1_bias", 4, G_L1_BIAS, IMAGE_W'(l1_bias));
-    check_bus("l1_mult", 5, G_L1_MULT, IMAGE_W'(l1_mult));
-    check_bus("l1_shift", 5, G_L1_SHIFT, IMAGE_W'(l1_shift));
-    check_bus("l2_weight", 6, G_L2W, IMAGE_W'(l2_weight));
-    check_bus("l2_bias", 6, G_L2_BIAS, IMAGE_W'(l2_bias));
-    check_bus("l2_mult", 7, G_L2_MULT, IMAGE_W'(l2_mult));
-    check_bus("l2_shift", 7, G_L2_SHIFT, IMAGE_W'(l2_shift));
-    check_bus("head_weight", 8, G_HW, IMAGE_W'(head_weight));
-    check_bus("head_bias", 8, G_HEAD_BIAS, IMAGE_W'(head_bias));
-    check_bus("head_mult", 9, G_HEAD_MULT, IMAGE_W'(head_mult));
-    check_bus("head_shift", 9, G_HEAD_SHIFT, IMAGE_W'(head_shift));
-    check_bus("out_eshift", 10, G_ESHIFT, IMAGE_W'(out_eshift));
-    check_bus("out_qthr", 11, G_QTHR, IMAGE_W'(out_qthr));
-    bank = served_bank(11, index);
+    section_bus::check("cal_gain", 0, G_GAIN, IMAGE_W'(cal_gain));
+    section_bus::check("cal_thr", 0, G_THR, IMAGE_W'(cal_thr));
+    section_bus::check("seed_thr", 1, G_SEED_THR, IMAGE_W'(seed_thr));
+    section_bus::check("seed_nbr", 1, G_NBR, IMAGE_W'(seed_nbr));
+    section_bus::check("clus_nbr", 2, G_NBR, IMAGE_W'(clus_nbr));
+    section_bus::check("feat_offset", 3, G_FEAT_OFFSET, IMAGE_W'(feat_offset));
+    section_bus::check("feat_scale", 3, G_FEAT_SCALE, IMAGE_W'(feat_scale));
+    section_bus::check("feat_shift", 3, G_FEAT_SHIFT, IMAGE_W'(feat_shift));
+    section_bus::check("l1_weight", 4, G_L1W, IMAGE_W'(l1_weight));
+    section_bus::check("l1_bias", 4, G_L1_BIAS, IMAGE_W'(l1_bias));
+    section_bus::check("l1_mult", 5, G_L1_MULT, IMAGE_W'(l1_mult));
+    section_bus::check("l1_shift", 5, G_L1_SHIFT, IMAGE_W'(l1_shift));
+    section_bus::check("l2_weight", 6, G_L2W, IMAGE_W'(l2_weight));
+    section_bus::check("l2_bias", 6, G_L2_BIAS, IMAGE_W'(l2_bias));
+    section_bus::check("l2_mult", 7, G_L2_MULT, IMAGE_W'(l2_mult));
+    section_bus::check("l2_shift", 7, G_L2_SHIFT, IMAGE_W'(l2_shift));
+    section_bus::check("head_weight", 8, G_HW, IMAGE_W'(head_weight));
+    section_bus::check("head_bias", 8, G_HEAD_BIAS, IMAGE_W'(head_bias));
+    section_bus::check("head_mult", 9, G_HEAD_MULT, IMAGE_W'(head_mult));
+    section_bus::check("head_shift", 9, G_HEAD_SHIFT, IMAGE_W'(head_shift));
+    section_bus::check("out_eshift", 10, G_ESHIFT, IMAGE_W'(out_eshift));
+    section_bus::check("out_qthr", 11, G_QTHR, IMAGE_W'(out_qthr));
+    bank = section_bus::served_bank(11, index);
     if (bank >= 0 && out_bank !== bank[0])
       fail($sformatf("out_bank %0d, expected %0d", out_bank, bank));
     bus_checks++;
@@ -381,7 +392,7 @@ module tb_wts;
         int index;
         reply_ack = ref_model.write(bank, offset, pending_data, starting);
         if (reply_ack) ref_model.taken(bank, cycle);
-        if (reply_ack && locate(offset, array, index)) image_valid[bank][array] = 1'b0;
+        if (reply_ack && bank_map::locate(offset, array, index)) image_valid[bank][array] = 1'b0;
       end else if (in_space) begin
         reply_data = ref_model.read(bank, offset);
       end
@@ -563,17 +574,17 @@ module tb_wts;
       int row = (o < 2) ? 'h0980 + 16 * o : 'h09C0 + 16 * (o - 2);
       int entry = (o < 2) ? 'h09A0 + 5 * o : 'h09E0 + 5 * (o - 2);
       for (int i = 0; i < `AA_HEAD_IN; i++) begin
-        if (!locate(row + i, group_index, index) || group_index != G_HW || index != `AA_HEAD_IN * o + i)
+        if (!bank_map::locate(row + i, group_index, index) || group_index != G_HW || index != `AA_HEAD_IN * o + i)
           fail($sformatf("head weight %0d of output %0d not at %04h", i, o, row + i));
       end
       for (int b = 0; b < 5; b++) begin
         int expected_group = (b < 2) ? G_HEAD_BIAS : (b < 4) ? G_HEAD_MULT : G_HEAD_SHIFT;
-        if (!locate(entry + b, group_index, index) || group_index != expected_group || index != o)
+        if (!bank_map::locate(entry + b, group_index, index) || group_index != expected_group || index != o)
           fail($sformatf("head entry byte %0d of output %0d not at %04h", b, o, entry + b));
       end
     end
     for (int offset = 'h09B3; offset < 'h09C0; offset++) begin
-      if (locate(offset, group_index, index)) fail($sformatf("unused offset %04h holds a constant", offset));
+      if (bank_map::locate(offset, group_index, index)) fail($sformatf("unused offset %04h holds a constant", offset));
     end
   endfunction
 
@@ -783,7 +794,7 @@ module tb_wts;
   task automatic test_relocks();
     $display("[%0d] relocks: every old phase, with and without a swap", cycle);
     for (int a = 0; a < ARRAYS; a++) begin
-      if (expected_image(0, a) == expected_image(1, a))
+      if (section_bus::expected_image(0, a) == section_bus::expected_image(1, a))
         fail($sformatf("array %0d is equal in both banks, so a wrong bank would pass", a));
     end
     for (int old = 1; old < `AA_CYCLES; old++) begin
