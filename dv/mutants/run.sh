@@ -19,6 +19,9 @@ begin=$(date +%s)
 coverage=${MUTANT_COVERAGE:-1}
 vsim_extra=${MUTANT_VSIM_FLAGS:-}
 
+# A kill needs one failing check, so the benches stop at their first one
+run_extra=${MUTANT_VSIM_RUN-+stop_at_first_error}
+
 # A test run beside this one (make ci) names its log folder, the file that marks its end,
 # and whether its verdicts hold for the committed tree
 wait_dir=${MUTANT_WAIT_DIR:-}
@@ -41,7 +44,7 @@ copy_tree() {
 run_test() {
   local dir=$1 test=$2 log=$1/$2.log rc
   (cd "$dir" && timeout "$limit" make --no-print-directory JOBS="$jobs" COVERAGE="$coverage" \
-    MUTANT_VSIM_FLAGS="$vsim_extra" "run-$test") >"$log" 2>&1
+    MUTANT_VSIM_FLAGS="$vsim_extra" MUTANT_VSIM_RUN="$run_extra" "run-$test") >"$log" 2>&1
   rc=$?
 
   # Judge only what the bench printed after its build, which announces itself with "<test>: running"
@@ -59,13 +62,41 @@ run_test() {
   fi
 }
 
+# Note that a bench's objects are in the cache, once per bench
+mark_built() {
+  grep -qx "$1" "$built" || echo "$1" >>"$built"
+}
+
+# Wait until a bench is built, or until its baseline has ended without a build
+wait_built() {
+  while ! grep -qx "$1" "$built"; do
+    sleep 5
+  done
+}
+
+# Mark a bench built as soon as its log shows the end of its build
+watch_build() {
+  local log=$1 test=$2 pid=$3
+  while kill -0 "$pid" 2>/dev/null; do
+    if [ "$log" -nt "$start_mark" ] && grep -q "^$test: running" "$log" 2>/dev/null; then
+      mark_built "$test"
+      return
+    fi
+    sleep 5
+  done
+}
+
 # Run one bench without a mutant, because a kill counts only where it passes
 run_baseline() {
   local test=$1 dir=$work/baseline/$1 outcome="" verdict
 
-  # Wait for the bench in a test run beside this one, whose objects the copies then reuse
+  # Wait for the bench in a test run beside this one, whose objects the copies then reuse.
+  # The rows need only those objects, so they may start when its build ends.
   if [ -n "$wait_dir" ]; then
     while [ ! -f "$wait_dir/$test.result" ] && [ ! -f "$wait_done" ]; do
+      if [ "$wait_dir/$test.log" -nt "$start_mark" ] && grep -q "^$test: running" "$wait_dir/$test.log"; then
+        mark_built "$test"
+      fi
       sleep 5
     done
   fi
@@ -77,8 +108,13 @@ run_baseline() {
     echo "mutants: baseline $test taken from $baseline_from/$test.result"
   else
     copy_tree "$dir"
-    outcome=$(run_test "$dir" "$test")
+    run_test "$dir" "$test" >"$dir.outcome" &
+    watch_build "$dir/$test.log" "$test" $!
+    wait
+    outcome=$(cat "$dir.outcome")
+    rm -f "$dir.outcome"
   fi
+  mark_built "$test"
   printf "%s\t%s\n" "$test" "$outcome" >>"$baseline"
   echo "mutants: baseline $test $outcome"
   [ "$outcome" = pass ] && rm -rf "$dir"
@@ -89,10 +125,8 @@ run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6
   local dir=$work/$id outcomes="" outcome="" test start
 
-  # Wait for the bench's baseline, whose objects the row's build can then reuse
-  while ! grep -q "^${tests%%,*}"$'\t' "$baseline"; do
-    sleep 5
-  done
+  # Wait for the build of the bench's baseline, whose objects the row's build can then reuse
+  wait_built "${tests%%,*}"
 
   start=$(date +%s)
   copy_tree "$dir"
@@ -108,6 +142,7 @@ run_row() {
   fi
   if [ -z "$outcomes" ]; then
     for test in ${tests//,/ }; do
+      wait_built "$test"
       echo "mutants: $id (line $line) running $test"
       outcome=$(run_test "$dir" "$test")
       outcomes="$outcomes$test=$outcome;"
@@ -129,7 +164,7 @@ run_job() {
     run_row "$@"
   fi
 }
-export -f copy_tree run_test run_baseline run_row run_job
+export -f copy_tree run_test mark_built wait_built watch_build run_baseline run_row run_job
 
 # Snapshot the committed tree once, so every row of this run sees the same files
 mkdir -p "$work"
@@ -145,12 +180,17 @@ elif command -v ccache >/dev/null 2>&1; then
 else
   echo "mutants: ccache not found, every copy compiles in full"
 fi
-echo "mutants: building every bench with COVERAGE=$coverage${vsim_extra:+ and $vsim_extra}"
+echo "mutants: building every bench with COVERAGE=$coverage${vsim_extra:+ and $vsim_extra}," \
+  "running it with ${run_extra:-no extra options}"
 tree=$(mktemp -d "$work/tree.XXXX")
 results=$tree.tsv
 baseline=$tree.baseline
+built=$tree.built
 raw=$tree.raw
-export work limit jobs coverage vsim_extra tree baseline raw wait_dir wait_done baseline_from
+start_mark=$tree.start
+touch "$start_mark"
+export work limit jobs coverage vsim_extra run_extra tree baseline built raw start_mark wait_dir wait_done \
+  baseline_from
 echo "mutants: copying the committed tree to $tree"
 git archive HEAD | tar -xf - -C "$tree"
 
@@ -181,7 +221,8 @@ while IFS= read -r -d '' id && IFS= read -r -d '' file && IFS= read -r -d '' lin
 done <"$tree.rows"
 [ ${#selected[@]} != 0 ] || { echo "mutants: FAIL, no row selected"; exit 1; }
 
-# Queue every baseline first, benches with the most rows first, then the rows of the other benches
+# Queue every baseline first, benches with the most rows first, then the rows of the other benches.
+# Baselines that may take the test run's verdict are not queued but wait beside the rows.
 for ((i = 0; i < ${#selected[@]}; i += 6)); do
   echo "${selected[i + 5]%%,*}"
 done | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $2 }' >"$tree.order"
@@ -192,7 +233,7 @@ while read -r first; do
     [ "${selected[i + 5]%%,*}" = "$first" ] || continue
     for test in ${selected[i + 5]//,/ }; do
       grep -qx "$test" "$tree.queued" && continue
-      printf "base\0%s\0\0\0\0\0\0" "$test" >>"$tree.jobs"
+      [ -n "$baseline_from" ] || printf "base\0%s\0\0\0\0\0\0" "$test" >>"$tree.jobs"
       echo "$test" >>"$tree.queued"
     done
   done
@@ -207,9 +248,22 @@ done
 # Run the baselines and the rows side by side
 mkdir -p "$work/baseline"
 : >"$baseline"
+: >"$built"
 : >"$raw"
 echo "mutants: $((${#selected[@]} / 6)) rows and $(wc -l <"$tree.queued") baselines, $parallel at a time"
+
+# A baseline that can take the test run's verdict only waits for it, so it waits outside the
+# slots, which the rows then have to themselves. It runs its own copy beside them if that
+# verdict is not a pass.
+waiters=()
+if [ -n "$baseline_from" ]; then
+  while read -r test; do
+    run_baseline "$test" &
+    waiters+=($!)
+  done <"$tree.queued"
+fi
 xargs -0 -n 7 -P "$parallel" bash -c 'cd "$0" && run_job "$@"' "$root" <"$tree.jobs"
+[ ${#waiters[@]} = 0 ] || wait "${waiters[@]}"
 
 # Judge every row, a kill counting only against a bench that passed its baseline
 declare -A base
@@ -244,7 +298,7 @@ done <"$raw"
 # Summarize, failing on anything that is neither killed nor an accepted survivor
 sort -o "$results" "$results"
 cat "$results" >>"$work/results.tsv"
-rm -rf "$tree" "$tree".{rows,order,queued,jobs,baseline,raw}
+rm -rf "$tree" "$tree".{rows,order,queued,jobs,baseline,built,raw,start}
 total=$(wc -l <"$results")
 missing=$((${#selected[@]} / 6 - total))
 killed=$(grep -c $'\tkilled by' "$results")
