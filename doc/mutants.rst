@@ -108,9 +108,12 @@ You run every live row with ``make mutants``. The runner copies the committed
 tree (``git archive HEAD``) into ``build/mutants``. It first queues one run of
 every named bench without a mutant (its baseline), the benches with the most
 rows first, and then the rows, the benches with the fewest rows first. Each
-row is applied to its own copy in ``build/mutants/<id>``, waits for its bench's
-baseline, and runs its tests in order until one does not pass. Baselines and
-rows share the ``MUTANT_PARALLEL`` slots. When ``ccache`` is on the path, every
+row is applied to its own copy in ``build/mutants/<id>``, waits until its
+bench's baseline has been built, and runs its tests in order until one does
+not pass. A row needs only the baseline's objects in the cache, not its
+verdict, so it starts as soon as the baseline's log shows ``<test>: running``
+and the two run side by side. Baselines and rows share the
+``MUTANT_PARALLEL`` slots. When ``ccache`` is on the path, every
 copy compiles through one cache in ``build/mutants/ccache``, which the
 baselines fill. Under ``make ci`` the runner keeps the cache that ``make ci``
 sets up in ``build/ccache`` for the whole run, so the copies and the test run
@@ -131,28 +134,46 @@ cache. Neither the options nor the coverage counters change the benches'
 checks, seeds or cycle watchdogs. ``MUTANT_COVERAGE=0`` builds the copies
 without coverage, and ``MUTANT_VSIM_FLAGS`` adds Verilator options.
 
-=====================  =======  ===============================================
-Variable               Default  Effect
-=====================  =======  ===============================================
-``MUTANT_PARALLEL``    4        baseline and row runs at a time
-``MUTANT_JOBS``        2        compile jobs of each run
-``MUTANT_LIMIT``       900      wall-clock limit of one test run in seconds
-``MUTANT_COVERAGE``    1        build the copies with coverage, as the test run
-``MUTANT_IDS``         all      rows to run, for example ``"m01 m02"``
-``MUTANT_UNITS``       all      units to run, for example ``"seed clus"``
-=====================  =======  ===============================================
+The control and store benches also split their generated C++ into small files
+(``--output-split 5000 --output-split-cfuncs 1000`` in their ``bench.mk``), in
+the test run as in the copies. A fault of m01 then changes three files of 38
+with 0.39 MB of C++, against three of 30 with 1.55 MB at the default split.
+Faults that change the schedule of the design, such as m02, still renumber
+most of the store bench's functions and recompile most of it.
+
+A kill needs one failing check, so every run of the runner passes
+``+stop_at_first_error`` to the bench (``MUTANT_VSIM_RUN``). The control and
+store benches then end with ``$fatal`` at their first error instead of after
+twenty errors or at the end of the stimulus. The other benches ignore the
+option. The test run passes no such option, so there every bench runs every
+check.
+
+=====================  ==========  ===============================================
+Variable               Default     Effect
+=====================  ==========  ===============================================
+``MUTANT_PARALLEL``    4           baseline and row runs at a time
+``MUTANT_JOBS``        2           compile jobs of each run
+``MUTANT_LIMIT``       900         wall-clock limit of one test run in seconds
+``MUTANT_COVERAGE``    1           build the copies with coverage, as the test run
+``MUTANT_VSIM_RUN``    see text    run options of every bench, empty for none
+``MUTANT_IDS``         all         rows to run, for example ``"m01 m02"``
+``MUTANT_UNITS``       all         units to run, for example ``"seed clus"``
+=====================  ==========  ===============================================
 
 ``make ci`` starts the runner together with the test run and sets three more
 variables. ``MUTANT_WAIT_DIR`` names the test run's log folder, and each
 baseline waits until that run has left a result for its bench (or until the
-file ``MUTANT_WAIT_DONE`` marks the end of the test run), so the copies find
-the bench's objects in ccache. ``MUTANT_BASELINE_FROM`` is set only when the
-working tree is exactly the committed one (``git status`` lists no change and
-no untracked file). A baseline then takes a passing result of the test run
-instead of running the bench again, because that run built the same files
-with the same options and seed. A bench that failed or did not run in the
-test run gets its own baseline in a copy as before. No row waits for
-anything other than its bench's baseline.
+file ``MUTANT_WAIT_DONE`` marks the end of the test run). The bench's rows
+start once that run's log of the bench shows ``<test>: running``, so the
+copies find the bench's objects in ccache. ``MUTANT_BASELINE_FROM`` is set
+only when the working tree is exactly the committed one (``git status`` lists
+no change and no untracked file). A baseline then takes a passing result of
+the test run instead of running the bench again, because that run built the
+same files with the same options and seed. Such a baseline only waits, so it
+waits outside the slots, and the rows have all ``MUTANT_PARALLEL`` slots to
+themselves. A bench that failed or did not run in the test run gets its own
+baseline in a copy, which then runs beside the rows outside the slots. No row
+waits for anything other than the build of its bench.
 
 Every bench prints ``<test>: running`` after its build, and only what follows
 that line is judged. A run is judged as follows.
@@ -551,13 +572,83 @@ asserted in frame 6 in both::
 Running in CI
 -------------
 
-``make mutants`` runs with the defaults above. Most of its time goes into
-building the control bench, which generates about 11 MB of C++ in 29 files and
-is built once for its baseline and once for each of its twelve rows, and the
-store bench, built once for its baseline and once for each of its three rows.
-The fault of m04, for example, changes two of the 29 generated files. Before
-the build options above, Verilator grouped the files into two compile units, so
-a row recompiled at least half of the bench at ``-O2``.
+``make mutants`` runs with the defaults above. Most of its time goes into the
+rows of the control bench (17 rows) and the store bench (7 rows), each of which
+builds its bench again in a copy and runs it until the kill.
+
+The control bench used to generate 21.8 MB of C++ with ``COVERAGE=1``, because
+Verilator inlines a module task at every call, and every I2C byte of the
+stimulus carried its own copy of the bit tasks. Its I2C, register and packing
+helpers are now static tasks of classes, which Verilator compiles once, and the
+bench generates 2.6 MB. The store bench inlined the bank map lookups of its
+reference, with their group loop unrolled, and the section bus checks of every
+cycle. These are class functions now as well, and the bench generates
+21.6 MB instead of 36.8 MB. Both benches print the same log as before, line
+for line, and reach the same coverage points (``dv/scripts/cover_compare.py``
+on the data of ``make run-ctl`` and ``make run-wts`` with ``COVERAGE=1``,
+before and after).
+
+The cold builds below ran side by side on the same machine, at a load average
+of 20 to 55 on 8 cores, each as ``make run-<test> COVERAGE=1 JOBS=2`` without
+its run and without ccache. The time is the CPU time (user plus system) of the
+build.
+
+=====  ==================  ===========  ==================  ===========
+Bench  C++ before          Build        C++ after           Build
+=====  ==================  ===========  ==================  ===========
+ctl    21.8 MB, 46 files   345 s        2.6 MB, 38 files    76 s
+wts    36.8 MB, 35 files   370 s        21.6 MB, 82 files   251 s
+=====  ==================  ===========  ==================  ===========
+
+The table below gives every row of the two benches in two runs of
+``make mutants MUTANT_IDS="<the 24 rows>" MUTANT_PARALLEL=2``, the first on
+the tree before these changes and the second after them, both at a load
+average of 17 to 25 on 8 cores shared with other builds. In both, ccache
+already held the objects of the test run's instrumented build of the bench,
+as it does in CI. The time is the runner's time of the row, copy and build
+included. The first run took 4,473 s and 3,273 s of CPU time in all (user
+plus system of the runner and every process below it) and failed, because m11
+and m34 were still compiling their copies of the control bench when the
+900-second limit stopped them. Their faults change the schedule of the design,
+so their copies recompiled most of the 21.8 MB. The second run took 1,502 s
+and 1,776 s of CPU time and passed. Every row got the verdict that the table
+records, m11 and m34 included, and every killed row was killed by the same
+bench as in the earlier runs. The rows took 8,272 s before and 2,647 s
+after, the control rows 5,288 s and 925 s, the store rows 2,984 s and 1,722 s.
+
+===  =====  ====================  ======  ====================  ======
+Row  Test   Result before         Time    Result after          Time
+===  =====  ====================  ======  ====================  ======
+m01  ctl    killed by ctl           138s  killed by ctl            28s
+m02  wts    killed by wts           684s  killed by wts           394s
+m04  ctl    equivalent              251s  equivalent               68s
+m05  ctl    killed by ctl           163s  killed by ctl            17s
+m06  ctl    killed by ctl           126s  killed by ctl            20s
+m07  ctl    killed by ctl           136s  killed by ctl            36s
+m08  wts    killed by wts           706s  killed by wts           453s
+m09  ctl    killed by ctl           193s  killed by ctl            31s
+m10  ctl    killed by ctl           150s  killed by ctl            25s
+m11  ctl    time-out                901s  killed by ctl           159s
+m12  wts    killed by wts           291s  killed by wts           101s
+m15  ctl    killed by ctl           206s  killed by ctl            26s
+m31  ctl    killed by ctl           226s  killed by ctl            76s
+m32  ctl    killed by ctl           311s  killed by ctl            30s
+m33  ctl    killed by ctl           200s  killed by ctl            28s
+m34  ctl    time-out                901s  killed by ctl           117s
+m35  wts    killed by wts           276s  killed by wts           107s
+m36  ctl    killed by ctl           192s  killed by ctl            42s
+m37  wts    equivalent              383s  equivalent              292s
+m38  wts    equivalent              389s  equivalent              304s
+m39  wts    killed by wts           255s  killed by wts            71s
+m41  ctl    killed by ctl           207s  killed by ctl            54s
+m43  ctl    killed by ctl           804s  killed by ctl           104s
+m45  ctl    killed by ctl           183s  killed by ctl            64s
+===  =====  ====================  ======  ====================  ======
+
+The equivalent rows m37 and m38 run the whole store bench, whose run of
+about 120 s of CPU time is now most of their time. m02 and m08 change the
+schedule of the store, so their copies still recompile most of the bench.
+The older runs below used the build options of the time.
 
 The runs below were made with ``MUTANT_PARALLEL=2 MUTANT_JOBS=2 make mutants``
 under one of the shared build slots, on 8 cores shared with other builds,

@@ -168,7 +168,8 @@ ahead of any unit bench still queued, and none starts when that build fails.
 The unit benches, the mutant baselines and the mutant rows compile through one
 ccache in ``build/ccache``, which starts empty in every run, so a mutant copy
 recompiles only the files that its fault changes (see Mutant testing,
-Running).
+Running). A bench's mutant rows start once the test run has built that bench,
+and run it only until its first error.
 
 Each test writes its log to ``build/logs/``. A test that runs and fails but is
 listed with its reason in ``dv/known_failing.txt`` is reported as a known
@@ -1067,8 +1068,23 @@ three upset counters, which must read zero. Its last case sends a START after
 a STOP with SDA sampled high at 32 edges, the shortest that the I2C target
 section allows, and then at 31 edges after a write and after a read, and
 expects the outcome that the section gives for a START that comes too soon.
-``make run-ctl`` runs 1.74 million cycles, nearly all of them in I2C bytes at
-the shortest bus timing, and its watchdog stops a run at 2.6 million.
+``make run-ctl`` runs 2.39 million cycles, nearly all of them in I2C bytes at
+the shortest bus timing, and its watchdog stops a run at 3.4 million.
+
+The I2C, register and packing helpers of the aa_ctl bench, the section bus
+checks of the aa_wts bench and the bank map lookups of its reference are
+static tasks and functions of classes. Verilator compiles a class task once
+but inlines a module or package task at every call, which gave the aa_ctl bench
+21.8 MB of C++. Both benches stop with ``$fatal`` at their first error when
+they get ``+stop_at_first_error``, which only the mutant runner passes (see
+Mutant testing, Running). Both print the same log as before these changes and
+reach the same coverage points. With ``COVERAGE=1`` and ``JOBS=2``,
+``make run-ctl`` took 116 s of CPU time (94 s build, 22 s run) where the
+reference run of the unchanged tree took 396 s, and ``make run-wts`` took
+387 s where it took 400 s, both at a load average of about 20 on 8 cores. The
+store bench spends most of its run in the store's own logic, and 17 % of its
+samples (``perf`` of the instrumented bench) in Verilator's bookkeeping of the
+commit nets that the bound ``aa_wts_backdoor`` forces.
 
 Three unit tests are not in the table. ``crc`` is the zlib check of the bank
 CRC (see CRC readback). ``tmr_prop`` drives the protection cell
@@ -2646,11 +2662,15 @@ cannot split the five coroutines of the testbench or its scheduling function of
 header again. The test processes build at ``-O1`` and most cycles have two
 time points (see CI time).
 
-The mutant step waits for the unit benches, because each baseline waits for
-its bench in the test run. Those benches run at nice 5 against nice -5 for the
-checks, so on a shared machine the mutant step finishes later. The memory
-guard of ``make ci`` reads the free memory only at the start. With any local
-change in the tree every mutant baseline runs in its own copy, because a
-baseline takes the test run's verdict only on a clean tree (see Mutant
-testing, Running). A proof or a mutant row can time out on a loaded machine,
-because its wall-clock limit counts the time lost to load.
+The mutant rows wait for the builds of the unit benches in the test run,
+because they reuse their objects. Those benches run at nice 5 against nice -5
+for the checks, so on a shared machine the mutant step finishes later. The
+rows that a bench cannot kill (m04, m37 and m38) run the whole bench, and the
+store bench rows whose fault changes the schedule of the design (m02 and m08)
+recompile most of it. The memory guard of ``make ci`` reads the free memory
+only at the start. With any local change in the tree every mutant baseline
+runs in its own copy, because a baseline takes the test run's verdict only on
+a clean tree (see Mutant testing, Running). A proof or a mutant row can time
+out on a loaded machine, because its wall-clock limit counts the time lost to
+load. Before the control bench was compiled once per task, m11 and m34 ran
+into the 900-second limit while compiling, at a load average of about 20.
