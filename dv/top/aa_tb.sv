@@ -128,6 +128,14 @@ module aa_tb;
   int errors;
   bit test_ready;
 
+  // The tasks that many tests share carry /*verilator no_inline_task*/, so each is one
+  // function or coroutine that the tests call instead of a copy in every test process
+  // (see the verification plan, CI time). Verilator 5.052 takes no no_inline rule for a
+  // task from a control file. It reports such a task as IMPURE, because it reads and
+  // writes the bench's variables; the logs and the coverage of the tests are the same as
+  // with the tasks inlined. A task that forces or releases a design signal stays inlined,
+  // because Verilator stops on that signal (BLKANDNBLK) when the force is in a function.
+  // verilator lint_off IMPURE
   `include "aa_tb_grid.svh"
   `include "aa_tb_stim.svh"
   `include "aa_tb_i2c.svh"
@@ -157,6 +165,7 @@ module aa_tb;
   string first_error_note;
 
   function automatic void tb_error(string msg);
+    /*verilator no_inline_task*/
     errors++;
     if (first_error_note == "") first_error_note = $sformatf("[%0d] %s", cyc, msg);
     if (errors <= 20) $display("[%0d] ERROR %s", cyc, msg);

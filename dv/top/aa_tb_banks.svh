@@ -30,6 +30,7 @@ endfunction
 
 // Read a weight set into bank_image, one byte per bank offset
 function automatic bit read_bank_file(string path);
+  /*verilator no_inline_task*/
   int file = $fopen(path, "r");
   string line;
   int lines = 0;
@@ -61,6 +62,7 @@ endfunction
 
 // Write bank_image into a bank over I2C, one transaction per contiguous run
 task automatic load_bank_i2c(int base, int first = 0, int last = `AA_OFS_END - 1);
+  /*verilator no_inline_task*/
   int offset;
   int run_start;
   bit [7:0] run[$];
@@ -84,6 +86,7 @@ endtask
 
 // Read a bank back over I2C in runs; the model checks every byte
 task automatic readback_bank_i2c(int base, int first, int last);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   for (int offset = first; offset <= last; offset += 64) begin
     int count = (last - offset + 1 < 64) ? last - offset + 1 : 64;
@@ -94,6 +97,7 @@ endtask
 
 // Load bank_image through the store's backdoor and tell the model byte by byte
 task automatic load_bank_backdoor(bit bank);
+  /*verilator no_inline_task*/
   int offset;
   int base = bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE;
 `ifndef AA_TB_WTS
@@ -118,6 +122,7 @@ endtask
 
 // Load a weight set into both banks before the first lock
 task automatic preload_weights(string name);
+  /*verilator no_inline_task*/
   auto_lock = 0;
   wait (!rst && cyc > reset_fall + 2);
   #4;

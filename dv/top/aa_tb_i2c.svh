@@ -82,6 +82,7 @@ endfunction
 
 // Give the model the edge of its next call
 function automatic void model_edge(longint at_edge);
+  /*verilator no_inline_task*/
   if (aa_model_edge(model, at_edge) != 0) begin
     i2c_model_late++;
     tb_error($sformatf("model called for edge %0d after a later edge", at_edge));
@@ -97,6 +98,7 @@ endfunction
 // bank byte judged in this very cycle stays queued for a later call, so that
 // the crossing starting in this cycle can close the blocked window first.
 function automatic void i2c_flush(longint now, bit hold_bank = 1'b0);
+  /*verilator no_inline_task*/
   while (i2c_pending.size() > 0 && i2c_pending[0].commit <= now) begin
     i2c_write_t entry = i2c_pending[0];
     bit ack;
@@ -145,12 +147,14 @@ function automatic void i2c_low_phase(output int low, output int change);
 endfunction
 
 task automatic i2c_start();
+  /*verilator no_inline_task*/
   sda_drive = 1'b0;
   i2c_wait(i2c_time(I2C_HALF));
   scl_drive = 1'b0;
 endtask
 
 task automatic i2c_repeated_start();
+  /*verilator no_inline_task*/
   int low;
   int change;
   i2c_low_phase(low, change);
@@ -165,6 +169,7 @@ endtask
 // Release SDA as soon as the hold after the SCL rise allows, then leave the bus
 // free before the next START
 task automatic i2c_stop();
+  /*verilator no_inline_task*/
   int low;
   int change;
   i2c_low_phase(low, change);
@@ -181,6 +186,7 @@ endtask
 // before it. The rise is first sampled at the next edge, E_a, and the byte is
 // fetched in the cycle that ends at E_a + 34, or E_a + 35 in bank space.
 function automatic void i2c_take_early();
+  /*verilator no_inline_task*/
   if (i2c_early_addr < 0) return;
   i2c_flush(cyc);
   model_edge(cyc + 1 + (i2c_bank_space(i2c_early_addr) ? 35 : 34));
@@ -208,6 +214,7 @@ endfunction
 
 // One bit driven by the controller; returns the cycle SCL went high
 task automatic i2c_write_bit(bit value, output longint rise);
+  /*verilator no_inline_task*/
   int low;
   int change;
   int high = i2c_time(I2C_HALF);
@@ -238,6 +245,7 @@ endtask
 
 // One bit driven by the target
 task automatic i2c_read_bit(output bit value);
+  /*verilator no_inline_task*/
   int low;
   int change;
   int high = i2c_time(I2C_HALF);
@@ -258,6 +266,7 @@ endtask
 
 // Send a byte and return the acknowledge and the eighth bit's SCL rise
 task automatic i2c_send(bit [7:0] value, output bit ack, output longint eighth_rise);
+  /*verilator no_inline_task*/
   bit level;
   for (int k = 7; k >= 0; k--) i2c_write_bit(value[k], eighth_rise);
   i2c_read_bit(level);
@@ -265,6 +274,7 @@ task automatic i2c_send(bit [7:0] value, output bit ack, output longint eighth_r
 endtask
 
 task automatic i2c_receive(bit last, output bit [7:0] value);
+  /*verilator no_inline_task*/
   longint rise;
   for (int k = 7; k >= 0; k--) i2c_read_bit(value[k]);
   i2c_write_bit(last, rise);
@@ -272,6 +282,7 @@ endtask
 
 // Address the device and send the pointer
 task automatic i2c_address(int addr, output bit ok);
+  /*verilator no_inline_task*/
   bit ack;
   longint rise;
   ok = 1;
@@ -291,6 +302,7 @@ endtask
 
 // Write bytes from a register address on; the model decides each acknowledge
 task automatic i2c_write(int addr, bit [7:0] data[$]);
+  /*verilator no_inline_task*/
   bit ok;
   i2c_address(addr, ok);
   if (ok) begin
@@ -330,6 +342,7 @@ task automatic i2c_write(int addr, bit [7:0] data[$]);
 endtask
 
 task automatic i2c_write_byte(int addr, int value);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   data.push_back(8'(value));
   i2c_write(addr, data);
@@ -337,6 +350,7 @@ endtask
 
 // Read bytes from a register address on and compare each with the model
 task automatic i2c_read(int addr, int count, output bit [7:0] data[$]);
+  /*verilator no_inline_task*/
   bit ok;
   bit ack;
   longint rise;
@@ -374,6 +388,7 @@ endtask
 
 // Read a 16-bit counter low byte first
 task automatic read_counter(int index, output int value);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   i2c_read(`AA_ADDR_COUNTERS + 2 * index, 2, data);
   value = (data.size() == 2) ? {data[1], data[0]} : -1;
@@ -382,6 +397,7 @@ endtask
 // Read consecutive counters in one transfer, each low byte first, so every
 // value comes from the snapshot of its own low-byte read
 task automatic read_counters(int first, int count, output int values[$]);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   values.delete();
   i2c_read(`AA_ADDR_COUNTERS + 2 * first, 2 * count, data);

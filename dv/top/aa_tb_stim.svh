@@ -158,6 +158,7 @@ endfunction
 // Shower around a center cell_number with a falling lateral profile
 function automatic void add_shower(ref bit [`AA_CODES_W-1:0] codes, input int center,
                                   input int exponent);
+  /*verilator no_inline_task*/
   int ring1[$];
   int ring2[$];
   raise_cell(codes, center, random_code(exponent));
@@ -181,6 +182,7 @@ endfunction
 
 // Payload of the next planned crossing in the current mode
 function automatic bit [`AA_CODES_W-1:0] next_payload(longint index);
+  /*verilator no_inline_task*/
   bit [`AA_CODES_W-1:0] codes = '0;
   int centers[3] = '{9, 25, 40};
   case (payload_mode)
@@ -261,6 +263,7 @@ endfunction
 
 // Words on the twelve links at the strobe of crossing index n
 function automatic bit [`AA_LINKS_W-1:0] link_words(longint index);
+  /*verilator no_inline_task*/
   bit [`AA_LINKS_W-1:0] words;
   for (int link = 0; link < LINKS; link++) begin
     longint source = index + link_delay[link];
@@ -415,6 +418,7 @@ endtask
 // Present a directed crossing
 function automatic void queue_crossing(bit has_codes, bit [`AA_CODES_W-1:0] codes, bit [7:0] fcmd,
                                        bit [2*LINKS-1:0] errors);
+  /*verilator no_inline_task*/
   directed_t request;
   request.has_codes = has_codes;
   request.codes = codes;
@@ -425,18 +429,21 @@ endfunction
 
 // Wait whole crossings
 task automatic wait_crossings(int count);
+  /*verilator no_inline_task*/
   repeat (count * XC) @(posedge clk);
   #4;
 endtask
 
 // Wait until the directed queue has been planned and presented
 task automatic drain_directed();
+  /*verilator no_inline_task*/
   wait (directed_q.size() == 0);
   wait_crossings(9);
 endtask
 
 // Hardware reset in mid-traffic
 task automatic hw_reset(int cycles);
+  /*verilator no_inline_task*/
   reset_request = cycles;
   wait (rst == 1'b1);
   wait (rst == 1'b0);

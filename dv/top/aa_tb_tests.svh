@@ -4,12 +4,14 @@ int test_crossings;
 
 // Wait for the lock after the power-on reset
 task automatic wait_locked();
+  /*verilator no_inline_task*/
   wait (tb_locked);
   #4;
 endtask
 
 // Run traffic, reporting progress
 task automatic run_crossings(int count);
+  /*verilator no_inline_task*/
   for (int k = 0; k < count; k++) begin
     wait_crossings(1);
     if ((k + 1) % 1000 == 0) $display("[%0d] %0d of %0d crossings, %0d mismatches", cyc, k + 1, count, mismatches);
@@ -30,6 +32,7 @@ endfunction
 
 // Write one constant of a bank, least significant byte first
 task automatic write_constant(int addr, int bytes, longint value);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   push_bytes(data, bytes, value);
   i2c_write(addr, data);
@@ -37,6 +40,7 @@ endtask
 
 // Arm a swap and send the command with the next crossing
 task automatic armed_swap();
+  /*verilator no_inline_task*/
   i2c_write_byte(`AA_ADDR_CTRL, 1);
   queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
   drain_directed();
@@ -52,6 +56,7 @@ endtask
 // Read the control registers the model keeps. LINK_ERR_STICKY follows the
 // MISALIGN registers, so one transfer takes both.
 task automatic check_status();
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   i2c_read(`AA_ADDR_STATUS, 1, data);
   i2c_read(`AA_ADDR_MISALIGN, `AA_ADDR_LINK_ERR_STICKY + 2 - `AA_ADDR_MISALIGN, data);
@@ -470,6 +475,7 @@ endtask
 
 // Load one weight set into each bank before the first lock
 task automatic preload_banks(string bank_a, string bank_b);
+  /*verilator no_inline_task*/
   auto_lock = 0;
   wait (!rst && cyc > reset_fall + 2);
   #4;
@@ -482,6 +488,7 @@ endtask
 // Step to a given phase of the crossing grid, 900 ps into the cycle. The phase
 // is looked at in the middle of each cycle.
 task automatic step_to_phase(int phase);
+  /*verilator no_inline_task*/
   do begin
     @(posedge clk);
     #(HALF_PERIOD);
@@ -1169,6 +1176,7 @@ endfunction
 
 // Let the last crossings leave, then report
 task automatic finish_test();
+  /*verilator no_inline_task*/
   wait_crossings(11);
   check_drained();
   score_summary();

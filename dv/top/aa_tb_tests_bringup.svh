@@ -161,6 +161,7 @@ endtask
 
 // Run the transfer of a case and a lock or relock strobe at its offset
 task automatic bringup_transfer(bringup_case_t c, bit relock, bit [7:0] lock_fcmd, output longint strobe_cycle);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   longint start = cyc;
   longint reference;

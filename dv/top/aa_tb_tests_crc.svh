@@ -234,6 +234,7 @@ endfunction
 
 // Find the three copies of the layer-one weight array of both banks
 task automatic crc_find_copies();
+  /*verilator no_inline_task*/
   if (crc_weight_copy[0].size() == 3 && crc_weight_copy[1].size() == 3) return;
   crc_weight_copy[0].delete();
   crc_weight_copy[1].delete();

@@ -160,6 +160,7 @@ task automatic crc_flip_at(longint at, int index, int element, int bit_index);
 endtask
 
 task automatic crc_flip_random(longint at, int index);
+  /*verilator no_inline_task*/
   crc_flip_at(at, index, $urandom_range(aa_tb_upset_depth(index) - 1), $urandom_range(aa_tb_upset_width(index) - 1));
 endtask
 
@@ -435,6 +436,7 @@ task automatic crc_first_access(int access);
 endtask
 
 task automatic crc_reset_case(int case_number, int bank, int into_pass, int access);
+  /*verilator no_inline_task*/
   longint pass_first;
   longint due[2];
   longint first;

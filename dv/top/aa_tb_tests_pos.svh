@@ -74,6 +74,7 @@ endfunction
 // Bank constants
 
 function automatic void pos_clear_weights();
+  /*verilator no_inline_task*/
   for (int bank = 0; bank < 2; bank++) begin
     for (int j = 0; j < `AA_L1_N; j++) begin
       for (int i = 0; i < `AA_L1_IN; i++) pos_w1[bank][j][i] = 0;
@@ -168,6 +169,7 @@ endtask
 
 // Load both banks before the lock and start the tallies
 task automatic pos_start(string bank_a, string bank_b);
+  /*verilator no_inline_task*/
   pos_clear_weights();
   pos_count.delete();
   pos_active = 1'b0;
@@ -184,6 +186,7 @@ endtask
 
 // Swap banks and wait until no crossing reads the old bank
 task automatic pos_swap();
+  /*verilator no_inline_task*/
   $display("[%0d] swap from bank %s (%s) to bank %s (%s)", cyc, pos_active ? "B" : "A", pos_label[pos_active],
            pos_active ? "A" : "B", pos_label[!pos_active]);
   armed_swap();
@@ -389,6 +392,7 @@ end
 // Stop the tallies once every tallied crossing has left and been compared,
 // print them, and fail on an aimed case that never happened
 task automatic pos_report(string aims[$]);
+  /*verilator no_inline_task*/
   int missing = 0;
   payload_mode = PAY_EMPTY;
   run_crossings(1);
@@ -411,6 +415,7 @@ endtask
 // model unless the counter was preset behind the model's back. The count
 // starts at the last clear.
 task automatic pos_counter_expect(longint expected, string what, bit with_model = 1'b1);
+  /*verilator no_inline_task*/
   int value;
   if (expected > POS_COUNTER_MAX) expected = POS_COUNTER_MAX;
   i2c_check_reads = with_model;
@@ -464,6 +469,7 @@ endfunction
 // One crossing per edge cell, seeded there and at up to two more edge cells
 // at least four cells away, with ring-one cells three exponents lower
 task automatic pos_edge_round();
+  /*verilator no_inline_task*/
   int edge_cells[$];
   pos_edge_cells(edge_cells);
   foreach (edge_cells[k]) begin
@@ -487,6 +493,7 @@ endtask
 
 // Crossings of mixed traffic: full occupancy, showers and random codes
 task automatic pos_traffic(int full, int showers, int random_codes);
+  /*verilator no_inline_task*/
   generator_mode = 1;
   shower_gen = aa_shower_new(seed + int'(pos_get("crossings")), 1);
   payload_mode = PAY_GENERATOR;
@@ -725,6 +732,7 @@ endtask
 
 // Queue crossings of one of the seed cases, each followed by an empty one
 task automatic pos_counter_crossings(int which, int count);
+  /*verilator no_inline_task*/
   int exponents[$] = '{12, 11, 10};
   int seeds[$];
   pos_counter_seeds(which, seeds);

@@ -347,6 +347,7 @@ endtask
 // target takes the START whether or not the lock has come by then.
 task automatic reset_case(int case_number, int phase, int samples, bit hold_read, bit late_relock,
                           int start_offset, int lock_delay);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   int sda_before = 0;
   longint rise;
@@ -793,6 +794,7 @@ endtask
 // Outside reset: the two chains must both be set in the meeting cycle, their
 // synchronizer set when they share one, and no tree asserted
 task automatic pair_outside(int case_number, int chain_a, int stage_a, int chain_b, int stage_b, int phase);
+  /*verilator no_inline_task*/
   bit [RESET_CHAINS-1:0] expected_chains = (RESET_CHAINS'(1) << chain_a) | (RESET_CHAINS'(1) << chain_b);
   bit [2:0] expected_syncs = (chain_a / 2 == chain_b / 2) ? 3'(1 << (chain_a / 2)) : 3'b000;
   $display("[%0d] pair case %0d outside reset: %s stage %0d at phase %0d, then %s stage %0d %0d cycles later", cyc,

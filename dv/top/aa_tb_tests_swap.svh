@@ -403,6 +403,7 @@ endtask
 
 // One armed swap with a bank write judged in the given cycle after its strobe
 task automatic swap_window_test(int judged);
+  /*verilator no_inline_task*/
   int addr;
   window_setup();
   window_case(judged, WINDOW_WEIGHT, addr);

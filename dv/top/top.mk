@@ -12,7 +12,7 @@ TOP_SV       := dv/top/aa_tb_inject_pkg.sv $(sort $(wildcard dv/bind/*.sv)) dv/t
 TOP_C        := $(sort $(wildcard dv/model/*.c))
 TOP_CPP      := dv/top/aa_tb_upset.cpp
 TOP_RTL      := $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.vh rtl/*.f rtl/*/*.f)
-TOP_DEPS     := $(TOP_SV) $(TOP_C) $(TOP_CPP) dv/top/aa_tb.vlt dv/top/objects.mak $(TOP_SCAN)/upset.vlt $(wildcard dv/top/*.svh) \
+TOP_DEPS     := $(TOP_SV) $(TOP_C) $(TOP_CPP) dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt $(wildcard dv/top/*.svh) \
                 $(wildcard dv/model/*.h dv/model/*.svh) $(TOP_RTL)
 TOP_RUN      := $(TOP_BIN) $(VSIM_RUN)
 TOP_JOBS     ?= $(JOBS)
@@ -22,9 +22,6 @@ TOP_JOBS     ?= $(JOBS)
 # grouped again, which keeps them the same for any job count and lets ccache reuse the
 # objects whose code did not change.
 TOP_SPLIT    := --output-split 10000 --output-split-cfuncs 2000 --output-groups 0
-
-# Build options of single objects (see that file)
-TOP_OBJECTS_MK := dv/top/objects.mak
 
 # Campaign split: seeds 1 to CAMPAIGN_SEEDS, each its own run of CAMPAIGN_CROSSINGS
 CAMPAIGN_SEEDS     ?= 8
@@ -48,7 +45,7 @@ upset-scan: $(TOP_SCAN)/upset.vlt
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	@if [ -z "$(TOP_C)" ]; then echo "top: no C model sources in dv/model"; exit 1; fi
-	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) $(TOP_SPLIT) -MAKEFLAGS --file=$(CURDIR)/$(TOP_OBJECTS_MK) \
+	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) $(TOP_SPLIT) \
 	  -Idv/top -Idv/model -Idv/bind \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
 	  rtl/lint/waivers.vlt dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt -f $(RTL_F) $(TOP_SV) $(TOP_C) $(TOP_CPP) \
