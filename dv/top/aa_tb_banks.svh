@@ -95,6 +95,26 @@ task automatic readback_bank_i2c(int base, int first, int last);
   $display("[%0d] read back %04h to %04h", cyc, base + first, base + last);
 endtask
 
+`ifdef AA_TB_WTS
+// The store's backdoor commits a constant by forcing the store's write port. A
+// force belongs in a process and not in a task that is a function of its own
+// (see aa_tb.sv), so this process makes every backdoor write for
+// load_bank_backdoor and clears the request in the time point of the release.
+bit backdoor_request;
+bit backdoor_bank;
+int backdoor_offset;
+logic [47:0] backdoor_value;
+
+initial begin
+  backdoor_request = 1'b0;
+  forever begin
+    wait (backdoor_request);
+    `AA_TB_WTS.u_backdoor.write_const(backdoor_bank, backdoor_offset, backdoor_value);
+    backdoor_request = 1'b0;
+  end
+end
+`endif
+
 // Load bank_image through the store's backdoor and tell the model byte by byte
 task automatic load_bank_backdoor(bit bank);
   /*verilator no_inline_task*/
@@ -105,7 +125,11 @@ task automatic load_bank_backdoor(bit bank);
 `else
   if (bank_constants.first(offset)) begin
     do begin
-      `AA_TB_WTS.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
+      backdoor_bank = bank;
+      backdoor_offset = offset;
+      backdoor_value = 48'(bank_constants[offset]);
+      backdoor_request = 1'b1;
+      wait (!backdoor_request);
 
       // The store took the forced write at the edge that started this cycle
       model_edge(cyc);
