@@ -30,6 +30,7 @@ endfunction
 
 // Read a weight set into bank_image, one byte per bank offset
 function automatic bit read_bank_file(string path);
+  /*verilator no_inline_task*/
   int file = $fopen(path, "r");
   string line;
   int lines = 0;
@@ -61,6 +62,7 @@ endfunction
 
 // Write bank_image into a bank over I2C, one transaction per contiguous run
 task automatic load_bank_i2c(int base, int first = 0, int last = `AA_OFS_END - 1);
+  /*verilator no_inline_task*/
   int offset;
   int run_start;
   bit [7:0] run[$];
@@ -84,6 +86,7 @@ endtask
 
 // Read a bank back over I2C in runs; the model checks every byte
 task automatic readback_bank_i2c(int base, int first, int last);
+  /*verilator no_inline_task*/
   bit [7:0] data[$];
   for (int offset = first; offset <= last; offset += 64) begin
     int count = (last - offset + 1 < 64) ? last - offset + 1 : 64;
@@ -92,8 +95,29 @@ task automatic readback_bank_i2c(int base, int first, int last);
   $display("[%0d] read back %04h to %04h", cyc, base + first, base + last);
 endtask
 
+`ifdef AA_TB_WTS
+// The store's backdoor commits a constant by forcing the store's write port. A
+// force belongs in a process and not in a task that is a function of its own
+// (see aa_tb.sv), so this process makes every backdoor write for
+// load_bank_backdoor and clears the request in the time point of the release.
+bit backdoor_request;
+bit backdoor_bank;
+int backdoor_offset;
+logic [47:0] backdoor_value;
+
+initial begin
+  backdoor_request = 1'b0;
+  forever begin
+    wait (backdoor_request);
+    `AA_TB_WTS.u_backdoor.write_const(backdoor_bank, backdoor_offset, backdoor_value);
+    backdoor_request = 1'b0;
+  end
+end
+`endif
+
 // Load bank_image through the store's backdoor and tell the model byte by byte
 task automatic load_bank_backdoor(bit bank);
+  /*verilator no_inline_task*/
   int offset;
   int base = bank ? `AA_BANK_B_BASE : `AA_BANK_A_BASE;
 `ifndef AA_TB_WTS
@@ -101,7 +125,11 @@ task automatic load_bank_backdoor(bit bank);
 `else
   if (bank_constants.first(offset)) begin
     do begin
-      `AA_TB_WTS.u_backdoor.write_const(bank, offset, 48'(bank_constants[offset]));
+      backdoor_bank = bank;
+      backdoor_offset = offset;
+      backdoor_value = 48'(bank_constants[offset]);
+      backdoor_request = 1'b1;
+      wait (!backdoor_request);
 
       // The store took the forced write at the edge that started this cycle
       model_edge(cyc);
@@ -118,6 +146,7 @@ endtask
 
 // Load a weight set into both banks before the first lock
 task automatic preload_weights(string name);
+  /*verilator no_inline_task*/
   auto_lock = 0;
   wait (!rst && cyc > reset_fall + 2);
   #4;
