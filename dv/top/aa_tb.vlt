@@ -1,3 +1,3 @@
 `verilator_config
-// Register copies are written by the upset injector through the scope table
-public_flat_rw -module "aa_tmr_copy" -var "value_reg"
+// The upset writes of the testbench drive every control flop beside its own always block
+lint_off -rule MULTIDRIVEN -file "*" -match "*upset_write.svh*"

@@ -77,9 +77,31 @@ import "DPI-C" function int aa_tb_upset_depth(input int index);
 import "DPI-C" function string aa_tb_upset_path(input int index);
 import "DPI-C" function string aa_tb_upset_unit(input int index);
 import "DPI-C" function string aa_tb_upset_kind(input int index);
-import "DPI-C" function int aa_tb_upset_flip(input int index, input int element, input int bit_index);
 import "DPI-C" function int aa_tb_error_count();
 import "DPI-C" function void aa_tb_error_limit(input int limit);
+
+import "DPI-C" function int aa_tb_upset_write(input int index, input int element, input int bit_index);
+
+`ifndef AA_TB_GATE
+`include "upset_write.svh"
+`endif
+
+// Flip one stored bit, 0 when the target has no such bit. Most targets flip in the NBA
+// region of the current time step, through the write process that the upset scan
+// generates. Verilator sees that process as the only other writer of the flop, so it
+// evaluates the logic behind the flop again only when an upset lands. Targets that the
+// testbench cannot name are written at once through the scope table, and Verilator
+// evaluates the logic behind them at every time step.
+function automatic int aa_tb_upset_flip(int index, int element, int bit_index);
+`ifdef AA_TB_GATE
+  return 0;
+`else
+  if (upset_write_through_scope(index)) return aa_tb_upset_write(index, element, bit_index);
+  if (element != 0 || !upset_write_mark(index, bit_index)) return 0;
+  ->upset_write_request;
+  return 1;
+`endif
+endfunction
 
 // Load the scanned control flops and report them per unit
 function automatic bit upset_load();
@@ -96,6 +118,22 @@ function automatic bit upset_load();
   if (aa_tb_upset_status() != "ok") begin
     tb_error($sformatf("upset scan status is '%s'", aa_tb_upset_status()));
   end
+`ifndef AA_TB_GATE
+
+  // Check that the writes built into the bench name the same targets in the same order
+  if (upset_targets != UPSET_WRITE_TARGETS) begin
+    tb_error($sformatf("%0d upset targets loaded, the bench was built with %0d", upset_targets,
+                       UPSET_WRITE_TARGETS));
+    return 0;
+  end
+  for (int index = 0; index < upset_targets; index++) begin
+    if (aa_tb_upset_path(index) != upset_write_path(index)) begin
+      tb_error($sformatf("upset target %0d is %s, the bench was built with %s", index, aa_tb_upset_path(index),
+                         upset_write_path(index)));
+      return 0;
+    end
+  end
+`endif
   $display("[%0d]   unit       data flops  control flops  registers", cyc);
   for (int unit = 0; unit < aa_tb_upset_units(); unit++) begin
     string name = aa_tb_upset_unit_name(unit);

@@ -16,6 +16,7 @@ struct Target {
   int bits;
   int depth;
   int element_bytes;
+  bool writable;
   std::string unit;
   std::string kind;
   std::string path;
@@ -154,8 +155,8 @@ extern "C" int aa_tb_upset_load(const char* file, const char* device) {
       return -1;
     }
     units[index].targets++;
-    targets.push_back({variable.datap(), width, depth,
-                       static_cast<int>(variable.entSize()), unit, kind, path});
+    targets.push_back({variable.datap(), width, depth, static_cast<int>(variable.entSize()),
+                       variable.isPublicRW(), unit, kind, path});
   }
   return static_cast<int>(targets.size());
 }
@@ -207,12 +208,13 @@ extern "C" const char* aa_tb_upset_kind(int index) {
   return (index >= 0 && index < static_cast<int>(targets.size())) ? targets[index].kind.c_str() : "";
 }
 
-// Flip one stored bit of one element. Verilator keeps vectors little endian in
-// bytes on the hosts we run, so the bit sits in byte bit/8 of the element.
-extern "C" int aa_tb_upset_flip(int index, int element, int bit) {
+// Flip one stored bit of one element of a target that the scope table lets C code write.
+// Verilator keeps vectors little endian in bytes on the hosts we run, so the bit sits in
+// byte bit/8 of the element.
+extern "C" int aa_tb_upset_write(int index, int element, int bit) {
   if (index < 0 || index >= static_cast<int>(targets.size())) return 0;
   const Target& target = targets[index];
-  if (bit < 0 || bit >= target.bits || element < 0 || element >= target.depth) return 0;
+  if (!target.writable || bit < 0 || bit >= target.bits || element < 0 || element >= target.depth) return 0;
   unsigned char* bytes = static_cast<unsigned char*>(target.data) + element * target.element_bytes;
   bytes[bit / 8] ^= static_cast<unsigned char>(1u << (bit % 8));
   return 1;

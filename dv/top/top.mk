@@ -35,8 +35,8 @@ CAMPAIGN_PARALLEL  ?= 2
 
 top-build: $(TOP_BIN)
 
-# Control flops of the design for the upset injector, and the Verilator
-# configuration that makes them writable
+# Control flops of the design for the upset injector, the Verilator configuration
+# that makes them public and the testbench writes that flip them
 $(TOP_SCAN)/upset.vlt: $(TOP_RTL) dv/top/aa_tb_data_regs.txt dv/scripts/upset_scan.py
 	@mkdir -p $(TOP_SCAN)
 	python3 dv/scripts/upset_scan.py --yosys $(YOSYS) --out $(TOP_SCAN)
@@ -49,7 +49,7 @@ $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_DIR)
 	@if [ -z "$(TOP_C)" ]; then echo "top: no C model sources in dv/model"; exit 1; fi
 	$(VERILATOR) $(VSIM_FLAGS) -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) $(TOP_SPLIT) -MAKEFLAGS --file=$(CURDIR)/$(TOP_OBJECTS_MK) \
-	  -Idv/top -Idv/model -Idv/bind \
+	  -Idv/top -Idv/model -Idv/bind -I$(TOP_SCAN) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" -LDFLAGS -lm \
 	  rtl/lint/waivers.vlt dv/top/aa_tb.vlt $(TOP_SCAN)/upset.vlt -f $(RTL_F) $(TOP_SV) $(TOP_C) $(TOP_CPP) \
 	  --top-module aa_tb -Mdir $(TOP_DIR)/obj -o $(CURDIR)/$(TOP_BIN)
