@@ -1739,9 +1739,8 @@ later instrumented build with the setup code unoptimized compiled its two
 setup objects in 23 s and 54 s and took 37 minutes in all, while the machine
 carried a load average of about 25 against about 12 during the first build.
 
-The top-level bench keeps ``-O2`` for the design, the checkers and the
-stimulus and scoreboard processes, and compiles its test processes at ``-O1``
-(see CI time), while the unit benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``),
+The top-level bench compiles all its simulation code at ``-O2`` (see CI
+time), while the unit benches compile at ``-O1`` (``UNIT_BUILD_FLAGS``),
 because their time goes into the build. One 2.5 MB file of the instrumented top-level bench took 50 s of CPU
 time at ``-O1`` against 85 s at ``-O2``, and a whole instrumented top-level
 build at ``-O1`` (``make top-build COVERAGE=1 JOBS=2``, scan reused) took
@@ -1770,29 +1769,13 @@ runtime, as instrumented builds did already. With the ccache settings of
 compiled a second time after their objects were deleted, were both direct
 ccache hits, so ccache still applies with the precompiled headers.
 
-Five functions cannot be split, because they are the coroutines of the
-testbench's processes, and they set the floor of the build's wall time. The
-largest has 42,470 lines in a file of 3.3 MB. One scheduling function of
-31,190 lines was not split either. No cold build before and after the split
-was completed on this machine. Both were started with ``JOBS=2`` while the
-machine ran at a load average of 30 to 37 with its memory and swap full. The
-builds before the split were stopped while compiling their first two units,
-to give the memory back, and the instrumented build after the split was
-stopped after 11 of its 143 generated files. The Verilator step alone took
-about 150 s of CPU time in each. In that build the largest file (the 3.3 MB
-coroutine) compiled in about 65 s of CPU time, and two RTL files of 2.2 and
-1.7 MB in about 85 s and 80 s. At that rate the simulation code needs about
-2,400 to 3,300 s of CPU time, which is not less than the 2,532 s of the whole
-instrumented build in the last CI run, although the rates of a machine that
-swaps overstate it. With ``JOBS=2`` or 3 the split gains little wall time,
-because two or three compile units already ran side by side. With 8 jobs the
-files spread evenly, so the compiling should take about 5 to 7 minutes after
-the Verilator step, with no file above about 2 minutes. The split also lowers
-the memory of each compile job: the compile of the largest split file held
-about 340 MB after a minute of CPU time, against 0.7 to 1.7 GB for the compile
-units of the plain and instrumented builds before the split after about the
-same CPU time. Simulation speed with the split was not measured
-(``make run-top_random`` was not run before and after).
+Verilator cannot split a coroutine, the function of a testbench process, nor
+its largest scheduling function (29,414 lines, 2.5 MB). Since the shared tasks
+are called instead of inlined (see CI time), the largest coroutine is the
+0.9 MB tally process of the position tests and the largest test process
+0.5 MB, against 9.2 MB and 130,808 lines for ``top_reset_release_pair``
+before. The largest compile job, a 1.6 MB file of the design's combinational
+logic, took about 60 s of CPU time and 1.7 GB.
 
 Only the RTL is instrumented. The setup function of the instrumented top-level
 build registers 5,758 points: 2,533 line and 3,198 branch points, all of them in
@@ -1825,23 +1808,50 @@ took 706 s.
 CI time
 ^^^^^^^
 
-The budget of ``make ci`` is 30 minutes on 8 cores and 150 core-minutes of
+The budget of ``make ci`` is 25 minutes on 8 cores and 125 core-minutes of
 CPU time (user plus system of every process). The instrumented top-level
 build and the top-level tests take most of it. Three choices keep
 them small, and none of them leaves a test, a cover point or a target
 measurement out of CI:
 
-* Each test runs as a process of its own that waits for ``test_ready``, with
-  all its tasks inlined, so the test processes hold 63 MB of the 110 MB of
-  generated simulation code, and at ``-O2`` they took 875 s of the 1,283 s
-  of compiling. ``dv/top/objects.mak`` compiles them at ``-O1``. The design,
-  the checkers and the stimulus and scoreboard processes keep ``-O2``. A run
-  spent under 0.2 % of its samples in the test processes (``perf`` of
-  ``top_showers`` and ``top_phase_copy_boundary``). Note that ``-O0`` is not
-  used, although it compiled these files in 87 s, because the linker then
-  took unoptimized copies of runtime templates for the whole program. The
-  force bookkeeping of Verilator alone grew from 8 % to 24 % of the samples of
-  ``top_showers``, and the run was no faster than before the changes.
+* Each test runs as a process of its own that waits for ``test_ready``, and
+  the tasks that several tests call (the I2C transfers down to each bit, the
+  error report, bank loading, crossing queues and waits, counter reads and the
+  helpers that the tests of one file share) carry
+  ``/*verilator no_inline_task*/``. Each is one function or coroutine that the
+  test processes call, so a new test adds only its own body to the build.
+  Verilator used to inline every call into the test's process: the 72 test
+  processes held 124 MB of the 201 MB of generated simulation code, and
+  ``dv/top/objects.mak`` compiled them at ``-O1``. Now they hold 5.7 MB of
+  61 MB, everything compiles at ``-O2`` and ``objects.mak`` is gone. Verilator
+  5.052 refuses a ``no_inline`` rule for a task in a control file
+  ("Unsupported: no_inline for tasks"), so the marks sit in the tasks, and
+  ``aa_tb.sv`` waives ``IMPURE``, which Verilator reports for a called task
+  that uses the bench's variables. A task that forces or releases a design
+  signal stays inlined, because in a function of its own Verilator stops on
+  the forced register (``BLKANDNBLK``); the bank backdoor's forces run in one
+  process of their own (``aa_tb_banks.svh``). Measured from an empty
+  ``build/top`` with ``CCACHE_DISABLE=1 /usr/bin/time make top-build
+  COVERAGE=1 JOBS=2 TOP_JOBS=2``, scan included, on a machine loaded by a full
+  test run (load average 21): 1,250 s of CPU time and 18.5 minutes, of which
+  the Verilator step took 70 s. The tree before took 4,336 s
+  (``TOP_JOBS=8``, load average 12 to 20) and its Verilator step 266 s. The
+  plain build (``make top-build JOBS=2 TOP_JOBS=2``, scan reused) took
+  1,030 s. Twelve tests run on the instrumented build (``top_showers``,
+  ``top_random``, ``top_bank_i2c``, ``top_swaps``, ``top_crc_reset``,
+  ``top_pos_random``, ``top_reset_ports``, ``top_bringup_no_strobe``,
+  ``top_campaign``, ``top_upset_flops``, ``top_exp_clamp``, ``top_link_delay``)
+  passed with the logs of the tree before apart from timing lines, and each
+  reached the same coverage points (``dv/scripts/cover_compare.py``). In six of
+  them nine or ten points of the control block's combinational logic count
+  6,724 more evaluations, two for each constant of the two banks that the
+  backdoor process writes. A run executes about 1.7 % more instructions
+  (cachegrind: ``top_empty`` 7.12 against 7.00 billion, ``top_showers`` 10.70
+  against 10.53 billion). Verilator's force bookkeeping of the store's write
+  port, whose readers Verilator now groups differently, takes more than the
+  whole difference.
+  The CPU times of the same runs on the loaded machine scattered by up to 40 %
+  either way and cannot show a difference that small.
 * The clock falls 1 ps after it rises, and the stimulus process runs the
   swap check, the scoreboard and the bank reader check itself (see Time
   points in a cycle), so most tests have two time points per cycle instead
@@ -2641,10 +2651,10 @@ CI time and memory
 ^^^^^^^^^^^^^^^^^^
 
 The top-level build and the top-level tests set most of the CI time. Verilator
-cannot split the five coroutines of the testbench or its scheduling function of
-31,190 lines (see Cost), and every split file loads the 110 MB precompiled
-header again. The test processes build at ``-O1`` and most cycles have two
-time points (see CI time).
+cannot split a coroutine or its scheduling function of 29,414 lines (see Cost),
+and every split file loads the 120 MB precompiled header again, about 0.6 s of
+CPU time for each of the 163 files. Most cycles have two time points (see CI
+time).
 
 The mutant step waits for the unit benches, because each baseline waits for
 its bench in the test run. Those benches run at nice 5 against nice -5 for the
