@@ -1825,8 +1825,9 @@ took 706 s.
 CI time
 ^^^^^^^
 
-The budget of ``make ci`` is 25 minutes on 8 cores and 125 core-minutes of
-CPU time (user plus system of every process). The instrumented top-level
+The budget of ``make ci`` is 30 minutes on 8 cores and 150 core-minutes of
+CPU time (user plus system of every process), and the tree aims at 25 minutes
+and 125 core-minutes, to leave room for later features. The instrumented top-level
 build and the top-level tests take most of it. Three choices keep
 them small, and none of them leaves a test, a cover point or a target
 measurement out of CI:
