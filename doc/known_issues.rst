@@ -120,28 +120,22 @@ Upsets and glitches
 Verification
 ------------
 
-* CI misses its limits of 30 minutes on 8 cores and 150 core-minutes. The run
-  of f7ec903 took 57 min 14 s and 277 core-minutes beside other heavy runs and
-  with an empty compiler cache. Earlier runs took 35 min 8 s (the CRC tree on
-  the CI machine) and 37 min 24 s and 227 core-minutes (778294c, beside other
-  builds).
-* The 93 tests need about 11,400 s of CPU without the build, so the 150
-  core-minutes are not reached, although -O1 for the test processes took the
-  top-level build from 5,204 s of CPU (CI run of the CRC tree) to 2,864 s in a
-  build of its own (4,140 s in the run of f7ec903 beside other runs) and the
-  longest tests start first.
-* About a fifth of the simulation time goes to re-evaluating the voters of
-  the copies that the upset injector makes writable (``public_flat_rw``),
-  which only another way of injecting upsets would avoid.
+* CI missed its limits of 30 minutes on 8 cores and 150 core-minutes on
+  1169192 (36 min 41 s and 280 core-minutes on an idle machine), and the tree
+  has not been timed on an idle machine since, because its only ``.ci/run``
+  (a clean clone of 6393c01) shared the machine with other builds at a load
+  average of about 20. In that run the instrumented top-level build took
+  1,519 s of CPU against 4,336 s for 1169192 beside the same load, and the
+  checks 914 s.
+* In that loaded run mutant rows m02 and m08 reached the 900 s limit of a
+  row, because their faults change the schedule of aa_wts and their copies
+  recompile most of its bench (394 s and 453 s at a load average of about 22
+  when run alone). On an idle machine they were killed after 184 and 182 s on
+  8112a2d.
 * The top-level build and tests set most of the CI time, because Verilator
   cannot split the five testbench coroutines or the one scheduling function.
 * The campaign-style tests spend over 95% of each run on bank loading, I2C
   waits and counter reads, because every run starts from its own reset.
-* No full ``.ci/run`` has been made since the aa_wts bench was built with its
-  bank registers expanded. That change took its run from about 350 s
-  to 86 s, and m02 and m08 were killed after 184 and 182 s against the 900 s
-  limit of a row (``make mutants MUTANT_IDS="m02 m08 m12 m35 m37 m38 m39 m34
-  m36" MUTANT_PARALLEL=3`` on 8112a2d, beside two layouts).
 * On a shared machine the mutant step finishes later and a proof or a mutant
   row can time out, because the benches run at a lower priority, the memory
   guard of ``make ci`` reads the free memory only at the start and the
