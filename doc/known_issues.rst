@@ -124,9 +124,11 @@ Verification
   1169192 (36 min 41 s and 280 core-minutes on an idle machine), and the tree
   has not been timed on an idle machine since, because its only ``.ci/run``
   (a clean clone of 6393c01) shared the machine with other builds at a load
-  average of about 20. In that run the instrumented top-level build took
-  1,519 s of CPU against 4,336 s for 1169192 beside the same load, and the
-  checks 914 s.
+  average of about 20. That run took 72 min 25 s and 200 core-minutes (checks
+  914 s, tests 9,799 s with a top-level build of 1,519 s against 4,336 s for
+  1169192 beside the same load, mutants 1,305 s of CPU). Every test passed and
+  the coverage judgement passed, and it failed only on the two mutant rows
+  below.
 * In that loaded run mutant rows m02 and m08 reached the 900 s limit of a
   row, because their faults change the schedule of aa_wts and their copies
   recompile most of its bench (394 s and 453 s at a load average of about 22
