@@ -790,12 +790,21 @@ A register wider than eight bits occupies consecutive addresses, least
 significant byte first. Writes to its bytes collect in a holding register and
 the whole value commits when its most significant byte is written. The holding
 register has one lane per byte position, and the control space and the bank
-space each have their own. A byte at position *p* of a constant is kept in lane
-*p*, and the last byte commits together with lanes 0 to *p* - 1 as they stand,
-whichever constant wrote them. A commit does not clear the lanes, so you should
-write every byte of a constant, lowest first, as auto-increment does. A read
-returns the committed value of a register or constant and never a lane of the
-holding register. A write to a read-only register, a counter or a CRC
+space each have their own. A byte written at position *p* below the last of a
+multi-byte register or constant fills lane *p*. A one-byte register or
+constant, the last byte of a wider one, a byte to an unused address and a
+refused byte fill no lane, in both spaces. A commit does not clear the lanes.
+
+In the control space the last byte of a register commits together with lanes
+0 to *p* - 1 as they stand, whichever register wrote them, so you should write
+every byte of a register, lowest first, as auto-increment does. In the bank
+space a byte above the first of a constant is taken only when the bank byte
+written just before it was the byte below it, and was taken (see Bank space).
+A constant therefore commits only from its own bytes, written in order, and
+always holds either its old value or a value written whole.
+
+A read returns the committed value of a register or constant and never a lane
+of the holding register. A write to a read-only register, a counter or a CRC
 register among them, is dropped and leaves the holding register alone.
 
 A read of a counter's low byte captures its high byte in a snapshot register,
@@ -956,8 +965,9 @@ by weights of another network, and the CRC of the bank covers bytes that the
 image does not have. Zero position rows give the output words of release 1.0.
 
 A bank byte is refused when it addresses the active bank, when a swap is
-armed, or when it is judged inside the blocked window after a swap. The cycle
-in which a byte is judged is given under I2C target. The blocked window after
+armed, when it is judged inside the blocked window after a swap, or when it
+breaks the order of a constant as given below. The cycle in which a byte is
+judged is given under I2C target. The blocked window after
 a swap in crossing *n* starts at the edge at which the swap executes, the end
 of cycle 1, and ends at the start of crossing *n* + 10, because crossings
 started before the swap still read the old bank until then. The window counts
@@ -972,8 +982,22 @@ at the end of cycle 100 after the swap strobe is judged in cycle 140. Crossing
 cycle 116 after the swap strobe, and a relock flushes every crossing started
 before it, so no taken byte can reach a crossing whose output is sent.
 
-Unused offsets inside a bank follow the same rules as the constants. A refused
-byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
+A byte above the first of a multi-byte constant (position *p* of 1 or more)
+is taken only when the bank write judged just before it, in either bank, was
+the byte at position *p* - 1 of the same constant in the same bank and was
+taken, and when the rules above take it as well. Otherwise it is refused,
+whatever the bank state. Bank reads and control-space accesses between the
+bytes do not matter, and neither does a STOP or a START. The first byte of a
+constant, a one-byte constant and an unused offset are judged by the rules
+above alone. After reset no byte has been written, so a byte above the first
+of a constant is refused until its lower bytes have been written. A constant
+whose lower byte was refused, or that another bank write interrupted, keeps
+its old value, and every later byte of it is refused until you write it again
+from its first byte. Auto-increment over whole constants always meets this
+rule.
+
+Unused offsets inside a bank follow the same rules as the one-byte constants.
+A refused byte is not acknowledged, is counted in ``CNT_REFUSED``, sets
 ``STATUS.WRITE_REFUSED`` and leaves the holding register alone. Reads of either
 bank are always allowed.
 
@@ -1230,6 +1254,12 @@ Counter increment and clear in one cycle           the clear wins, the increment
 Bank swap and resync in one crossing               the swap executes for the relocked crossing
 Bank swap and ``CTRL.ARM`` write in one cycle      the command sees the armed state before the write
 Bank write inside the blocked window               refused as above
+Swap, arm or blocked window between two bytes of   the byte refused by the bank rules ends the
+one constant                                       constant, every later byte of it is refused,
+                                                   and the constant keeps its old value
+Bytes of two constants interleaved                 each byte above the first that does not follow
+                                                   its own lower byte is refused, and a constant
+                                                   commits only when written whole in order
 Register write and crossing start                  the write applies from the first crossing whose
                                                    cycle 1 follows the commit
 Resync and link reset in one crossing              both act, then the crossing's words are taken

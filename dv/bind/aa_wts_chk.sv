@@ -26,6 +26,10 @@ module aa_wts_chk (
     input logic                       request_refused,
     input logic                       write_accept,
     input logic [`AA_WTS_HOLD_BYTES-1:0] hold_we,
+    input logic [`AA_WTS_HOLD_BYTES-1:0] hold_hit,
+    input logic                         bank_write,
+    input logic                         bank_refused,
+    input logic                         follow_hit,
     input logic [    `AA_WTS_HOLD_W-1:0] hold_value,
     input logic [                  7:0] wts_rdata,
     input logic                         request_walk,
@@ -75,6 +79,10 @@ module aa_wts_chk (
   logic [`AA_BANK_OFFSET_W-1:0] walk_offset;
   logic last_read_a;
   logic last_read_b;
+  logic prev_lower;
+  logic prev_bank;
+  logic [`AA_BANK_OFFSET_W-1:0] prev_offset;
+  logic continues;
 
   // Treat the unit as in reset when two trees are, because one tree alone is outvoted
   assign in_reset = (rst_tree[0] && rst_tree[1]) || (rst_tree[1] && rst_tree[2]) ||
@@ -137,6 +145,21 @@ module aa_wts_chk (
     end
   end
 
+  // Remember the last bank write judged, and whether it was a lower byte that was taken
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      prev_lower <= 1'b0;
+      prev_bank <= 1'b0;
+      prev_offset <= '0;
+    end else if (bank_write) begin
+      prev_lower <= write_accept && (hold_hit != '0);
+      prev_bank <= request_bank;
+      prev_offset <= request_offset;
+    end
+  end
+
+  assign continues = prev_lower && prev_bank == request_bank && prev_offset + 1'b1 == request_offset;
+
   assign last_read_a = request_walk && request_last && !request_bank;
   assign last_read_b = request_walk && request_last && request_bank;
 
@@ -172,6 +195,19 @@ module aa_wts_chk (
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
       request_refused |-> !write_accept && hold_we == '0)
   else $error("refused write enabled a store");
+
+  // A later byte of a constant is taken exactly when it follows its lower byte and the bank allows
+  a_order_taken :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      bank_write && follow_hit |-> write_accept == (!bank_refused && continues))
+  else $error("byte at offset %04h of bank %0d taken %0d, bank refusal %0d, follows %0d",
+              request_offset, request_bank, write_accept, bank_refused, continues);
+
+  a_first_taken :
+  assert property (@(posedge clk) disable iff (in_reset || !reset_seen)
+      bank_write && !follow_hit |-> write_accept == !bank_refused)
+  else $error("first byte at offset %04h of bank %0d taken %0d, bank refusal %0d",
+              request_offset, request_bank, write_accept, bank_refused);
 
   a_refused_hold :
   assert property (@(posedge clk) disable iff (in_reset || !reset_seen) request_refused |=> $stable(hold_value))
@@ -306,6 +342,10 @@ bind aa_wts aa_wts_chk u_chk (
     .request_refused (request_refused),
     .write_accept    (write_accept),
     .hold_we         (hold_we),
+    .hold_hit        (hold_hit),
+    .bank_write      (bank_write),
+    .bank_refused    (bank_refused),
+    .follow_hit      (follow_hit),
     .hold_value      (hold_value),
     .wts_rdata       (wts_rdata),
     .request_walk    (request_walk),

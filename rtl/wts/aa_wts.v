@@ -66,10 +66,11 @@ module aa_wts #(
   localparam integer OFFSET_W = `AA_BANK_OFFSET_W;
   localparam integer SPACE_W = `AA_REG_ADDR_W - OFFSET_W - 1;
   localparam [`AA_REG_ADDR_W-1:0] BANK_BASE = `AA_BANK_A_BASE;
-  localparam integer REQUEST_W = 7 + OFFSET_W + 8;
+  localparam integer REQUEST_W = 8 + OFFSET_W + 8;
+  localparam integer CHAIN_W = 2 + OFFSET_W;
   localparam integer READ_W = 8 * `AA_WTS_ARRAYS;
   localparam integer STORE_MM_W = 2 * `AA_WTS_ARRAYS;
-  localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 3 + 1;
+  localparam integer UPSET_W = STORE_MM_W + 6 + 1 + `AA_WTS_HOLD_BYTES + 1 + 3 + 1;
   localparam integer DECIDE_W = 8;
   localparam integer RESPONSE_W = 15;
 
@@ -83,6 +84,12 @@ module aa_wts #(
   localparam integer REQ_WALK = REQ_VALID + 1;
   localparam integer REQ_FIRST = REQ_WALK + 1;
   localparam integer REQ_LAST = REQ_FIRST + 1;
+  localparam integer REQ_CHAIN = REQ_LAST + 1;
+
+  // Next byte of a constant, one past the last lower byte taken
+  localparam integer CHAIN_OFFSET = 0;
+  localparam integer CHAIN_BANK = OFFSET_W;
+  localparam integer CHAIN_VALID = OFFSET_W + 1;
 
   // Decision and response fields
   localparam integer DEC_READ = 0;
@@ -109,8 +116,18 @@ module aa_wts #(
   wire request_space;
   wire request_bank;
   wire request_walk;
+  wire request_chain;
+  wire bank_write;
+  wire bank_refused;
+  wire order_refused;
   wire request_refused;
   wire write_accept;
+  wire store_a;
+  wire store_b;
+  wire follow_hit;
+  wire [CHAIN_W-1:0] chain_next;
+  wire [CHAIN_W-1:0] chain_reg;
+  wire chain_match;
 
   wire walk_issue;
   wire walk_bank;
@@ -138,14 +155,21 @@ module aa_wts #(
   wire [STORE_MM_W-1:0] store_mismatch;
   wire [5:0] swap_mismatch;
   wire [`AA_WTS_HOLD_BYTES-1:0] hold_mismatch;
+  wire chain_mismatch;
   wire request_mismatch;
   wire decide_mismatch;
   wire read_mismatch;
   wire response_mismatch;
   wire crc_mismatch;
 
+  // Compare a request with the next byte of the constant in progress
+  assign chain_match = chain_reg[CHAIN_VALID] &&
+      (chain_reg[CHAIN_BANK] == wts_addr[OFFSET_W]) &&
+      (chain_reg[CHAIN_OFFSET+:OFFSET_W] == wts_addr[OFFSET_W-1:0]);
+
   // Capture the I2C request, or the walker read in a free cycle
   assign request_next = wts_req ? {
+    chain_match,
     3'b000,
     1'b1,
     wts_we,
@@ -154,6 +178,7 @@ module aa_wts #(
     wts_addr[OFFSET_W-1:0],
     wts_wdata
   } : {
+    1'b0,
     walk_last,
     walk_first,
     walk_issue,
@@ -179,18 +204,48 @@ module aa_wts #(
   assign request_space = request_reg[REQ_SPACE];
   assign request_bank = request_reg[REQ_BANK];
   assign request_walk = request_reg[REQ_WALK];
+  assign request_chain = request_reg[REQ_CHAIN];
   assign write_offset = request_reg[REQ_OFFSET+:OFFSET_W];
   assign write_data = request_reg[REQ_DATA+:8];
 
   // Judge a write against the bank state of the commit cycle
-  assign request_refused = request_valid && request_write && request_space &&
+  assign bank_write = request_valid && request_write && request_space;
+  assign bank_refused = bank_write &&
       ((request_bank == wts_active_bank) || wts_armed || wts_blocked);
-  assign write_accept = request_valid && request_write && request_space && !request_refused;
+
+  // Refuse a later byte of a constant unless the bank write before it was the byte below, taken
+  // The arrays gate their commits with the registered match alone, which keeps the offset
+  // decode out of the write enables of the banks.
+  assign order_refused = bank_write && follow_hit && !request_chain;
+  assign request_refused = bank_refused || order_refused;
+  assign write_accept = bank_write && !request_refused;
   assign write_a = write_accept && !request_bank;
   assign write_b = write_accept && request_bank;
+  assign store_a = bank_write && !bank_refused && !request_bank;
+  assign store_b = bank_write && !bank_refused && request_bank;
 
   // Collect the leading bytes of multi-byte constants
   assign hold_we = {`AA_WTS_HOLD_BYTES{write_accept}} & hold_hit;
+
+  // Follow the constant in progress, ended by every other bank write
+  // The I2C target leaves at least two cycles between requests, so the match of the next
+  // write is always taken against the updated register.
+  assign chain_next = {
+    write_accept && (|hold_hit),
+    request_bank,
+    write_offset + {{(OFFSET_W - 1) {1'b0}}, 1'b1}
+  };
+
+  aa_tmr_reg #(
+      .WIDTH(CHAIN_W)
+  ) u_chain_reg (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .we      (bank_write),
+      .d       (chain_next),
+      .q       (chain_reg),
+      .mismatch(chain_mismatch)
+  );
 
   genvar h;
   generate
@@ -241,12 +296,14 @@ module aa_wts #(
       .offset     (write_offset),
       .write_data (write_data),
       .hold_value (hold_value),
-      .write_a    (write_a),
-      .write_b    (write_b),
+      .write_a    (store_a),
+      .write_b    (store_b),
+      .chain_ok   (request_chain),
       .read_bank  (request_bank),
       .reader_bank(reader_bank),
       .mismatch   (store_mismatch),
       .hold_hit   (hold_hit),
+      .follow_hit (follow_hit),
       .read_bytes (read_bytes),
       .cal_gain   (cal_gain),
       .cal_thr    (cal_thr),
@@ -401,6 +458,7 @@ module aa_wts #(
         swap_mismatch,
         request_mismatch,
         hold_mismatch,
+        chain_mismatch,
         decide_mismatch,
         read_mismatch,
         response_mismatch,

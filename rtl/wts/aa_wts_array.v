@@ -17,11 +17,13 @@ module aa_wts_array #(
     input  wire [             WIDTH-1:0] commit_value,
     input  wire                          write_a,
     input  wire                          write_b,
+    input  wire                          chain_ok,
     input  wire                          read_bank,
     output wire [       COUNT*WIDTH-1:0] value_a,
     output wire [       COUNT*WIDTH-1:0] value_b,
     output wire [                   1:0] mismatch,
     output wire [`AA_WTS_HOLD_BYTES-1:0] hold_hit,
+    output wire                          follow_hit,
     output wire [                   7:0] read_byte
 );
 
@@ -56,6 +58,8 @@ module aa_wts_array #(
   wire [   WIDTH-1:0] read_value;
   wire [PADDED_W-1:0] read_padded;
   wire [PADDED_W-1:0] read_lanes;
+  wire                commit_a;
+  wire                commit_b;
 
   // Decode the offset one-hot in each region
   // Elements from SPLIT on sit at UPPER_BASE, and their hits follow those of the lower region.
@@ -121,10 +125,20 @@ module aa_wts_array #(
       .q     (read_value)
   );
 
-  // Report hits on bytes that go to the holding register
+  // Report hits on bytes that go to the holding register, and on bytes after the first
+  // Commit a multi-byte constant only when its lower bytes were taken just before, in order.
   generate
     if (BYTES > 1) begin : g_hold_hit
       assign hold_hit[BYTES-2:0] = position_hit[BYTES-2:0];
+      assign follow_hit = |position_hit[BYTES-1:1];
+      assign commit_a = write_a && chain_ok;
+      assign commit_b = write_b && chain_ok;
+    end else begin : g_single
+      wire unused_chain_ok;
+      assign unused_chain_ok = chain_ok;
+      assign follow_hit = 1'b0;
+      assign commit_a = write_a;
+      assign commit_b = write_b;
     end
     if (BYTES - 1 < `AA_WTS_HOLD_BYTES) begin : g_hold_pad
       assign hold_hit[`AA_WTS_HOLD_BYTES-1:BYTES-1] = {(`AA_WTS_HOLD_BYTES - BYTES + 1) {1'b0}};
@@ -139,7 +153,7 @@ module aa_wts_array #(
   ) u_bank_a (
       .clk     (clk),
       .rst_tree(rst_tree),
-      .we      (write_mask & {ARRAY_W{write_a}}),
+      .we      (write_mask & {ARRAY_W{commit_a}}),
       .d       ({COUNT{commit_value}}),
       .q       (value_a),
       .mismatch(mismatch[0])
@@ -152,7 +166,7 @@ module aa_wts_array #(
   ) u_bank_b (
       .clk     (clk),
       .rst_tree(rst_tree),
-      .we      (write_mask & {ARRAY_W{write_b}}),
+      .we      (write_mask & {ARRAY_W{commit_b}}),
       .d       ({COUNT{commit_value}}),
       .q       (value_b),
       .mismatch(mismatch[1])

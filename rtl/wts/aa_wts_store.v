@@ -21,10 +21,12 @@ module aa_wts_store #(
     input  wire [          `AA_WTS_HOLD_W-1:0] hold_value,
     input  wire                                write_a,
     input  wire                                write_b,
+    input  wire                                chain_ok,
     input  wire                                read_bank,
     input  wire [         `AA_WTS_READERS-1:0] reader_bank,
     output wire [        2*`AA_WTS_ARRAYS-1:0] mismatch,
     output wire [      `AA_WTS_HOLD_BYTES-1:0] hold_hit,
+    output wire                                follow_hit,
     output wire [        8*`AA_WTS_ARRAYS-1:0] read_bytes,
     output wire [    CAL_CELLS*`AA_GAIN_W-1:0] cal_gain,
     output wire [     CAL_CELLS*`AA_THR_W-1:0] cal_thr,
@@ -134,6 +136,7 @@ module aa_wts_store #(
   wire [`AA_ESHIFT_W-1:0] eshift_b;
 
   wire [`AA_WTS_HOLD_BYTES*`AA_WTS_ARRAYS-1:0] array_hold_hit;
+  wire [`AA_WTS_ARRAYS-1:0] array_follow_hit;
 
   // Commit values, the last byte above the held ones
   wire [`AA_GAIN_W-1:0] commit_gain;
@@ -168,11 +171,13 @@ module aa_wts_store #(
       .commit_value(commit_gain),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (gain_a),
       .value_b     (gain_b),
       .mismatch    (mismatch[0*2+:2]),
       .hold_hit    (array_hold_hit[0*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[0]),
       .read_byte   (read_bytes[0*8+:8])
   );
 
@@ -188,11 +193,13 @@ module aa_wts_store #(
       .commit_value(commit_thr),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (thr_a),
       .value_b     (thr_b),
       .mismatch    (mismatch[1*2+:2]),
       .hold_hit    (array_hold_hit[1*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[1]),
       .read_byte   (read_bytes[1*8+:8])
   );
 
@@ -209,11 +216,13 @@ module aa_wts_store #(
       .commit_value(commit_thr),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (seed_thr_a),
       .value_b     (seed_thr_b),
       .mismatch    (mismatch[2*2+:2]),
       .hold_hit    (array_hold_hit[2*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[2]),
       .read_byte   (read_bytes[2*8+:8])
   );
 
@@ -230,11 +239,13 @@ module aa_wts_store #(
       .commit_value(commit_nbr),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (nbr_a),
       .value_b     (nbr_b),
       .mismatch    (mismatch[3*2+:2]),
       .hold_hit    (array_hold_hit[3*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[3]),
       .read_byte   (read_bytes[3*8+:8])
   );
 
@@ -251,11 +262,13 @@ module aa_wts_store #(
       .commit_value(commit_wide),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (feat_offset_a),
       .value_b     (feat_offset_b),
       .mismatch    (mismatch[4*2+:2]),
       .hold_hit    (array_hold_hit[4*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[4]),
       .read_byte   (read_bytes[4*8+:8])
   );
 
@@ -271,11 +284,13 @@ module aa_wts_store #(
       .commit_value(commit_gain),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (feat_scale_a),
       .value_b     (feat_scale_b),
       .mismatch    (mismatch[5*2+:2]),
       .hold_hit    (array_hold_hit[5*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[5]),
       .read_byte   (read_bytes[5*8+:8])
   );
 
@@ -291,11 +306,13 @@ module aa_wts_store #(
       .commit_value(commit_shift),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (feat_shift_a),
       .value_b     (feat_shift_b),
       .mismatch    (mismatch[6*2+:2]),
       .hold_hit    (array_hold_hit[6*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[6]),
       .read_byte   (read_bytes[6*8+:8])
   );
 
@@ -312,11 +329,13 @@ module aa_wts_store #(
       .commit_value(commit_weight),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l1_weight_a),
       .value_b     (l1_weight_b),
       .mismatch    (mismatch[7*2+:2]),
       .hold_hit    (array_hold_hit[7*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[7]),
       .read_byte   (read_bytes[7*8+:8])
   );
 
@@ -332,11 +351,13 @@ module aa_wts_store #(
       .commit_value(commit_wide),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l1_bias_a),
       .value_b     (l1_bias_b),
       .mismatch    (mismatch[8*2+:2]),
       .hold_hit    (array_hold_hit[8*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[8]),
       .read_byte   (read_bytes[8*8+:8])
   );
 
@@ -352,11 +373,13 @@ module aa_wts_store #(
       .commit_value(commit_gain),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l1_mult_a),
       .value_b     (l1_mult_b),
       .mismatch    (mismatch[9*2+:2]),
       .hold_hit    (array_hold_hit[9*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[9]),
       .read_byte   (read_bytes[9*8+:8])
   );
 
@@ -372,11 +395,13 @@ module aa_wts_store #(
       .commit_value(commit_shift),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l1_shift_a),
       .value_b     (l1_shift_b),
       .mismatch    (mismatch[10*2+:2]),
       .hold_hit    (array_hold_hit[10*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[10]),
       .read_byte   (read_bytes[10*8+:8])
   );
 
@@ -393,11 +418,13 @@ module aa_wts_store #(
       .commit_value(commit_weight),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l2_weight_a),
       .value_b     (l2_weight_b),
       .mismatch    (mismatch[11*2+:2]),
       .hold_hit    (array_hold_hit[11*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[11]),
       .read_byte   (read_bytes[11*8+:8])
   );
 
@@ -413,11 +440,13 @@ module aa_wts_store #(
       .commit_value(commit_wide),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l2_bias_a),
       .value_b     (l2_bias_b),
       .mismatch    (mismatch[12*2+:2]),
       .hold_hit    (array_hold_hit[12*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[12]),
       .read_byte   (read_bytes[12*8+:8])
   );
 
@@ -433,11 +462,13 @@ module aa_wts_store #(
       .commit_value(commit_gain),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l2_mult_a),
       .value_b     (l2_mult_b),
       .mismatch    (mismatch[13*2+:2]),
       .hold_hit    (array_hold_hit[13*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[13]),
       .read_byte   (read_bytes[13*8+:8])
   );
 
@@ -453,11 +484,13 @@ module aa_wts_store #(
       .commit_value(commit_shift),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (l2_shift_a),
       .value_b     (l2_shift_b),
       .mismatch    (mismatch[14*2+:2]),
       .hold_hit    (array_hold_hit[14*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[14]),
       .read_byte   (read_bytes[14*8+:8])
   );
 
@@ -476,11 +509,13 @@ module aa_wts_store #(
       .commit_value(commit_weight),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (head_weight_a),
       .value_b     (head_weight_b),
       .mismatch    (mismatch[15*2+:2]),
       .hold_hit    (array_hold_hit[15*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[15]),
       .read_byte   (read_bytes[15*8+:8])
   );
 
@@ -498,11 +533,13 @@ module aa_wts_store #(
       .commit_value(commit_wide),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (head_bias_a),
       .value_b     (head_bias_b),
       .mismatch    (mismatch[16*2+:2]),
       .hold_hit    (array_hold_hit[16*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[16]),
       .read_byte   (read_bytes[16*8+:8])
   );
 
@@ -520,11 +557,13 @@ module aa_wts_store #(
       .commit_value(commit_gain),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (head_mult_a),
       .value_b     (head_mult_b),
       .mismatch    (mismatch[17*2+:2]),
       .hold_hit    (array_hold_hit[17*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[17]),
       .read_byte   (read_bytes[17*8+:8])
   );
 
@@ -542,11 +581,13 @@ module aa_wts_store #(
       .commit_value(commit_shift),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (head_shift_a),
       .value_b     (head_shift_b),
       .mismatch    (mismatch[18*2+:2]),
       .hold_hit    (array_hold_hit[18*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[18]),
       .read_byte   (read_bytes[18*8+:8])
   );
 
@@ -563,11 +604,13 @@ module aa_wts_store #(
       .commit_value(commit_qthr),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (qthr_a),
       .value_b     (qthr_b),
       .mismatch    (mismatch[19*2+:2]),
       .hold_hit    (array_hold_hit[19*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[19]),
       .read_byte   (read_bytes[19*8+:8])
   );
 
@@ -583,11 +626,13 @@ module aa_wts_store #(
       .commit_value(commit_eshift),
       .write_a     (write_a),
       .write_b     (write_b),
+      .chain_ok    (chain_ok),
       .read_bank   (read_bank),
       .value_a     (eshift_a),
       .value_b     (eshift_b),
       .mismatch    (mismatch[20*2+:2]),
       .hold_hit    (array_hold_hit[20*`AA_WTS_HOLD_BYTES+:`AA_WTS_HOLD_BYTES]),
+      .follow_hit  (array_follow_hit[20]),
       .read_byte   (read_bytes[20*8+:8])
   );
 
@@ -603,6 +648,8 @@ module aa_wts_store #(
       assign hold_hit[p] = |column;
     end
   endgenerate
+
+  assign follow_hit = |array_follow_hit;
 
   // Serve each reader the bank of its crossing
   assign cal_gain = reader_bank[`AA_RD_CAL] ? gain_b : gain_a;
