@@ -65,9 +65,10 @@ its own majority voter of the three synchronizer outputs.
 Tree *k* resets copy *k* of every protected register, and the copy
 comparisons and their OR trees are reset by tree 0 (see Redundancy and
 upsets). Hardware reset returns every register to its default in the register
-tables, clears the link delay lines to all-zero words, unlocks the phase,
-clears the fill counter and empties the copy comparisons, so no correction
-event is in flight after it and every counter reads 0. Registers of the data
+tables and the I2C pointer to 0x0000, clears the link delay lines to all-zero
+words, unlocks the phase, clears the fill counter and empties the copy
+comparisons, so no correction event is in flight after it and every counter
+reads 0. Registers of the data
 path (the pipeline stages that hold one crossing's data) have no reset,
 because every crossing overwrites them and ``m_data`` stays zero until the
 first output after lock. Nothing relies on the values that registers hold at
@@ -270,10 +271,14 @@ Bunch counter
 
 The bunch counter gives each crossing a 12-bit BC. After hardware reset the first
 crossing has BC 0. Each further crossing has the previous BC plus one, or 0 when the previous BC
-equals ``ORBIT_LAST`` (a counter beyond a lowered ``ORBIT_LAST`` runs on to
-4095 and wraps to 0). A crossing that carries BC0 has BC = ``BC0_PRESET`` instead. The
-counter therefore wraps by itself at the programmed orbit length, and a lost BC0
-command costs only its own alignment check. A relock does not change the counter.
+equals the ``ORBIT_LAST`` of the previous crossing (a counter beyond a lowered
+``ORBIT_LAST`` runs on to 4095 and wraps to 0). The BC of crossing *n* is
+decided in cycle 1 of crossing *n* - 1, with the ``ORBIT_LAST`` that applies to
+crossing *n* - 1 (see Concurrent requests), so a write of ``ORBIT_LAST`` that
+applies from crossing *m* first changes the BC of crossing *m* + 1. A crossing
+that carries BC0 has BC = ``BC0_PRESET`` instead. The counter therefore wraps
+by itself at the programmed orbit length, and a lost BC0 command costs only its
+own alignment check. A relock does not change the counter.
 
 Cell calibration
 ----------------
@@ -650,7 +655,8 @@ that cycle, it executes once, at the end of cycle 1:
 * ``STATUS.ACTIVE_BANK`` takes the other bank and ``STATUS.ARMED`` clears at
   that edge,
 * the blocked window (see Bank space) starts at that edge, and
-* ``CNT_SWAP`` counts one, within eight cycles of that edge.
+* ``CNT_SWAP`` counts one, within eight cycles of the strobe of crossing *n*
+  (see Control space).
 
 A ``CTRL.ARM`` write that commits at the end of cycle 0 of crossing *n* or
 earlier arms the swap for the command of crossing *n*. A write that commits at
@@ -675,8 +681,9 @@ stretch the clock and does not answer a general call.
 * The target does not acknowledge another device address and then ignores the
   bus until the next START or STOP.
 
-The pointer wraps from 0xFFFF to 0x0000. A data byte that is refused (see Bank
-space) is not acknowledged, and the pointer still increments.
+The pointer wraps from 0xFFFF to 0x0000. It keeps its value across a STOP and
+a START, and hardware reset sets it to 0x0000. A data byte that is refused
+(see Bank space) is not acknowledged, and the pointer still increments.
 
 SCL and SDA pass through a two-flop synchronizer and a spike filter that accepts a
 new level once it has been stable for 32 cycles. The target samples SDA and
@@ -704,7 +711,9 @@ that commits at the end of cycle 0 of crossing *n* or earlier applies from
 crossing *n*.
 A read byte is fetched from its register while SCL is high for the acknowledge
 bit before it (for the first byte of a read, the acknowledge of the device
-address), a few cycles after the target acts on that SCL rise. A register that
+address), a few cycles after the target acts on that SCL rise. A byte that the
+controller does not acknowledge ends the read, so nothing is fetched after it,
+no snapshot is loaded and the walker is not delayed. A register that
 changes while SCL is high there may be read with its old or its new value, and
 a counter that counts there may show any value it passes through.
 
@@ -810,8 +819,9 @@ register among them, is dropped and leaves the holding register alone.
 A read of a counter's low byte captures its high byte in a snapshot register,
 which remembers the counter it came from. A read of that counter's high byte
 returns the snapshot until the next low-byte read, and a read of another
-counter's high byte returns its live value. A counter read low byte first is
-therefore consistent.
+counter's high byte returns its live value. After reset the snapshot belongs
+to no counter, so every high byte reads live until a low byte is read. A
+counter read low byte first is therefore consistent.
 
 Revisions
 ^^^^^^^^^
@@ -862,8 +872,21 @@ Addr    Name                   Acc   Width   Reset    Description
 ======  =====================  ====  ======  =======  ==================================================
 
 STATUS bits: 0 LOCKED, 1 BC_SYNCED, 2 FILL_DONE, 3 ACTIVE_BANK, 4 ARMED,
-5 WRITE_BLOCKED (armed, or inside the blocked window after a swap), 6 WRITE_REFUSED
-(sticky, a bank write was refused), 7 UNARMED_SWAP (sticky).
+5 WRITE_BLOCKED (armed, or from a swap through the first cycle after its
+blocked window, see below), 6 WRITE_REFUSED (sticky, a bank write was
+refused), 7 UNARMED_SWAP (sticky).
+
+LOCKED and BC_SYNCED change at the end of cycle 1 of the crossing whose strobe
+causes them, and ACTIVE_BANK and ARMED as given under Bank swap. FILL_DONE
+clears at the end of cycle 1 after the strobe that restarts the fill and sets
+at the end of cycle 127 after it, with the tenth crossing start, that
+strobe's own counted as the first. WRITE_BLOCKED clears one cycle after the
+blocked window (see Bank space) ends: after a swap in crossing *n*, at the end
+of cycle 0 of crossing *n* + 10 (cycle 140 after the swap strobe without a
+relock). A ``STATUS`` byte fetched in that cycle therefore still shows
+WRITE_BLOCKED, although a bank byte judged in it is taken. WRITE_REFUSED,
+UNARMED_SWAP, ``MISALIGN`` and ``LINK_ERR_STICKY`` change within eight cycles
+of their event, whose cycle is given below for the counters.
 
 Counters are 16 bits, saturate at 0xFFFF and are cleared by ``CLEAR`` bit 0,
 by hardware reset, and for ``CNT_LINK`` also by link reset. Counter *k* sits
@@ -904,10 +927,14 @@ counter. Like the other counters of valid clusters, ``CNT_POS_SAT`` counts cut
 clusters as well as kept ones, and up to three in one crossing.
 Counters 0 to 14, 28 and 29 count events of the strobe, the fast commands and
 the links, which are taken from the first lock on. ``CNT_REFUSED`` counts
-refused bank writes from the end of reset. Each of counters 0 to 15, 28 and 29
-counts within eight cycles of its event. Before the first lock, counters 0 to
-14, 16 to 24 and 28 to 30 therefore read zero. The upset counters 25 to 27
-count from the end of reset, with the delay given under Redundancy and upsets.
+refused bank writes from the end of reset. Before the first lock, counters 0
+to 14, 16 to 24 and 28 to 30 therefore read zero. Each of counters 0 to 15, 28
+and 29 counts within eight cycles of its event. The event is the strobe cycle
+for link, strobe and fast-command events (cycle 0 of the crossing, or the
+cycle of a strobe ignored at another phase), phase 0 for a missing strobe, and
+the cycle in which the byte is judged for ``CNT_REFUSED``. The upset counters
+25 to 27 count from the end of reset, with the delay given under Redundancy
+and upsets.
 
 Bank space
 ^^^^^^^^^^
