@@ -113,6 +113,16 @@ later commits change no RTL.
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 42 rows: 38 killed, m04, m37 and m38 proved equivalent, m30 waived | f7ec903 | `make mutants`, `make mutants-equiv` |
 | CI time | at most 30 minutes on 8 cores and 150 core-minutes | not measured on an idle machine since the faster build; last idle figure 36 min 41 s and 280 core-minutes, missed | 1169192 | `.ci/run` |
 
+The layout row covers every unit laid out on its own by `make pnr` from one
+config and SDC: aa_rx, aa_exp, aa_out and aa_ctl whole, and the seven units
+past 40,000 cells in `make synth` at the reduced sizes of the specification
+(Layout sizes). These are aa_cal with 16 of its 48 cells on 4 links, aa_seed
+with 24 cells and 2 per broadcast beat, aa_clus with 8 cells on 2 links,
+aa_feat with 24 cells, cluster slot 0 and features 0 and 6, aa_l1 with 4 of
+its 32 neurons, aa_l23 with 2 of its 16 layer-two neurons and four head
+outputs of 2 inputs, and aa_wts with one word per section, two layer-one
+weights, one neighbor row and one head output.
+
 ## Known issues
 
 [doc/known_issues.rst](doc/known_issues.rst) lists every known weakness with
