@@ -99,12 +99,20 @@ are named by their make target.
        top_bank_map_i2c (a neighbor-table row written over I2C in traffic)
    * - 10
      - A two-byte bias written to the inactive bank was split by a swap between
-       its bytes.
+       its bytes. In the RTL the refusal alone did not hold: a lower byte
+       refused while armed, or in the last cycle of the blocked window, left
+       the holding lanes as another constant had filled them, and the later
+       byte of the same constant, taken after the window, committed them
+       (B1[4] = 0x3C4E from lane 0 of a GAIN write, GAIN[33] = 0x5A5).
      - serious
      - Swaps are armed over I2C, bank writes are refused while armed and for
        ten crossings after a swap, and multi-byte constants commit on their
-       last byte.
-     - top_swaps, the top_swap_window tests, top_campaign, top_bank_i2c, wts
+       last byte. A byte above the first of a constant is taken only when the
+       bank write judged just before it was the byte below it, taken, so a
+       constant holds its old value or a value written whole (aa_wts,
+       ``u_chain_reg``).
+     - top_torn_swap, top_torn_window, top_swaps, the top_swap_window tests,
+       top_campaign, top_bank_i2c, wts
    * - 11
      - A single upset in the reset synchronizer reset all copies of every
        triplicated register without any correction being counted.
@@ -713,3 +721,88 @@ results are recorded with the other runs, not here.
      - top_pos_padded (a swap from a bank with position weights to a padded
        release 1.0 image, the words of release 1.0 and the CRC of the padded
        image against the model), top_pos_zero
+
+Bank write order
+----------------
+
+The rule that refuses a byte above the first of a bank constant unless the
+bank write judged before it was the byte below it, taken, is the RTL answer to
+case 10. It was reviewed after its specification and RTL were written, with
+the Aachen-MLP interface specification (Register map, Bank space, I2C target,
+Access before the lock, Redundancy and upsets, Concurrent requests) and aa_wts,
+aa_wts_store and aa_wts_array as input. A scratch bench outside the tree wrote
+every offset of bank B alone after an unused offset, wrote every constant
+whole and read it back, and wrote every byte above the first after its lower
+bytes with an active-bank write, a read or an unused offset between. It ran at
+the block size and at the layout size of aa_wts, with single-copy upsets of the
+new register, of the match bit of the request register and of the holding
+lanes in the middle of a constant, and the RTL did what the specification
+states in every case. Cases 64 to 66 are gaps of the specification text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64
+     - After reset and before any strobe, byte 1 of GAIN[0] of bank B
+       (0xA001) is written alone. Access before the lock states that a byte
+       addressed to the inactive bank is taken unless a swap is armed, while
+       Bank space states that it is refused because its lower byte has not
+       been written since reset. The RTL refuses it. The Concurrent requests
+       row for a swap, an arm or a blocked window between two bytes reads as
+       if each of them ends the constant, but a low byte taken into bank B,
+       ``CTRL.ARM`` written 1 and then 0, and the high byte written next
+       commit both bytes, because no bank write came between and no byte was
+       refused.
+     - minor
+     - Access before the lock states that a byte to the inactive bank is
+       taken unless a swap is armed or the byte breaks the order of a
+       constant. The Concurrent requests row states that the constant ends
+       only when one of its bytes is refused, and that an arm, a disarm or a
+       swap with no bank write between lets the next byte continue it.
+     - Not yet covered. Needs a top-level test before the lock that writes a
+       high byte alone and then a whole constant, and the arm and disarm
+       case in wts.
+   * - 65
+     - GAIN[*i*] of bank B is written as two one-byte transfers, each with its
+       own pointer, and SDA is high for fewer than 32 cycles between the STOP
+       of the first and the START of the second. As the I2C target section
+       states, the STOP's bit and the device address form the byte 0x2C,
+       written at offset 2\ *i* + 1. It follows its taken low byte, so it is
+       taken, and GAIN[*i*] commits with 0xC in its high bits. The device
+       address is not acknowledged, the host repeats the second transfer, and
+       its byte at 2\ *i* + 1 is refused, because the bank write before it was
+       2\ *i* + 1 itself. GAIN[*i*] keeps the high bits of the spike, while the
+       Register map states that a constant always holds its old value or a
+       value written whole, and Bank space that a constant whose later byte
+       is refused keeps its old value. With the lanes of release 1.0 the
+       repeated transfer repaired the constant.
+     - minor
+     - No RTL change, because the target cannot tell the merged byte from
+       data. The spike paragraph of the I2C target section states that the
+       merged byte can complete a constant whose lower bytes the transfer
+       before it wrote, and that after a write transfer whose next device
+       address is not acknowledged you must rewrite every constant that it
+       touched from its first byte. The Register map sentence counts the
+       merged byte as written.
+     - Not yet covered. Needs a top-level I2C test with a bus-free pulse of
+       fewer than 32 cycles after a one-byte write of a low byte, with the
+       merged byte, its acknowledge and the refused repeat checked against
+       the model.
+   * - 66
+     - One copy of the register that follows the constant in progress
+       (``u_chain_reg`` of aa_wts) is flipped. The RTL counts the
+       disagreement in ``CNT_UPSET_WTS``, but the WTS row of the group table
+       under Redundancy and upsets does not list that register, and the REG
+       row lists a holding register too, so a test written from the
+       specification cannot tell which counter must count it.
+     - minor
+     - The WTS row lists the register that follows the constant in progress
+       beside the bank-write holding register.
+     - Not yet covered. Needs the wts upset test to flip each copy of
+       ``u_chain_reg`` with one WTS event expected.

@@ -741,7 +741,12 @@ transfer. The outcome depends on how that transfer ended:
   bit being the last address bit. The target gives the acknowledge of that
   byte during the R/W bit, and the device address is not acknowledged.
 
-In both cases the transfer ends at the next STOP that the target takes.
+In both cases the transfer ends at the next STOP that the target takes. In
+the bank space the merged byte can complete a constant whose lower bytes the
+write before it left, and a byte of the next transfer at the same offset is
+then refused, because it no longer follows its lower byte. After a write whose
+next device address is not acknowledged, you should therefore write every
+bank constant that the write touched again from its first byte.
 
 Access before the lock
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -758,9 +763,10 @@ and every access does what it does while locked with no crossing in flight:
   that crossing.
 * A bank byte is judged by the bank rules. No swap has executed since reset,
   so there is no blocked window. A byte addressed to the inactive bank (bank B
-  after reset) is taken unless a swap is armed. A byte addressed to the active
-  bank, and every bank byte while a swap is armed, is refused, not
-  acknowledged and counted in ``CNT_REFUSED``.
+  after reset) is taken unless a swap is armed or the byte breaks the order of
+  a constant (see Bank space). A byte addressed to the active bank, and every
+  bank byte while a swap is armed, is refused, not acknowledged and counted in
+  ``CNT_REFUSED``.
 * A read returns the present value. ``STATUS`` shows LOCKED, BC_SYNCED,
   FILL_DONE, UNARMED_SWAP and ACTIVE_BANK clear, ARMED and WRITE_BLOCKED set
   while a swap is armed, and WRITE_REFUSED set once a bank byte has been
@@ -1204,7 +1210,8 @@ reach aa_ctl adds those levels.
 ========  ===============================================================================
 Group     Contents
 ========  ===============================================================================
-WTS       both banks, the bank-write holding register, swap and bank-history state,
+WTS       both banks, the bank-write holding register and the register that follows
+          the constant in progress, swap and bank-history state,
           the request, decision, read and response registers of bank access, and
           the CRC walker (offset, bank, accumulator, tags of reads in flight,
           spoiled flags, results and FRESH bits)
@@ -1281,9 +1288,11 @@ Counter increment and clear in one cycle           the clear wins, the increment
 Bank swap and resync in one crossing               the swap executes for the relocked crossing
 Bank swap and ``CTRL.ARM`` write in one cycle      the command sees the armed state before the write
 Bank write inside the blocked window               refused as above
-Swap, arm or blocked window between two bytes of   the byte refused by the bank rules ends the
-one constant                                       constant, every later byte of it is refused,
-                                                   and the constant keeps its old value
+Byte of a constant refused by the bank rules       the refusal ends the constant, every later
+after its lower byte was taken (active bank,       byte of it is refused, and the constant keeps
+armed, blocked window)                             its old value
+Swap, arm or disarm between two bytes of a         no effect on the order, so the next byte
+constant, with no bank write between               continues the constant if the bank rules take it
 Bytes of two constants interleaved                 each byte above the first that does not follow
                                                    its own lower byte is refused, and a constant
                                                    commits only when written whole in order
