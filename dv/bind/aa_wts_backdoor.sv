@@ -125,7 +125,7 @@ module aa_wts_backdoor (
 
   // Commit a whole constant through the write strobes of the store
   // Call it only while the access port is idle, because it drives the commit nets of the port for one
-  // cycle. It ignores the bank rules and writes all three copies.
+  // cycle. It ignores the bank rules and the order of the bytes, and writes all three copies.
   task automatic write_const(input bit bank, input int offset, input logic [47:0] value);
     int array;
     int index;
@@ -145,6 +145,9 @@ module aa_wts_backdoor (
     force aa_wts.hold_we = '0;
     force aa_wts.write_a = !bank;
     force aa_wts.write_b = bank;
+    force aa_wts.store_a = !bank;
+    force aa_wts.store_b = bank;
+    force aa_wts.request_chain = 1'b1;
     wait_mid_cycle();
     release aa_wts.write_offset;
     release aa_wts.write_data;
@@ -152,6 +155,9 @@ module aa_wts_backdoor (
     release aa_wts.hold_we;
     release aa_wts.write_a;
     release aa_wts.write_b;
+    release aa_wts.store_a;
+    release aa_wts.store_b;
+    release aa_wts.request_chain;
   endtask
 
   // Replace one byte of a constant and keep the others
