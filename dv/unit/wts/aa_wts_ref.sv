@@ -166,6 +166,12 @@ package aa_wts_ref_pkg;
     bit [47:0] value[2][GROUPS][$];
     bit [7:0] hold[HOLD_LANES];
 
+    // Constant in progress: the last bank write judged, when it was a taken byte below the last
+    // of its constant
+    bit chain_valid;
+    bit chain_bank;
+    int chain_offset;
+
     // Swap state
     bit active_bank;
     bit armed;
@@ -179,6 +185,8 @@ package aa_wts_ref_pkg;
     bit swapped;
     bit unarmed_swap;
     bit refused;
+    bit order_refused;
+    int order_refusals;
 
     // CRC walker: next read, running CRC, results and the edges that decide a pass
     bit walk_bank;
@@ -211,6 +219,9 @@ package aa_wts_ref_pkg;
         end
       end
       foreach (hold[lane]) hold[lane] = 8'h00;
+      chain_valid = 1'b0;
+      chain_bank = 1'b0;
+      chain_offset = -1;
       active_bank = 1'b0;
       armed = 1'b0;
       block_left = 0;
@@ -219,6 +230,7 @@ package aa_wts_ref_pkg;
       swapped = 1'b0;
       unarmed_swap = 1'b0;
       refused = 1'b0;
+      order_refused = 1'b0;
       walk_bank = 1'b0;
       walk_offset = 0;
       running = '0;
@@ -294,26 +306,43 @@ package aa_wts_ref_pkg;
       value[bank][group_index][index] = data & ((48'd1 << entry.width) - 48'd1);
     endfunction
 
+    // Whether the constant in progress stands at the byte below this one, in the same bank
+    function bit follows(bit bank, int offset);
+      return chain_valid && chain_bank == bank && chain_offset == offset - 1;
+    endfunction
+
     // One bank-space byte and its acknowledge
     function bit write(bit bank, int offset, bit [7:0] data, bit starting = 1'b0);
       int group_index;
       int index;
-      refused = 1'b0;
-      if (bank == active_bank || blocked(starting)) begin
-        refused = 1'b1;
-        return 1'b0;
+      int position = 0;
+      int bytes = 1;
+      bit bank_refused;
+      bit located = bank_map::locate(offset, group_index, index);
+      if (located) begin
+        position = offset - bank_map::first_offset(group_index, index);
+        bytes = bank_map::group(group_index).bytes;
       end
-      if (bank_map::locate(offset, group_index, index)) begin
-        group_t entry = bank_map::group(group_index);
-        int position = offset - bank_map::first_offset(group_index, index);
-        if (position < entry.bytes - 1) begin
-          hold[position] = data;
-        end else begin
-          bit [47:0] assembled = '0;
-          for (int lane = 0; lane < position; lane++) assembled[8*lane+:8] = hold[lane];
-          assembled[8*position+:8] = data;
-          set(bank, group_index, index, assembled);
-        end
+
+      // Judge by the bank rules, and a byte above the first also by the constant in progress
+      bank_refused = bank == active_bank || blocked(starting);
+      order_refused = !bank_refused && position > 0 && !follows(bank, offset);
+      refused = bank_refused || order_refused;
+      if (order_refused) order_refusals++;
+
+      // End the constant in progress at every bank write judged, start one at a taken lower byte
+      chain_valid = !refused && position < bytes - 1;
+      chain_bank = bank;
+      chain_offset = offset;
+      if (refused || !located) return !refused;
+
+      if (position < bytes - 1) begin
+        hold[position] = data;
+      end else begin
+        bit [47:0] assembled = '0;
+        for (int lane = 0; lane < position; lane++) assembled[8*lane+:8] = hold[lane];
+        assembled[8*position+:8] = data;
+        set(bank, group_index, index, assembled);
       end
       return 1'b1;
     endfunction

@@ -632,14 +632,18 @@ module tb_wts;
         fail($sformatf("unused offset %04h reads %02h", gaps[k], data));
     end
 
-    // The holding register keeps a byte across constants
-    bank_write(target, first_of(G_GAIN, 3), 8'h5C, ack);
-    bank_write(target, first_of(G_GAIN, 9) + 1, 8'h07, ack);
-    bank_read(target, first_of(G_GAIN, 9), data);
-    if (data !== ref_model.read(target, first_of(G_GAIN, 9)))
-      fail("holding register byte not used by the next commit");
-    bank_read(target, first_of(G_GAIN, 9) + 1, data);
-    if (data !== ref_model.read(target, first_of(G_GAIN, 9) + 1)) fail("gain upper byte wrong");
+    // An upper byte after the lower byte of another constant is refused, and its constant kept
+    begin
+      bit [15:0] kept = 16'(ref_model.get(target, G_GAIN, 9));
+      bank_write(target, first_of(G_GAIN, 3), 8'h5C, ack);
+      if (!ack) fail("gain lower byte refused");
+      bank_write(target, first_of(G_GAIN, 9) + 1, 8'h07, ack);
+      if (ack) fail("gain upper byte taken after the lower byte of another gain");
+      bank_read(target, first_of(G_GAIN, 9), data);
+      if (data !== kept[7:0]) fail("gain lower byte changed by a refused upper byte");
+      bank_read(target, first_of(G_GAIN, 9) + 1, data);
+      if (data !== kept[15:8]) fail("gain upper byte changed by a refused upper byte");
+    end
   endtask
 
   // Read both banks completely
@@ -661,19 +665,25 @@ module tb_wts;
       if (ack) fail($sformatf("write to the active bank at %04h accepted", first_of(a, 0)));
     end
 
-    // A refused byte leaves the holding register alone
+    // End the constant in progress with a refused byte, then commit another from its own bytes
+    kept = ref_model.read(!active, first_of(G_THR, 5) + 1);
     bank_write(!active, first_of(G_THR, 5), 8'h11, ack);
     bank_write(!active, first_of(G_THR, 5) + 1, 8'h22, ack);
     bank_write(active, first_of(G_THR, 6), 8'h99, ack);
     bank_write(active, first_of(G_THR, 6) + 1, 8'h98, ack);
     if (ack) fail("active-bank write accepted");
-    bank_write(!active, first_of(G_THR, 7) + 2, 8'h03, ack);
+    bank_write(!active, first_of(G_THR, 5) + 2, 8'h03, ack);
+    if (ack) fail("last byte taken after a refused byte ended its constant");
+    bank_read(!active, first_of(G_THR, 5) + 1, data);
+    if (data !== kept) fail("constant committed after a refused byte");
+    bank_write(!active, first_of(G_THR, 7), 8'h44, ack);
+    bank_write(!active, first_of(G_THR, 7) + 1, 8'h55, ack);
+    bank_write(!active, first_of(G_THR, 7) + 2, 8'h02, ack);
+    if (!ack) fail("last byte refused after its lower bytes");
     bank_read(!active, first_of(G_THR, 7), data);
-    if (data !== ref_model.read(!active, first_of(G_THR, 7)))
-      fail("refused byte reached the holding register");
+    if (data !== 8'h44) fail("refused byte reached the holding register");
     bank_read(!active, first_of(G_THR, 7) + 1, data);
-    if (data !== ref_model.read(!active, first_of(G_THR, 7) + 1))
-      fail("refused byte reached the holding register");
+    if (data !== 8'h55) fail("refused byte reached the holding register");
 
     // Armed refuses both banks
     arm(1'b1);
