@@ -994,8 +994,8 @@ aa_exp    exp,           exhaustive sweep of the 16-bit input for six raw   its 
                          ties in the ``AA_NO_EXP`` build and none in the
                          default build, whose arithmetic rules them out
 aa_wts    wts            writes, reads, swaps, refusals and copy upsets,    a reference written from the
-                         commits around a CRC pass, walker slips            specification,
-                                                                            ``dv/unit/wts/aa_wts_ref.sv``
+                         commits around a CRC pass, walker slips, bytes     specification,
+                         of multi-byte constants out of order               ``dv/unit/wts/aa_wts_ref.sv``
 aa_ctl,   ctl            I2C before and after the lock, a lock or relock    a reference written from the
 aa_out                   in mid-transfer, fast commands, counters,          specification,
                          glitches, resets, phase copy upsets in             ``dv/unit/ctl/aa_ctl_ref.sv``
@@ -1026,6 +1026,53 @@ the offsets of a valid cluster unchanged, zero offsets and no flag for an empty
 slot, and ``POS_SAT`` from the clip alone, whatever the incoming flags hold.
 It fails unless the stimulus reaches clips, offsets at a limit and empty slots
 with position inputs to drop.
+
+The aa_wts bench checks the order rule of the bank space (Aachen-MLP interface
+specification, Bank space) on fifteen multi-byte constants, one of every kind:
+GAIN, THR, SEED_THR, NBR, OFFSET and SCALE of FEAT, the bias and multiplier of
+L1R, L2R and both HR regions, and QTHR. In each bank in turn, each constant is
+written whole in order, then its last byte alone, its byte 1 after a taken
+byte below it, and the bytes after a skipped one. Byte 0 of another constant,
+an unused offset, a one-byte weight and the same offsets in the active bank
+are each put between two of its bytes. A lower byte is refused while a swap
+is armed, after a taken byte has filled the lanes below it, and the last byte
+follows the disarm. Bank reads of both banks between the bytes change nothing,
+and a byte 0 written again starts the constant over. The five records are
+written as five bytes in order, and a shift written after a refused
+multiplier byte is taken. With swaps, each constant then has a lower byte
+refused in the active bank and another inside the blocked window, and its
+later bytes are written once the swap or the end of the window has removed
+the cause. A full reset falls between two bytes, with the later byte requested
+in the first cycle after the reset or up to two cycles later. After every
+refused case the constant is written whole again. The bench compares the
+acknowledge of every byte, every byte read back and, after each swap, each of
+the fifteen constants on its section bus with the value that the case
+expects, besides the comparison with the reference in every cycle.
+
+One case refuses bytes at edge *F* - 1 of a pass over the inactive bank,
+inside the pass and at its publishing edge, after a taken byte has cleared
+FRESH. The pass must publish the CRC of the image with FRESH set, and two more
+refused bytes must leave FRESH set. The upset cases flip the register of
+aa_wts that follows the constant in progress (``u_chain_reg``): every bit of
+copy 0 in the middle of a neighbor row, each bit in one of the three copies
+between the bytes of a gain, copy 2 after a refused byte, and copy 1 in the
+cycle that judges the next byte. A reset of tree 2 alone also falls between
+two bytes. The constant must commit as it would without the upset, the bytes
+after a refused byte must stay refused, and the upset event must rise once,
+twice for the reset of one tree and at most once for the flip in the judge
+cycle, which the byte overwrites.
+
+The order cases take 20,000 cycles. One run of ``make run-wts`` with
+``JOBS=2``, on a machine shared with a layout run, took 133 s to build and
+30 s to run. Every case up to the order cases, and the order cases
+themselves, passed. The run then stopped in the backdoor case at cycle
+178,698 with section bus errors, because since caecaa4 the bound
+``aa_wts_backdoor`` no longer commits a constant, so the later cases did not
+run. They passed in a copy of the bench whose reference took each constant of
+the backdoor case from the store, except the check of the relock case that
+every section differs between the banks, which failed because the backdoor
+had loaded nothing. That copy ran about 479,000 cycles in 87 s, within the
+watchdog of 700,000 cycles.
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
 aa_wts and aa_ctl references were written from the specification and the port

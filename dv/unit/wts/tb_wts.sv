@@ -1334,6 +1334,530 @@ module tb_wts;
       fail("random traffic published or spoiled too few passes");
   endtask
 
+  // Multi-byte constants of the order cases, one of every kind and head entries in both regions
+  localparam int ORDER_CASES = 15;
+  localparam int ORDER_GROUP[ORDER_CASES] = '{
+      G_GAIN,
+      G_THR,
+      G_SEED_THR,
+      G_NBR,
+      G_FEAT_OFFSET,
+      G_FEAT_SCALE,
+      G_L1_BIAS,
+      G_L1_MULT,
+      G_L2_BIAS,
+      G_L2_MULT,
+      G_HEAD_BIAS,
+      G_HEAD_MULT,
+      G_HEAD_BIAS,
+      G_HEAD_MULT,
+      G_QTHR
+  };
+  localparam int ORDER_INDEX[ORDER_CASES] = '{5, 7, 0, 11, 3, 3, 9, 9, 4, 4, 1, 1, 3, 3, 0};
+
+  // First constant of each five-byte record among them
+  localparam int RECORDS = 5;
+  localparam int RECORD_CASE[RECORDS] = '{4, 6, 8, 10, 12};
+
+  // Unused offsets written between two bytes
+  localparam int UNUSED_OFFSET[3] = '{'h09B5, 'h09EA, 'h1F00};
+
+  bit [47:0] order_expected[2][ORDER_CASES];
+  int order_taken;
+  int order_refused;
+
+  function automatic bit [47:0] width_mask(int array);
+    return (48'd1 << bank_map::group(array).width) - 48'd1;
+  endfunction
+
+  function automatic string case_name(int c);
+    int first = first_of(ORDER_GROUP[c], ORDER_INDEX[c]);
+    return $sformatf("group %0d index %0d at %04h", ORDER_GROUP[c], ORDER_INDEX[c], first);
+  endfunction
+
+  // Value of one constant on its section bus, constant k at bits width*k and up
+  function automatic bit [47:0] bus_field(int array, int index);
+    bit [IMAGE_W-1:0] bus;
+    int width = bank_map::group(array).width;
+    case (array)
+      G_GAIN:        bus = IMAGE_W'(cal_gain);
+      G_THR:         bus = IMAGE_W'(cal_thr);
+      G_SEED_THR:    bus = IMAGE_W'(seed_thr);
+      G_NBR:         bus = IMAGE_W'(seed_nbr);
+      G_FEAT_OFFSET: bus = IMAGE_W'(feat_offset);
+      G_FEAT_SCALE:  bus = IMAGE_W'(feat_scale);
+      G_L1_BIAS:     bus = IMAGE_W'(l1_bias);
+      G_L1_MULT:     bus = IMAGE_W'(l1_mult);
+      G_L2_BIAS:     bus = IMAGE_W'(l2_bias);
+      G_L2_MULT:     bus = IMAGE_W'(l2_mult);
+      G_HEAD_BIAS:   bus = IMAGE_W'(head_bias);
+      G_HEAD_MULT:   bus = IMAGE_W'(head_mult);
+      default:       bus = IMAGE_W'(out_qthr);
+    endcase
+    return 48'(bus >> (width * index)) & width_mask(array);
+  endfunction
+
+  // Take the expected values of the order constants from the model's present state
+  function automatic void order_baseline();
+    for (int c = 0; c < ORDER_CASES; c++) begin
+      order_expected[0][c] = ref_model.get(1'b0, ORDER_GROUP[c], ORDER_INDEX[c]);
+      order_expected[1][c] = ref_model.get(1'b1, ORDER_GROUP[c], ORDER_INDEX[c]);
+    end
+  endfunction
+
+  // Keep the byte tasks of the order cases in a class, because Verilator inlines a module
+  // task at every call and the order cases call them from about two hundred places
+  class order_io;
+
+    // One bank byte whose acknowledge must be as given
+    static task automatic write(bit bank, int offset, bit [7:0] data, bit expected, string what);
+      bit ack;
+      bank_write(bank, offset, data, ack);
+      if (ack !== expected)
+        fail($sformatf("%s: byte at %04h of bank %0d %s, expected %s", what, offset, bank,
+                       ack ? "taken" : "refused", expected ? "taken" : "refused"));
+      if (expected) order_taken++;
+      else order_refused++;
+    endtask
+
+    // Bytes from one position to another of an order constant, all taken or all refused
+    static task automatic write_range(bit bank, int c, int from, int to, bit [47:0] value,
+                                      bit expected, string what);
+      int first = first_of(ORDER_GROUP[c], ORDER_INDEX[c]);
+      for (int b = from; b <= to; b++) write(bank, first + b, value[8*b+:8], expected, what);
+    endtask
+
+    // A whole order constant written in order, which must commit
+    static task automatic write_whole(bit bank, int c, bit [47:0] value, string what);
+      write_range(bank, c, 0, bytes_of(ORDER_GROUP[c]) - 1, value, 1'b1, what);
+      order_expected[bank][c] = value & width_mask(ORDER_GROUP[c]);
+    endtask
+
+    // Read an order constant back byte by byte and compare it with the expected value and the model
+    static task automatic readback(bit bank, int c, string what);
+      int array = ORDER_GROUP[c];
+      int first = first_of(array, ORDER_INDEX[c]);
+      bit [47:0] expected = order_expected[bank][c];
+      if (ref_model.get(bank, array, ORDER_INDEX[c]) !== expected)
+        fail($sformatf("%s: model holds %012h for %s in bank %0d, the case expects %012h", what,
+                       ref_model.get(bank, array, ORDER_INDEX[c]), case_name(c), bank, expected));
+      for (int b = 0; b < bytes_of(array); b++) begin
+        bit [7:0] data;
+        bank_read(bank, first + b, data);
+        if (data !== expected[8*b+:8])
+          fail($sformatf("%s: byte %0d of %s in bank %0d reads %02h, expected %02h", what, b,
+                         case_name(c), bank, data, expected[8*b+:8]));
+      end
+    endtask
+
+  endclass
+
+  // Compare every order constant of the active bank on its section bus, once all readers serve it
+  task automatic order_check_buses(string what);
+    bit bank = ref_model.active_bank;
+    for (int c = 0; c < ORDER_CASES; c++) begin
+      bit [47:0] seen = bus_field(ORDER_GROUP[c], ORDER_INDEX[c]);
+      if (seen !== order_expected[bank][c])
+        fail($sformatf("%s: %s of bank %0d on its bus %012h, expected %012h", what, case_name(c),
+                       bank, seen, order_expected[bank][c]));
+    end
+  endtask
+
+  // Swap, and wait for the first cycle in which the new inactive bank takes bytes again
+  task automatic order_swap(output longint at);
+    arm(1'b1);
+    swap(at);
+    wait_cycle(at + BLOCK_CYCLES - 2);
+  endtask
+
+  // Random value of an order constant, bits above its width included
+  function automatic bit [47:0] order_value();
+    return 48'({$urandom, $urandom});
+  endfunction
+
+  // Order cases in the inactive bank without a swap
+  task automatic order_in_bank(int c);
+    bit target = !ref_model.active_bank;
+    int array = ORDER_GROUP[c];
+    int index = ORDER_INDEX[c];
+    int first = first_of(array, index);
+    int bytes = bytes_of(array);
+    int other = (c + 5) % ORDER_CASES;
+    bit [47:0] value;
+    string name = case_name(c);
+
+    // Write in order, every byte taken
+    order_io::write_whole(target, c, order_value(), {name, " in order"});
+    order_io::readback(target, c, {name, " in order"});
+
+    // Write the last byte alone after a whole constant
+    order_io::write_range(target, c, bytes - 1, bytes - 1, ~order_expected[target][c], 1'b0,
+                          {name, " last byte alone"});
+
+    // Skip a lower byte, after a taken byte below that is unused or of another constant
+    begin
+      int below_group;
+      int below_index;
+      if (bank_map::locate(first - 1, below_group, below_index)) begin
+        int below_first = first_of(below_group, below_index);
+        bit [47:0] below_value = order_value();
+        for (int b = 0; b < bytes_of(below_group); b++) begin
+          order_io::write(target, below_first + b, below_value[8*b+:8], 1'b1,
+                          {name, " constant below"});
+        end
+        for (int k = 0; k < ORDER_CASES; k++) begin
+          if (ORDER_GROUP[k] == below_group && ORDER_INDEX[k] == below_index)
+            order_expected[target][k] = below_value & width_mask(below_group);
+        end
+      end else begin
+        order_io::write(target, first - 1, 8'($urandom), 1'b1, {name, " unused offset below"});
+      end
+      value = order_value();
+      order_io::write_range(target, c, 1, 1, value, 1'b0, {name, " byte 1 after the byte below"});
+      if (bytes > 2) begin
+        order_io::write_range(target, c, 0, 0, value, 1'b1, {name, " byte 0 before a skip"});
+        order_io::write_range(target, c, 2, 2, value, 1'b0, {name, " byte 2 with byte 1 skipped"});
+        order_io::write_range(target, c, 1, bytes - 1, value, 1'b0, {name, " bytes after a skip"});
+      end
+    end
+    order_io::readback(target, c, {name, " skipped lower byte"});
+
+    // Put a byte of another constant, an unused offset or a one-byte weight between two bytes
+    for (int kind = 0; kind < 3; kind++) begin
+      int split = (kind == 0 || bytes == 2) ? 1 : bytes - 1 - kind % (bytes - 1);
+      value = order_value();
+      order_io::write_range(target, c, 0, split - 1, value, 1'b1,
+                            {name, " bytes before another write"});
+      if (kind == 0)
+        order_io::write_range(target, other, 0, 0, order_value(), 1'b1,
+                              {name, " byte 0 of another constant"});
+      else if (kind == 1)
+        order_io::write(target, UNUSED_OFFSET[c % 3], 8'($urandom), 1'b1, {name, " unused offset"});
+      else
+        order_io::write(target, first_of(G_L1W, 300 + c), 8'($urandom), 1'b1,
+                        {name, " one-byte constant"});
+      order_io::write_range(target, c, split, bytes - 1, value, 1'b0,
+                            {name, " bytes after another write"});
+      if (kind == 0)
+        order_io::write_range(target, other, 1, 1, value, 1'b0,
+                              {name, " byte 1 of the other constant"});
+      order_io::readback(target, c, {name, " interrupted"});
+    end
+
+    // Write the same offsets in the other bank between two bytes
+    value = order_value();
+    order_io::write_range(target, c, 0, 0, value, 1'b1, {name, " byte 0 before the other bank"});
+    order_io::write_range(!target, c, 0, 0, value, 1'b0, {name, " byte 0 in the active bank"});
+    order_io::write_range(target, c, 1, bytes - 1, value, 1'b0,
+                          {name, " bytes after the other bank"});
+    order_io::write_range(target, c, 0, 0, value, 1'b1, {name, " byte 0 again"});
+    order_io::write_range(!target, c, 1, 1, value, 1'b0, {name, " byte 1 in the active bank"});
+    order_io::write_range(target, c, 1, 1, value, 1'b0, {name, " byte 1 after the other bank"});
+    order_io::readback(target, c, {name, " other bank between"});
+
+    // Refuse a lower byte while armed over filled lanes, then write the last byte disarmed
+    value = order_value();
+    if (bytes == 2)
+      order_io::write_range(target, other, 0, 0, ~value, 1'b1, {name, " lane filled by another"});
+    else
+      order_io::write_range(target, c, 0, bytes - 3, value, 1'b1, {name, " bytes before the arm"});
+    arm(1'b1);
+    order_io::write_range(target, c, bytes - 2, bytes - 2, value, 1'b0,
+                          {name, " byte refused while armed"});
+    arm(1'b0);
+    order_io::write_range(target, c, bytes - 1, bytes - 1, value, 1'b0,
+                          {name, " last byte after the disarm"});
+    order_io::readback(target, c, {name, " armed lower byte"});
+
+    // Read both banks between the bytes
+    value = order_value();
+    for (int b = 0; b < bytes; b++) begin
+      bit [7:0] data;
+      order_io::write_range(target, c, b, b, value, 1'b1, {name, " byte with reads between"});
+      bank_read(target, first + b, data);
+      if (b < bytes - 1 && data !== order_expected[target][c][8*b+:8])
+        fail($sformatf("%s: byte %0d reads %02h before the last byte, expected %02h", name, b, data,
+                       order_expected[target][c][8*b+:8]));
+      bank_read(!target, first + b + 1, data);
+    end
+    order_expected[target][c] = value & width_mask(array);
+    order_io::readback(target, c, {name, " reads between"});
+
+    // Start over from byte 0 and write the constant whole
+    value = order_value();
+    order_io::write_range(target, c, 0, 0, ~value, 1'b1, {name, " byte 0 started over"});
+    order_io::write_whole(target, c, value, {name, " whole again"});
+    order_io::readback(target, c, {name, " whole again"});
+  endtask
+
+  // Write whole records in order, and a one-byte shift after a refused byte
+  task automatic order_records();
+    bit target = !ref_model.active_bank;
+    for (int r = 0; r < RECORDS; r++) begin
+      int bias = RECORD_CASE[r];
+      int mult = bias + 1;
+      int first = first_of(ORDER_GROUP[bias], ORDER_INDEX[bias]);
+      bit [47:0] value = order_value();
+      string name = $sformatf("record at %04h", first);
+      for (int b = 0; b < 5; b++) order_io::write(target, first + b, value[8*b+:8], 1'b1, name);
+      order_expected[target][bias] = 48'(value[15:0]) & width_mask(ORDER_GROUP[bias]);
+      order_expected[target][mult] = 48'(value[31:16]) & width_mask(ORDER_GROUP[mult]);
+      if (ref_model.read(target, first + 4) !== (value[39:32] & 8'h1F))
+        fail($sformatf("%s: shift not committed in the model", name));
+      order_io::readback(target, bias, name);
+      order_io::readback(target, mult, name);
+
+      // Refuse multiplier byte 1 after bias byte 1, then take the one-byte shift
+      value = order_value();
+      order_io::write(target, first, value[7:0], 1'b1, {name, " bias byte 0"});
+      order_io::write(target, first + 1, value[15:8], 1'b1, {name, " bias byte 1"});
+      order_io::write(target, first + 3, value[31:24], 1'b0,
+                      {name, " multiplier byte 1 after the bias"});
+      order_io::write(target, first + 4, value[39:32], 1'b1, {name, " shift after a refused byte"});
+      order_expected[target][bias] = 48'(value[15:0]) & width_mask(ORDER_GROUP[bias]);
+      order_io::readback(target, bias, name);
+      order_io::readback(target, mult, name);
+    end
+  endtask
+
+  // Refuse a lower byte in the active bank, and the later bytes once a swap made it inactive
+  task automatic order_active(int c);
+    longint at;
+    bit bank = ref_model.active_bank;
+    bit [47:0] value = order_value();
+    string name = case_name(c);
+    order_io::write_range(bank, c, 0, 0, value, 1'b0, {name, " byte 0 in the active bank"});
+    order_swap(at);
+    order_check_buses({name, " active case"});
+    order_io::write_range(bank, c, 1, bytes_of(ORDER_GROUP[c]) - 1, value, 1'b0,
+                          {name, " bytes after the swap"});
+    order_io::readback(bank, c, {name, " active bank lower byte"});
+    order_io::write_whole(bank, c, order_value(), {name, " whole after the swap"});
+    order_io::readback(bank, c, {name, " whole after the swap"});
+  endtask
+
+  // Refuse a lower byte inside the blocked window, and the last byte after it
+  task automatic order_blocked(int c);
+    longint at;
+    bit bank;
+    bit [47:0] value = order_value();
+    string name = case_name(c);
+    int bytes = bytes_of(ORDER_GROUP[c]);
+    arm(1'b1);
+    swap(at);
+    bank = !ref_model.active_bank;
+    wait_cycle(at + 20 + 7 * c);
+    if (bytes > 2)
+      order_io::write_range(bank, c, 0, 0, value, 1'b0, {name, " byte 0 in the window"});
+    order_io::write_range(bank, c, bytes - 2, bytes - 2, value, 1'b0,
+                          {name, " lower byte in the window"});
+    wait_cycle(at + BLOCK_CYCLES - 2);
+    order_check_buses({name, " blocked case"});
+    order_io::write_range(bank, c, bytes - 1, bytes - 1, value, 1'b0,
+                          {name, " last byte after the window"});
+    order_io::readback(bank, c, {name, " lower byte in the window"});
+    order_io::write_whole(bank, c, order_value(), {name, " whole after the window"});
+    order_io::readback(bank, c, {name, " whole after the window"});
+  endtask
+
+  // Reset between two bytes, with the later byte in the first cycle after reset or later
+  task automatic order_reset(int c);
+    bit ack;
+    bit [7:0] data;
+    bit [47:0] value = order_value();
+    string name = case_name(c);
+    int first = first_of(ORDER_GROUP[c], ORDER_INDEX[c]);
+    order_io::write_range(!ref_model.active_bank, c, 0, 0, value, 1'b1,
+                          {name, " byte 0 before reset"});
+    @(negedge clk);
+    rst_tree = 3'b111;
+    repeat (3) @(negedge clk);
+    rst_tree = 3'b000;
+    order_baseline();
+    repeat (c % 3) @(negedge clk);
+    access_now(1'b1, int'(`AA_BANK_B_BASE) + first + 1, value[15:8], ack, data);
+    if (ack) fail($sformatf("%s: byte 1 taken after a reset", name));
+    order_refused++;
+    order_io::readback(1'b1, c, {name, " reset between bytes"});
+    order_io::write_whole(1'b1, c, order_value(), {name, " whole after reset"});
+    order_io::readback(1'b1, c, {name, " whole after reset"});
+  endtask
+
+  // Refuse bytes around and inside a pass, which must publish with FRESH set
+  task automatic order_crc();
+    bit ack;
+    bit [7:0] data;
+    bit target = !ref_model.active_bank;
+    int base = target ? 'hA000 : 'h8000;
+    int first = first_of(G_THR, 20);
+    $display("[%0d] order crc: refused bytes around a pass over bank %0d", cycle, target);
+
+    // Clear FRESH with a taken byte, so that only a clean pass can set it again
+    wait_walker(!target, 200);
+    order_io::write(target, first_of(G_L1W, 500), 8'($urandom), 1'b1,
+                    "order crc: byte before the pass");
+    if (fresh_port(target) !== 1'b0) fail("order crc: FRESH set after a taken byte");
+
+    // Refuse bytes at edge F - 1, inside the pass and at the publishing edge
+    wait_walker(!target, OFFSET_LAST);
+    access_now(1'b1, base + first + 2, 8'h01, ack, data);
+    if (ack) fail("order crc: last byte alone taken at edge F - 1");
+    order_refused++;
+    wait_walker(target, 900);
+    order_io::write(target, first + 1, 8'h22, 1'b0, "order crc: byte 1 alone inside the pass");
+    order_io::write(!target, first, 8'h33, 1'b0,
+                    "order crc: byte 0 in the active bank inside the pass");
+    order_io::write(target, first + 2, 8'h03, 1'b0,
+                    "order crc: byte 2 after a refused byte inside the pass");
+    wait_walker(!target, 1);
+    access_now(1'b1, base + first + 1, 8'h44, ack, data);
+    if (ack) fail("order crc: byte 1 alone taken at the publishing edge");
+    order_refused++;
+    repeat (2) @(negedge clk);
+    if (fresh_port(target) !== 1'b1 || crc_port(target) !== ref_model.image_crc(target))
+      fail($sformatf("order crc: CRC %08h FRESH %0d after refused bytes, image CRC %08h",
+                     crc_port(target), fresh_port(target), ref_model.image_crc(target)));
+    else
+      $display("[%0d] order crc: pass with refused bytes published CRC %08h", cycle,
+               crc_port(target));
+
+    // Refuse more bytes with FRESH set
+    order_io::write(target, first + 2, 8'h05, 1'b0, "order crc: last byte alone with FRESH set");
+    order_io::write(target, first + 1, 8'h06, 1'b0, "order crc: byte 1 alone with FRESH set");
+    if (fresh_port(target) !== 1'b1) fail("order crc: a refused byte cleared FRESH");
+  endtask
+
+  // Flip masks that spread the bits of a register over the three copies
+  localparam bit [63:0] SPREAD_MASK[3] = '{
+      64'h9249249249249249,
+      64'h2492492492492492,
+      64'h4924924924924924
+  };
+
+  // Flip copies of the register that follows the constant in progress, and reset one tree
+  task automatic order_upsets();
+    bit target = !ref_model.active_bank;
+    bit [47:0] value;
+    $display("[%0d] order upsets: chain register copies flipped between bytes, width %0d", cycle,
+             $bits(u_dut.u_chain_reg.u_copy0.value_reg));
+    upset_allowed = 1'b1;
+
+    // Flip every bit of copy 0 in the middle of a neighbor row
+    value = order_value();
+    order_io::write_range(target, 3, 0, 2, value, 1'b1, "chain upset: row bytes before");
+    @(negedge clk);
+    force u_dut.u_chain_reg.u_copy0.value_reg = ~u_dut.u_chain_reg.u_copy0.value_reg;
+    release u_dut.u_chain_reg.u_copy0.value_reg;
+    mark_injection();
+    @(negedge clk);
+    if (u_dut.u_chain_reg.u_copy0.value_reg !== u_dut.u_chain_reg.u_copy1.value_reg ||
+        u_dut.u_chain_reg.u_copy2.value_reg !== u_dut.u_chain_reg.u_copy1.value_reg)
+      fail("chain copy not repaired after one cycle");
+    expect_upsets(1, 1, "chain copy 0 in a neighbor row");
+    order_io::write_range(target, 3, 3, 5, value, 1'b1, "chain upset: row bytes after");
+    order_expected[target][3] = value & width_mask(G_NBR);
+    order_io::readback(target, 3, "chain upset in a neighbor row");
+
+    // Flip each bit in one of the three copies between the bytes of a gain
+    value = order_value();
+    order_io::write_range(target, 0, 0, 0, value, 1'b1, "chain upset: gain byte 0");
+    @(negedge clk);
+    /* verilator lint_off WIDTH */
+    force u_dut.u_chain_reg.u_copy0.value_reg =
+        u_dut.u_chain_reg.u_copy0.value_reg ^ SPREAD_MASK[0];
+    force u_dut.u_chain_reg.u_copy1.value_reg =
+        u_dut.u_chain_reg.u_copy1.value_reg ^ SPREAD_MASK[1];
+    force u_dut.u_chain_reg.u_copy2.value_reg =
+        u_dut.u_chain_reg.u_copy2.value_reg ^ SPREAD_MASK[2];
+    /* verilator lint_on WIDTH */
+    release u_dut.u_chain_reg.u_copy0.value_reg;
+    release u_dut.u_chain_reg.u_copy1.value_reg;
+    release u_dut.u_chain_reg.u_copy2.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "chain bits spread over the three copies in a gain");
+    order_io::write_range(target, 0, 1, 1, value, 1'b1, "chain upset: gain byte 1");
+    order_expected[target][0] = value & width_mask(G_GAIN);
+    order_io::readback(target, 0, "chain upset in a gain");
+
+    // Flip a copy after a refused byte, which must not let the later bytes through
+    value = order_value();
+    arm(1'b1);
+    order_io::write_range(target, 1, 0, 0, value, 1'b0,
+                          "chain upset: threshold byte 0 while armed");
+    arm(1'b0);
+    @(negedge clk);
+    force u_dut.u_chain_reg.u_copy2.value_reg = ~u_dut.u_chain_reg.u_copy2.value_reg;
+    release u_dut.u_chain_reg.u_copy2.value_reg;
+    mark_injection();
+    expect_upsets(1, 1, "chain copy 2 after a refused byte");
+    order_io::write_range(target, 1, 1, 2, value, 1'b0,
+                          "chain upset: threshold bytes after a refused byte");
+    order_io::readback(target, 1, "chain upset after a refused byte");
+
+    // Flip a copy in the cycle that judges the next byte, which that byte overwrites
+    value = order_value();
+    order_io::write_range(target, 1, 0, 0, value, 1'b1, "chain upset: threshold byte 0");
+    fork
+      order_io::write_range(target, 1, 1, 1, value, 1'b1,
+                            "chain upset: threshold byte 1 judged with a flip");
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        force u_dut.u_chain_reg.u_copy1.value_reg = ~u_dut.u_chain_reg.u_copy1.value_reg;
+        release u_dut.u_chain_reg.u_copy1.value_reg;
+      end
+    join
+    expect_upsets(0, 1, "chain copy 1 in the judge cycle");
+    order_io::write_range(target, 1, 2, 2, value, 1'b1, "chain upset: threshold byte 2");
+    order_expected[target][1] = value & width_mask(G_THR);
+    order_io::readback(target, 1, "chain upset in the judge cycle");
+
+    // Reset one tree alone between two bytes
+    value = order_value();
+    order_io::write_range(target, 7, 0, 0, value, 1'b1, "tree reset: multiplier byte 0");
+    @(negedge clk);
+    rst_tree = 3'b100;
+    repeat (2) @(negedge clk);
+    rst_tree = 3'b000;
+    expect_upsets(2, 2, "reset of tree 2 between two bytes");
+    order_io::write_range(target, 7, 1, 1, value, 1'b1, "tree reset: multiplier byte 1");
+    order_expected[target][7] = value & width_mask(G_L1_MULT);
+    order_io::readback(target, 7, "reset of one tree between two bytes");
+    upset_allowed = 1'b0;
+  endtask
+
+  // Bytes of multi-byte constants in order and out of it, in both banks
+  task automatic test_order();
+    longint at;
+    $display("[%0d] order: bytes of %0d multi-byte constants in and out of order", cycle,
+             ORDER_CASES);
+    order_baseline();
+    for (int round = 0; round < 2; round++) begin
+      for (int c = 0; c < ORDER_CASES; c++) order_in_bank(c);
+      order_records();
+      $display("[%0d] order: cases in bank %0d done, %0d bytes taken, %0d refused", cycle,
+               !ref_model.active_bank, order_taken, order_refused);
+      order_swap(at);
+      order_check_buses("order cases");
+    end
+
+    $display("[%0d] order: lower bytes refused in the active bank and inside the blocked window",
+             cycle);
+    for (int c = 0; c < ORDER_CASES; c++) begin
+      order_active(c);
+      order_blocked(c);
+    end
+
+    $display("[%0d] order: reset between two bytes", cycle);
+    for (int c = 0; c < ORDER_CASES; c++) order_reset(c);
+    order_crc();
+    order_upsets();
+    order_swap(at);
+    order_check_buses("order upsets");
+    $display("[%0d] order: %0d bytes taken, %0d refused, %0d refused by order in the model", cycle,
+             order_taken, order_refused, ref_model.order_refusals);
+  endtask
+
   initial begin
     cycle = 0;
     crossing = 0;
@@ -1353,6 +1877,8 @@ module tb_wts;
     fresh_rise = '{-1, -1};
     fresh_seen = '{1'b0, 1'b0};
     crc_checks = 0;
+    order_taken = 0;
+    order_refused = 0;
     backdoor_busy = 1'b0;
     relock_next = 1'b0;
     relock_cycle = -1;
@@ -1385,6 +1911,7 @@ module tb_wts;
     test_readback();
     test_refusals();
     test_swaps();
+    test_order();
     test_backdoor();
     test_relocks();
     test_upsets();
