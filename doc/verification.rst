@@ -1062,17 +1062,10 @@ after a refused byte must stay refused, and the upset event must rise once,
 twice for the reset of one tree and at most once for the flip in the judge
 cycle, which the byte overwrites.
 
-The order cases take 20,000 cycles. One run of ``make run-wts`` with
-``JOBS=2``, on a machine shared with a layout run, took 133 s to build and
-30 s to run. Every case up to the order cases, and the order cases
-themselves, passed. The run then stopped in the backdoor case at cycle
-178,698 with section bus errors, because since caecaa4 the bound
-``aa_wts_backdoor`` no longer commits a constant, so the later cases did not
-run. They passed in a copy of the bench whose reference took each constant of
-the backdoor case from the store, except the check of the relock case that
-every section differs between the banks, which failed because the backdoor
-had loaded nothing. That copy ran about 479,000 cycles in 87 s, within the
-watchdog of 700,000 cycles.
+The order cases take about 20,000 cycles of the bench's 478,856. One run of
+``make run-wts`` with ``JOBS=4`` on f86657a, on a machine shared with a layout
+run and two testbench builds, passed every case in 273 s (a run of 123 s of
+CPU time after the build).
 
 aa_rx has no bench of its own and is covered by the top-level tests only. The
 aa_wts and aa_ctl references were written from the specification and the port
