@@ -273,6 +273,8 @@ typedef struct aa_ref {
   /* Banks and swap state */
   uint8_t bank[2][AA_BANK_SIZE];
   uint8_t bank_hold[AA_BANK_HOLD_BYTES];
+  int bank_follow; /* bank address of the only byte above the first of a constant that the
+                      next bank write may be, 0 for none (after reset or any other write) */
   int active_bank;
   int armed;
   int blocked;

@@ -3,24 +3,38 @@
 
 #include "aa_model.h"
 
-/* Collect a byte in the holding register or commit the whole constant */
-static void bank_byte(aa_ref *m, int bank, int offset, int data) {
+/* Collect a taken byte in the holding register or commit the whole constant.
+   Returns 1 when the byte filled a lane, so that the next byte of the constant may follow it. */
+static int bank_byte(aa_ref *m, int bank, int offset, int data) {
   aa_field f;
   uint64_t value;
   int position, k;
-  if (!aa_bank_field(offset, &f)) return;
+  if (!aa_bank_field(offset, &f)) return 0;
   position = offset - f.start;
   if (position < f.bytes - 1) {
     m->bank_hold[position] = (uint8_t)data;
-    return;
+    return 1;
   }
   value = (uint64_t)(data & 0xFF) << (8 * position);
   for (k = 0; k < position; k++) value |= (uint64_t)m->bank_hold[k] << (8 * k);
   aa_bank_put(m->bank[bank], &f, value);
+  return 0;
 }
 
+/* Refusal by the bank state: active bank, armed swap, blocked window */
 static int bank_write_refused(const aa_ref *m, int bank) {
   return bank == m->active_bank || m->armed || m->blocked > 0;
+}
+
+/* Refusal by the order of a constant: a byte above the first of a multi-byte
+   constant is taken only when the bank write judged just before it, in either
+   bank, was the byte below it in the same bank and was taken. The first byte of
+   a constant, a one-byte constant and an unused offset never break the order. */
+static int bank_order_refused(const aa_ref *m, int addr) {
+  aa_field f;
+  if (!aa_bank_field(addr & (AA_BANK_SIZE - 1), &f)) return 0;
+  if ((addr & (AA_BANK_SIZE - 1)) == f.start) return 0;
+  return m->bank_follow != addr;
 }
 
 /* Multi-byte control registers: first address, bytes, width */
@@ -122,15 +136,18 @@ int aa_ref_i2c_write(aa_ref *m, int addr, int data) {
   data &= 0xFF;
   if (addr >= AA_BANK_A_BASE && addr < AA_BANK_SPACE_END) {
     int bank = addr >= AA_BANK_B_BASE;
+    int refused = bank_write_refused(m, bank) || bank_order_refused(m, addr);
+    /* Every bank write, taken or refused, ends the constant in progress */
+    m->bank_follow = 0;
     if (armed) aa_walker_store_taken(m);
-    if (bank_write_refused(m, bank)) {
+    if (refused) {
       m->counter[AA_CNT_REFUSED] = (uint16_t)(m->counter[AA_CNT_REFUSED] == 0xFFFF
                                                   ? 0xFFFF
                                                   : m->counter[AA_CNT_REFUSED] + 1);
       m->write_refused = 1;
       return 0;
     }
-    bank_byte(m, bank, addr & (AA_BANK_SIZE - 1), data);
+    if (bank_byte(m, bank, addr & (AA_BANK_SIZE - 1), data)) m->bank_follow = addr + 1;
     aa_walker_commit(m, bank);
     return 1;
   }

@@ -467,13 +467,12 @@ static void test_registers(void) {
   expect_eq("bank B byte 1 ack", aa_ref_i2c_write(m, AA_BANK_B_BASE + 1, 0xF2), 1);
   expect_eq("committed low", aa_ref_i2c_read(m, AA_BANK_B_BASE + 0), 0x34);
   expect_eq("committed high, bits above width dropped", aa_ref_i2c_read(m, AA_BANK_B_BASE + 1), 0x02);
-  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 0, 0x11);
-  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 1, 0x22);
-  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 4, 0x55);
+  for (k = 0; k < 5; k++)
+    expect_eq("NBR lower byte taken", aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + k, 0x11 * (k + 1)), 1);
   expect_eq("NBR still old after five bytes", aa_bank_const(m->bank[1], AA_OFS_NBR), (long long)aa_hex_row(0));
-  aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 5, 0x00);
+  expect_eq("NBR last byte taken", aa_ref_i2c_write(m, AA_BANK_B_BASE + AA_OFS_NBR + 5, 0x00), 1);
   expect_eq("NBR row committed from holding lanes", aa_bank_const(m->bank[1], AA_OFS_NBR),
-            0x5500002211LL);
+            0x5544332211LL);
   aa_ref_i2c_write(m, AA_ADDR_LINK_MASK, 0xAB);
   expect_eq("LINK_MASK held", aa_ref_i2c_read(m, AA_ADDR_LINK_MASK), 0);
   aa_ref_i2c_write(m, AA_ADDR_LINK_MASK + 1, 0xFF);
@@ -536,6 +535,186 @@ static void test_registers(void) {
   aa_ref_i2c_write(m, AA_ADDR_CLEAR, 3);
   expect_eq("cleared counter", m->counter[AA_CNT_STROBE], 0);
   expect_eq("cleared sticky status", aa_ref_i2c_read(m, AA_ADDR_STATUS) & 0xC0, 0);
+  aa_ref_free(m);
+}
+
+/* Bytes of a bank constant in order: a byte above the first is taken only when
+   the bank write judged just before it was the byte below it, in the same bank,
+   and was taken */
+static int bank_refusals(aa_ref *m) { return m->counter[AA_CNT_REFUSED]; }
+
+static void test_bank_order(void) {
+  aa_ref *m = aa_ref_new();
+  aa_ref *copy;
+  uint8_t codes[AA_NUM_CELLS];
+  uint32_t links[AA_NUM_LINKS], words[4];
+  const int b = AA_BANK_B_BASE, a = AA_BANK_A_BASE;
+  int k, refused;
+  printf("test: order of the bytes of a bank constant\n");
+  memset(codes, 0, sizeof(codes));
+
+  /* After reset no byte has been written, before the lock as after it */
+  expect_eq("high byte first after reset refused", aa_ref_i2c_write(m, b + 1, 0x05), 0);
+  expect_eq("refusal counted", bank_refusals(m), 1);
+  expect_eq("WRITE_REFUSED", aa_ref_i2c_read(m, AA_ADDR_STATUS) & AA_STATUS_WRITE_REFUSED, AA_STATUS_WRITE_REFUSED);
+  expect_eq("GAIN[0] keeps its reset value", aa_bank_const(m->bank[1], AA_OFS_GAIN), 0x800);
+  expect_eq("low byte before the lock taken", aa_ref_i2c_write(m, b + 0, 0x34), 1);
+  expect_eq("high byte after its low byte taken", aa_ref_i2c_write(m, b + 1, 0x02), 1);
+  expect_eq("GAIN[0] written before the lock", aa_bank_const(m->bank[1], AA_OFS_GAIN), 0x234);
+  make_links(0, codes, links);
+  expect_eq("first strobe locks", aa_ref_offphase_strobe(m, links, 0x80, words), 1);
+  refused = bank_refusals(m);
+
+  /* The last byte of a constant fills no lane, so the next byte above the first waits for its own low byte */
+  expect_eq("high byte after the last byte of another constant", aa_ref_i2c_write(m, b + 3, 0x01), 0);
+  expect_eq("GAIN[1] kept", aa_bank_const(m->bank[1], AA_OFS_GAIN + 2), 0x800);
+
+  /* A byte skipped in a three-byte constant */
+  expect_eq("THR[0] byte 0", aa_ref_i2c_write(m, b + AA_OFS_THR, 0x11), 1);
+  expect_eq("THR[0] byte 2 after byte 0 refused", aa_ref_i2c_write(m, b + AA_OFS_THR + 2, 0x01), 0);
+  expect_eq("THR[0] byte 1 after a refused byte refused", aa_ref_i2c_write(m, b + AA_OFS_THR + 1, 0x22), 0);
+  expect_eq("THR[0] kept", aa_bank_const(m->bank[1], AA_OFS_THR), 0);
+
+  /* The same for a six-byte row: bytes 0, 1, 4 and 5 */
+  aa_ref_i2c_write(m, b + AA_OFS_NBR + 0, 0x11);
+  aa_ref_i2c_write(m, b + AA_OFS_NBR + 1, 0x22);
+  expect_eq("NBR byte 4 after byte 1 refused", aa_ref_i2c_write(m, b + AA_OFS_NBR + 4, 0x55), 0);
+  expect_eq("NBR byte 5 after it refused", aa_ref_i2c_write(m, b + AA_OFS_NBR + 5, 0x00), 0);
+  expect_eq("NBR[0] kept", aa_bank_const(m->bank[1], AA_OFS_NBR), (long long)aa_hex_row(0));
+  expect_eq("five refusals counted", bank_refusals(m), refused + 5);
+
+  /* Interleaved constants: each high byte follows the other constant's low byte */
+  aa_ref_i2c_write(m, b + 4, 0x44);
+  aa_ref_i2c_write(m, b + 6, 0x66);
+  expect_eq("GAIN[2] high after GAIN[3] low refused", aa_ref_i2c_write(m, b + 5, 0x01), 0);
+  expect_eq("GAIN[3] high after a refused byte refused", aa_ref_i2c_write(m, b + 7, 0x01), 0);
+  expect_eq("GAIN[2] kept", aa_bank_const(m->bank[1], AA_OFS_GAIN + 4), 0x800);
+  expect_eq("GAIN[3] kept", aa_bank_const(m->bank[1], AA_OFS_GAIN + 6), 0x800);
+
+  /* Whole again, in order, from the first byte */
+  expect_eq("GAIN[2] low again", aa_ref_i2c_write(m, b + 4, 0x44), 1);
+  expect_eq("GAIN[2] high again", aa_ref_i2c_write(m, b + 5, 0x01), 1);
+  expect_eq("GAIN[2] written whole", aa_bank_const(m->bank[1], AA_OFS_GAIN + 4), 0x144);
+
+  /* A low byte written twice: the later one commits */
+  aa_ref_i2c_write(m, b + 6, 0x01);
+  aa_ref_i2c_write(m, b + 6, 0x02);
+  expect_eq("high after a repeated low byte", aa_ref_i2c_write(m, b + 7, 0x03), 1);
+  expect_eq("GAIN[3] from the later low byte", aa_bank_const(m->bank[1], AA_OFS_GAIN + 6), 0x302);
+
+  /* Reads, control writes and reads of either bank between the bytes do not matter */
+  aa_ref_i2c_write(m, b + 8, 0x99);
+  aa_ref_i2c_read(m, b + 9);
+  aa_ref_i2c_read(m, a + 8);
+  aa_ref_i2c_read(m, AA_ADDR_STATUS);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_DELAY, 0);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK, 0);
+  aa_ref_i2c_write(m, AA_ADDR_LINK_MASK + 1, 0);
+  aa_ref_i2c_write(m, AA_ADDR_CRC_A, 0x55);
+  expect_eq("high byte after reads and control writes", aa_ref_i2c_write(m, b + 9, 0x07), 1);
+  expect_eq("GAIN[4] written", aa_bank_const(m->bank[1], AA_OFS_GAIN + 8), 0x799);
+
+  /* A backdoor write is no bank write of the bus */
+  aa_ref_i2c_write(m, b + 10, 0x10);
+  aa_ref_backdoor_write(m, b + 12, 0x00);
+  expect_eq("high byte after a backdoor write", aa_ref_i2c_write(m, b + 11, 0x01), 1);
+  expect_eq("GAIN[5] written", aa_bank_const(m->bank[1], AA_OFS_GAIN + 10), 0x110);
+
+  /* Any bank write between the bytes ends the constant: a refused byte of the
+     active bank, a one-byte constant and an unused offset */
+  refused = bank_refusals(m);
+  aa_ref_i2c_write(m, b + 12, 0x12);
+  expect_eq("active bank refused", aa_ref_i2c_write(m, a + 40, 0x01), 0);
+  expect_eq("high after a refused byte of the other bank", aa_ref_i2c_write(m, b + 13, 0x01), 0);
+  aa_ref_i2c_write(m, b + 12, 0x12);
+  expect_eq("one-byte constant taken", aa_ref_i2c_write(m, b + AA_OFS_L1W, 0x05), 1);
+  expect_eq("high after a one-byte constant", aa_ref_i2c_write(m, b + 13, 0x01), 0);
+  aa_ref_i2c_write(m, b + AA_OFS_QTHR, 0x21);
+  expect_eq("unused offset taken", aa_ref_i2c_write(m, b + 0x09B5, 0x12), 1);
+  expect_eq("QTHR high after an unused offset", aa_ref_i2c_write(m, b + AA_OFS_QTHR + 1, 0x01), 0);
+  expect_eq("high byte of an unused offset after its neighbour", aa_ref_i2c_write(m, b + 0x09B6, 0x12), 1);
+  expect_eq("four refusals", bank_refusals(m), refused + 4);
+  expect_eq("GAIN[6] kept", aa_bank_const(m->bank[1], AA_OFS_GAIN + 12), 0x800);
+  expect_eq("QTHR kept", aa_bank_const(m->bank[1], AA_OFS_QTHR), 0);
+
+  /* The clone carries the constant in progress */
+  aa_ref_i2c_write(m, b + 14, 0x0E);
+  copy = aa_ref_new();
+  *copy = *m;
+  expect_eq("clone takes the high byte", aa_ref_i2c_write(copy, b + 15, 0x01), 1);
+  aa_ref_free(copy);
+
+  /* Case 1: lanes filled by bank B, then a swap between the bytes of a constant of bank A */
+  refused = bank_refusals(m);
+  expect_eq("GAIN[0] low into lane 0", aa_ref_i2c_write(m, b + 0, 0x4E), 1);
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  expect_eq("B1[4] low refused, armed", aa_ref_i2c_write(m, a + AA_OFS_L1R + 5 * 4, 0x14), 0);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("bank B active", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 3) & 1, 1);
+  run_empty(m, 10, words);
+  expect_eq("window over", aa_ref_i2c_read(m, AA_ADDR_STATUS) & AA_STATUS_WRITE_BLOCKED, 0);
+  expect_eq("B1[4] high after the window refused", aa_ref_i2c_write(m, a + AA_OFS_L1R + 5 * 4 + 1, 0x3C), 0);
+  expect_eq("B1[4] keeps 0", aa_bank_const(m->bank[0], AA_OFS_L1R + 5 * 4), 0);
+  expect_eq("B1[4] low byte reads 0", aa_ref_i2c_read(m, a + AA_OFS_L1R + 5 * 4), 0);
+  expect_eq("B1[4] high byte reads 0", aa_ref_i2c_read(m, a + AA_OFS_L1R + 5 * 4 + 1), 0);
+  expect_eq("two refusals", bank_refusals(m), refused + 2);
+  expect_eq("B1[4] low whole", aa_ref_i2c_write(m, a + AA_OFS_L1R + 5 * 4, 0x14), 1);
+  expect_eq("B1[4] high whole", aa_ref_i2c_write(m, a + AA_OFS_L1R + 5 * 4 + 1, 0x3C), 1);
+  expect_eq("B1[4] written whole", aa_bank_const(m->bank[0], AA_OFS_L1R + 5 * 4), 0x3C14);
+
+  /* Case 2: low byte inside the blocked window, high byte after it */
+  refused = bank_refusals(m);
+  expect_eq("GAIN[0] of bank A low into lane 0", aa_ref_i2c_write(m, a + 0, 0xA5), 1);
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  expect_eq("bank A active", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 3) & 1, 0);
+  run_empty(m, 9, words);
+  expect_eq("GAIN[33] low refused in the window", aa_ref_i2c_write(m, b + 2 * 33, 0x3C), 0);
+  run_empty(m, 1, words);
+  expect_eq("GAIN[33] high after the window refused", aa_ref_i2c_write(m, b + 2 * 33 + 1, 0x05), 0);
+  expect_eq("GAIN[33] keeps 0x800", aa_bank_const(m->bank[1], AA_OFS_GAIN + 2 * 33), 0x800);
+  expect_eq("two refusals in case 2", bank_refusals(m), refused + 2);
+  expect_eq("GAIN[33] low whole", aa_ref_i2c_write(m, b + 2 * 33, 0x3C), 1);
+  expect_eq("GAIN[33] high whole", aa_ref_i2c_write(m, b + 2 * 33 + 1, 0x05), 1);
+  expect_eq("GAIN[33] written whole", aa_bank_const(m->bank[1], AA_OFS_GAIN + 2 * 33), 0x53C);
+
+  /* The byte below, taken in the other bank, does not count: GAIN[7] low into
+     bank B, a swap, and its high byte into bank B, now inactive after the window */
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  run_empty(m, 10, words);
+  expect_eq("GAIN[7] low into bank A", aa_ref_i2c_write(m, a + 14, 0x77), 1);
+  aa_ref_i2c_write(m, AA_ADDR_CTRL, 1);
+  make_links(m->bc + 1, codes, links);
+  aa_ref_crossing(m, links, fcmd_word(AA_FCMD_BANK_SWAP), 1, words);
+  run_empty(m, 10, words);
+  expect_eq("bank A active again", (aa_ref_i2c_read(m, AA_ADDR_STATUS) >> 3) & 1, 0);
+  expect_eq("GAIN[7] high into bank B after bank A's low byte", aa_ref_i2c_write(m, b + 15, 0x01), 0);
+  expect_eq("GAIN[7] of bank B kept", aa_bank_const(m->bank[1], AA_OFS_GAIN + 14), 0x800);
+  expect_eq("GAIN[7] of bank A kept", aa_bank_const(m->bank[0], AA_OFS_GAIN + 14), 0x800);
+
+  /* CLEAR, a relock and a reset: only the reset forgets the constant in progress */
+  aa_ref_i2c_write(m, b + 16, 0x16);
+  aa_ref_i2c_write(m, AA_ADDR_CLEAR, 3);
+  make_links(m->bc + 1, codes, links);
+  expect_eq("relock taken", aa_ref_strobe_at_phase(m, links, fcmd_word(AA_FCMD_RESYNC), 5, words), 1);
+  expect_eq("high byte after CLEAR and a relock", aa_ref_i2c_write(m, b + 17, 0x01), 1);
+  expect_eq("GAIN[8] written", aa_bank_const(m->bank[1], AA_OFS_GAIN + 16), 0x116);
+  aa_ref_i2c_write(m, b + 18, 0x18);
+  aa_ref_reset(m);
+  expect_eq("high byte after a reset", aa_ref_i2c_write(m, b + 19, 0x01), 0);
+  expect_eq("refusal after reset counted", bank_refusals(m), 1);
+  expect_eq("GAIN[9] keeps its reset value", aa_bank_const(m->bank[1], AA_OFS_GAIN + 18), 0x800);
+
+  /* Auto-increment over the whole bank takes every byte */
+  refused = 0;
+  for (k = 0; k < AA_BANK_SIZE; k++) refused += !aa_ref_i2c_write(m, b + k, k & 0xFF);
+  expect_eq("whole bank in order", refused, 0);
+  expect_eq("last constant of the map written", aa_bank_const(m->bank[1], AA_OFS_HRP + 5 + 2),
+            (((AA_OFS_HRP + 5 + 3) & 0xFF) << 8 | ((AA_OFS_HRP + 5 + 2) & 0xFF)) & 0xFFF);
   aa_ref_free(m);
 }
 
@@ -1675,6 +1854,7 @@ int main(int argc, char **argv) {
   test_invariants();
   test_exp();
   test_registers();
+  test_bank_order();
   test_before_lock();
   test_sent_counters();
   test_links();
