@@ -349,6 +349,17 @@ relock              at phase 9 of crossing *n* + 4 or at phase 5 of crossing    
                     its first cycle, each checked as above
 top_swap_check\_    a doubled, a spurious and a lost swap event forced on the   the swap check reports each
 faults              event wire into aa_ctl                                      planted fault
+top_torn_swap       bank B ``GAIN[0]`` low byte 0x4E taken into lane 0, a swap  a swap between the bytes of a
+                    armed, and bank A ``B1[4]`` (offset 0x0614) written 0x14,   constant, the upper byte refused
+                    0x3C in one transfer, the low byte judged 300 cycles        after the lower byte was refused,
+                    before the swap strobe of crossing *n* (refused, armed),    the constant kept
+                    the high byte in cycle 1428 after it, then
+                    ``CNT_REFUSED``, ``STATUS`` and the constant read back,
+                    then the constant written whole and read back
+top_torn_window     the same with 0xA5 in lane 0 and bank A ``GAIN[33]``        the end of the blocked window
+                    (offset 0x0042), inactive after the swap, written 0x3C,     between the bytes of a constant
+                    0x05, the low byte judged in cycle 139 after the swap
+                    strobe (refused, window) and the high byte in cycle 1867
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
 boundary            phase 0 of the next crossing, twenty pairs in 40            consecutive cycles across a
                     crossings of the campaign with I2C traffic and no glitch    crossing boundary
@@ -1988,6 +1999,30 @@ has passed since and is off the list), and ``top_swap_check_faults``
 passed (8.3 s) with each planted fault reported. In these runs the swap
 check counted one swap event at power-up, before the first edge, and none
 after it.
+
+``top_torn_swap`` and ``top_torn_window`` were run on the default build
+(``make run-top_torn_swap``, ``make run-top_torn_window``) with the model of
+the bank order rule, once with the RTL of caecaa4 and once with that of
+ae63a8c, the bench and the model being the same. On caecaa4 both passed
+(33 s and 32 s of CPU time, about 74,000 cycles each): both bytes of the torn
+constant were refused, ``CNT_REFUSED`` read 2, ``STATUS`` 0x4D, ``B1[4]``
+read 0x0000 and ``GAIN[33]`` 0x800, and the whole writes were taken and read
+back as 0x3C14 and 0x53C. On ae63a8c both failed with seven errors each: the
+high byte was acknowledged (the model refused it), ``B1[4]`` read 0x3C4E and
+``GAIN[33]`` 0x5A5, and ``CNT_REFUSED`` read 1 against the model's 2. The
+whole writes and every output word matched on both trees.
+``top_swaps``, ``top_crc_spoil``, ``top_crc_masks``, ``top_crc_slip``,
+``top_bringup_lock_write`` and ``top_bringup_relock_write`` passed on
+caecaa4 with that model. ``top_bank_i2c``, ``top_bank_map_i2c``,
+``top_cover_control`` and ``top_swap_window_after`` failed there on output
+words and on reads of constants that the bank backdoor had loaded (bank B
+``GAIN[0]`` to ``GAIN[15]`` read 0x800 after a backdoor load of random_s2),
+with every I2C acknowledge and every read of an I2C-written constant equal to
+the model. The four passed on ae63a8c with the same bench and model, so they
+do not rely on the old holding rule. The backdoor of ``aa_wts_backdoor.sv``
+commits a constant by forcing the store's write port, and on caecaa4 the
+multi-byte constants that it loads keep their old values. The builds
+``AA_NO_EXP`` and ``AA_NO_SHAPE`` were not run.
 
 ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
 the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244

@@ -36,6 +36,9 @@ longint i2c_last_commit = -100;
 longint i2c_model_late;
 bit i2c_irregular = 0;
 
+// Acknowledges of the data bytes of the last write transfer, first byte first
+bit i2c_write_acks[$];
+
 // A read byte is fetched while SCL is high for the acknowledge bit before it,
 // so the model is read at that SCL rise and peeked again after the SCL fall, and
 // the byte must match one of the two. Counters count up within a few cycles of
@@ -304,6 +307,7 @@ endtask
 task automatic i2c_write(int addr, bit [7:0] data[$]);
   /*verilator no_inline_task*/
   bit ok;
+  i2c_write_acks.delete();
   i2c_address(addr, ok);
   if (ok) begin
     foreach (data[k]) begin
@@ -332,6 +336,7 @@ task automatic i2c_write(int addr, bit [7:0] data[$]);
                            ack, i2c_result_ack[entry.serial]));
       end
       if (!ack) i2c_refused++;
+      i2c_write_acks.push_back(ack);
       i2c_result_ready.delete(entry.serial);
       i2c_result_ack.delete(entry.serial);
       i2c_pointer = (i2c_pointer + 1) & 16'hFFFF;

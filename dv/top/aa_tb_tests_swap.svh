@@ -519,10 +519,177 @@ endtask
 
 `AA_TB_TEST(swap_check_faults, 2000000)
 
+// Torn bank constants: a byte above the first of a constant follows only its
+// own lower byte, taken, in the same bank (see Bank space). Each test fills
+// lane 0 of the bank holding register with a byte of another constant, refuses
+// the lower byte of a two-byte constant by the bank rules around an armed swap,
+// and sends its upper byte once the bank rules would take it. That byte must be
+// refused and the constant keep its old value, and the constant then takes a
+// whole write in order.
+
+// Cycles from the judgement of one data byte to that of the next byte of the transfer
+localparam int TORN_BYTE_CYCLES = 2 * I2C_HALF * 9;
+
+// Lower byte judged 300 cycles before the swap strobe, armed and in the active bank
+localparam int TORN_SWAP_JUDGED = -300;
+
+// Lower byte judged in cycle 139 after the swap strobe, the last of the blocked window
+localparam int TORN_WINDOW_JUDGED = WINDOW_FREE - 1;
+
+int torn_refused;
+
+// Write one data byte and compare its acknowledge with the case
+task automatic torn_byte(int addr, int value, bit expect_taken);
+  /*verilator no_inline_task*/
+  i2c_write_byte(addr, value);
+  if (i2c_write_acks.size() != 1 || i2c_write_acks[0] != expect_taken) begin
+    tb_error($sformatf("write of %02h to %04h: acknowledge %s, the case expects %0b", value, addr,
+                       (i2c_write_acks.size() == 1) ? $sformatf("%0b", i2c_write_acks[0]) : "missing", expect_taken));
+  end
+  if (!expect_taken) torn_refused++;
+endtask
+
+// Send a crossing with a bank-swap command, and a write transfer timed so that
+// its first data byte is judged the given number of cycles after that
+// crossing's strobe. The later bytes follow every TORN_BYTE_CYCLES cycles.
+task automatic torn_swap_write(int addr, bit [7:0] data[$], int judged, output longint strobe);
+  /*verilator no_inline_task*/
+  longint start;
+  longint last_judged;
+  strobe = cyc + WINDOW_RISE + `AA_I2C_COMMIT - judged + 2 * XC;
+  strobe = strobe - (strobe - grid_origin) % XC;
+  start = strobe + judged - `AA_I2C_COMMIT - WINDOW_RISE;
+  last_judged = strobe + judged + TORN_BYTE_CYCLES * (data.size() - 1);
+  $display("[%0d] write of %0d bytes to %04h, first judged in cycle %0d and last in cycle %0d after the swap strobe at cycle %0d",
+           cyc, data.size(), addr, judged, last_judged - strobe, strobe);
+  fork
+    begin
+      wait_cycle(start);
+      i2c_write(addr, data);
+    end
+    begin
+      wait_cycle(strobe - XC / 2);
+      queue_crossing(0, '0, fcmd_word(0, 0, 0, 1), '0);
+    end
+  join
+
+  // Check that the plan held
+  if (swap_last_strobe != strobe) begin
+    tb_error($sformatf("swap executed at the strobe of cycle %0d, planned %0d", swap_last_strobe, strobe));
+  end
+  if (i2c_last_commit != last_judged) begin
+    tb_error($sformatf("last byte judged in cycle %0d after the swap strobe, planned %0d", i2c_last_commit - strobe,
+                       last_judged - strobe));
+  end
+endtask
+
+// Compare the acknowledges of the last write transfer with the case
+function automatic void torn_acks(string what, bit expect_taken[$]);
+  /*verilator no_inline_task*/
+  string seen = "";
+  string wanted = "";
+  foreach (i2c_write_acks[k]) seen = {seen, $sformatf("%0b", i2c_write_acks[k])};
+  foreach (expect_taken[k]) begin
+    wanted = {wanted, $sformatf("%0b", expect_taken[k])};
+    if (!expect_taken[k]) torn_refused++;
+  end
+  $display("[%0d] %s: acknowledges %s, the case expects %s", cyc, what, seen, wanted);
+  if (seen != wanted) tb_error($sformatf("%s: acknowledges %s, the case expects %s", what, seen, wanted));
+endfunction
+
+// Read a constant back over I2C, each byte against the model, and compare it with the case
+task automatic torn_readback(int addr, int bytes, longint expected);
+  /*verilator no_inline_task*/
+  bit [7:0] data[$];
+  longint value = 0;
+  i2c_read(addr, bytes, data);
+  foreach (data[k]) value |= longint'(data[k]) << (8 * k);
+  $display("[%0d] %04h reads %0h, the case expects %0h", cyc, addr, value, expected);
+  if (data.size() != bytes || value != expected) begin
+    tb_error($sformatf("%04h reads %0h, the case expects %0h", addr, value, expected));
+  end
+endtask
+
+// CNT_REFUSED and STATUS against the model, and against the refusals of the case
+task automatic torn_status(bit active_bank);
+  /*verilator no_inline_task*/
+  bit [7:0] data[$];
+  int value;
+  read_counter(`AA_CNT_REFUSED, value);
+  $display("[%0d] CNT_REFUSED %0d, the case expects %0d", cyc, value, torn_refused);
+  if (value != torn_refused) tb_error($sformatf("CNT_REFUSED %0d, the case expects %0d", value, torn_refused));
+  i2c_read(`AA_ADDR_STATUS, 1, data);
+  $display("[%0d] STATUS %02h", cyc, (data.size() > 0) ? data[0] : 8'hxx);
+  if (data.size() != 1 || !data[0][STATUS_WRITE_REFUSED] || data[0][STATUS_ARMED] || data[0][STATUS_WRITE_BLOCKED] ||
+      data[0][STATUS_ACTIVE_BANK] != active_bank) begin
+    tb_error($sformatf("STATUS %02h, the case expects WRITE_REFUSED, not armed or blocked, bank %0b",
+                       (data.size() > 0) ? data[0] : 8'hxx, active_bank));
+  end
+endtask
+
+// Lock, two crossings, a byte of bank B GAIN[0] into lane 0, and the arm
+task automatic torn_setup(bit [7:0] lane0);
+  /*verilator no_inline_task*/
+  payload_mode = PAY_SHOWER;
+  reader_check = 1;
+  torn_refused = 0;
+  wait_locked();
+  run_crossings(2);
+  $display("[%0d] bank B GAIN[0] low byte %02h into lane 0, then arm", cyc, lane0);
+  torn_byte(int'(`AA_BANK_B_BASE) + int'(`AA_OFS_GAIN), lane0, 1'b1);
+  i2c_write_byte(`AA_ADDR_CTRL, 8'h01);
+endtask
+
+// Case 1: B1[4] of bank A, the active bank, with its lower byte judged while
+// armed before the swap of crossing n and its upper byte after the window,
+// when bank A is inactive
+task automatic test_torn_swap();
+  int addr = int'(`AA_BANK_A_BASE) + int'(`AA_OFS_L1R) + 5 * 4;
+  bit [7:0] data[$] = '{8'h14, 8'h3C};
+  bit refused[$] = '{1'b0, 1'b0};
+  bit taken[$] = '{1'b1, 1'b1};
+  longint strobe;
+  torn_setup(8'h4E);
+  torn_swap_write(addr, data, TORN_SWAP_JUDGED, strobe);
+  torn_acks("B1[4] over the swap", refused);
+  torn_readback(addr, 2, 0);
+  torn_status(1'b1);
+  $display("[%0d] B1[4] written whole", cyc);
+  write_constant(addr, 2, 16'h3C14);
+  torn_acks("B1[4] whole", taken);
+  torn_readback(addr, 2, 16'h3C14);
+  run_crossings(2);
+endtask
+
+// Case 2: GAIN[33] of bank A, inactive after the swap of crossing n, with its
+// lower byte judged in cycle 139 after the swap strobe, the last cycle of the
+// blocked window, and its upper byte after the window
+task automatic test_torn_window();
+  int addr = int'(`AA_BANK_A_BASE) + int'(`AA_OFS_GAIN) + 2 * 33;
+  bit [7:0] data[$] = '{8'h3C, 8'h05};
+  bit refused[$] = '{1'b0, 1'b0};
+  bit taken[$] = '{1'b1, 1'b1};
+  longint strobe;
+  torn_setup(8'hA5);
+  torn_swap_write(addr, data, TORN_WINDOW_JUDGED, strobe);
+  torn_acks("GAIN[33] over the end of the window", refused);
+  torn_readback(addr, 2, 12'h800);
+  torn_status(1'b1);
+  $display("[%0d] GAIN[33] written whole", cyc);
+  write_constant(addr, 2, 12'h53C);
+  torn_acks("GAIN[33] whole", taken);
+  torn_readback(addr, 2, 12'h53C);
+  run_crossings(2);
+endtask
+
+`AA_TB_TEST(torn_swap, 1000000)
+`AA_TB_TEST(torn_window, 1000000)
+
 function automatic bit known_swap_test(string name);
   case (name)
     "swap_window_first", "swap_window_inside_first", "swap_window_middle", "swap_window_inside_last",
-    "swap_window_last", "swap_window_after", "swap_window_relock", "swap_check_faults": return 1'b1;
+    "swap_window_last", "swap_window_after", "swap_window_relock", "swap_check_faults", "torn_swap",
+    "torn_window": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction

@@ -14,3 +14,14 @@ TOP_TESTS += top_swap_check_faults
 .PHONY: run-top_swap_check_faults
 run-top_swap_check_faults: $(TOP_BIN)
 	$(TOP_RUN) +test=swap_check_faults
+
+# A two-byte bank constant whose lower byte is refused by the bank rules around
+# an armed swap, with lane 0 of the holding register filled by another
+# constant: its upper byte must be refused as well, after the swap (torn_swap)
+# and after the end of the blocked window (torn_window), and the constant then
+# takes a whole write
+TORN_NAMES := swap window
+TOP_TESTS += $(addprefix top_torn_,$(TORN_NAMES))
+.PHONY: $(addprefix run-top_torn_,$(TORN_NAMES))
+$(addprefix run-top_torn_,$(TORN_NAMES)): run-top_torn_%: $(TOP_BIN)
+	$(TOP_RUN) +test=torn_$*
