@@ -520,7 +520,7 @@ endtask
 `AA_TB_TEST(swap_check_faults, 2000000)
 
 // Torn bank constants: a byte above the first of a constant follows only its
-// own lower byte, taken, in the same bank (see Bank space). Each test fills
+// own lower byte, taken, in the same bank. Each test fills
 // lane 0 of the bank holding register with a byte of another constant, refuses
 // the lower byte of a two-byte constant by the bank rules around an armed swap,
 // and sends its upper byte once the bank rules would take it. That byte must be
