@@ -98,6 +98,26 @@ before), with a routing step of 35 minutes and 9.3 GB. The reduced layout sizes
 of aa_wts keep the whole walker, because the pass length comes from the bank
 map and not from the size defines.
 
+Bank write order
+^^^^^^^^^^^^^^^^
+
+A byte above the first of a bank constant is taken only when the bank write
+before it was the byte below it, taken (Aachen-MLP interface specification,
+Bank space). aa_wts follows the constant in progress in ``u_chain_reg``, an
+aa_tmr_reg of 15 bits (the bank and offset of the next byte and a valid bit)
+that every bank write loads. The request register compares an I2C request
+with it as it captures the request, so the judge cycle sees one registered
+match bit. The arrays gate the commit of a multi-byte constant with that bit
+alone, and the refusal, the holding lanes, the chain and the CRC spoil take
+it together with the decode of the byte position. The offset decode therefore
+stays out of the write enables of the banks, which fan out to every bank
+flop. The registered match relies on at least two cycles between two bank
+requests, which the request protocol gives (one request at a time, three
+cycles each).
+
+The aa_wts layout at its reduced size passes on caecaa4 with WC setup
++38.9 ps in 39,632 cells (+34.0 ps in 38,921 before the rule).
+
 Position head
 ^^^^^^^^^^^^^
 
@@ -124,7 +144,7 @@ The aa_l23 layout at its reduced size (two layer-two neurons, a head of four
 outputs of two inputs) passes on 0d8928d with WC setup +228.1 ps in 27,447
 cells (release RTL +226.2 ps in 27,258), so the second beat, the bias select
 and the switch of lane 0 between 16-bit and 10-bit saturation cost almost no
-margin there. The aa_wts layout on 9aeb4da passes with WC setup +34.0 ps in
+margin there. The aa_wts layout on 9aeb4da passed with WC setup +34.0 ps in
 38,921 cells (+45.3 ps in 38,996 on the CRC RTL). Its reduced size keeps one
 head output, placed in the position rows above OUT, so that every head array
 keeps the decoder of its second base. The aa_out layout on f7ec903 passes
@@ -230,7 +250,7 @@ aa_l23   AA_L2_N=2 AA_L2W_W=512             27,447  3,285  41%    +228.1    0.0 
          AA_L2_ACTS_W=20 AA_HEAD_IN=2
          AA_HW_W=64
 aa_exp   whole                              20,689  2,875  41%    +312.1    0.0     +384.9    +13.5    +6.7     0         0    bc7bce5  pass
-aa_wts   AA_WTS_CAL_CELLS=1                 38,921  4,040  40%    +34.0     0.0     +150.2    +25.1    +86.0    0         0    9aeb4da  pass
+aa_wts   AA_WTS_CAL_CELLS=1                 39,632  4,104  40%    +38.9     0.0     +153.5    +34.2    +84.9    0         0    caecaa4  pass
          AA_WTS_NBR_ROWS=1 AA_WTS_FEAT_N=1
          AA_WTS_L1_N=1 AA_WTS_L1_IN=2
          AA_WTS_L2_N=1 AA_WTS_L2_IN=1
@@ -283,6 +303,10 @@ whose change is the width of the sideband means, and aa_exp were laid out from
 the same commit. aa_l23, aa_out and aa_feat were synthesized alone at full
 size on f7ec903 (``make gate-syn``, 154,080, 6,507 and 154,780 cells), and
 ``make gate-top`` ran the three as gates on bc7bce5 (build 6.6 GB).
+
+The bank write order changed aa_wts alone. aa_wts was laid out from commit
+caecaa4 with four cores, with testbench builds beside it, in 65 minutes
+(routing 42 minutes with a peak of 9.9 GB).
 
 The position head also changed the MAC array and requantization files that
 aa_l1 shares with aa_l23 (``aa_mac_array.v``, ``aa_requant.v`` and the new
@@ -450,11 +474,12 @@ runs. Every other figure names the tree it ran on.
      - ``make synth`` (count step ``make synth-count``)
    * - Layout at 560 MHz
      - every unit routed, no DRC, no negative slack at WC and BC
-     - met by all 11 units; on the RTL with the position head aa_l23 (0d8928d),
-       aa_wts (9aeb4da), aa_out (f7ec903), aa_ctl (7f7e209, whose aa_ctl is
-       that of this tree), aa_feat and aa_exp (bc7bce5), worst WC setup +34.0
-       ps (aa_wts), worst hold +3.1 ps (aa_rx at WC), TNS 0; the other units
-       keep earlier rows (see Layout, Results)
+     - met by all 11 units; aa_wts on caecaa4 (the RTL of the bank write
+       order); on the RTL with the position head aa_l23 (0d8928d), aa_out
+       (f7ec903), aa_ctl (7f7e209, whose aa_ctl is that of this tree), aa_feat
+       and aa_exp (bc7bce5); worst WC setup +38.9 ps (aa_wts), worst hold
+       +3.1 ps (aa_rx at WC), TNS 0; the other units keep earlier rows (see
+       Layout, Results)
      - ``make pnr``, ``make pnr-report``
    * - Gate-level test
      - the netlist passes one top-level test

@@ -105,7 +105,7 @@ later commits change no RTL.
 | Clock | 560 MHz at the ASAP7 slow corner | met before placement, setup +423.6 ps, hold +71.9 ps | bc7bce5 | `make synth` (timing step `make synth-report`) |
 | Size | none stated | 2,184,383 cells, 156,040 flops, 235,711 um2 | bc7bce5 | `make synth` |
 | Protected registers | configuration and control state triplicated and voted | 137 registers of 35,409 bits in 106,227 flops | bc7bce5 | `make synth` (count step `make synth-count`) |
-| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | all 11 units pass, worst WC setup +34.0 ps (aa_wts), worst hold +3.1 ps (aa_rx at WC) | one per unit | `make pnr`, `make pnr-report` |
+| Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | all 11 units pass, worst WC setup +38.9 ps (aa_wts on caecaa4), worst hold +3.1 ps (aa_rx at WC) | one per unit | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | aa_feat, aa_l23 and aa_out as gates, 0 mismatches | bc7bce5 | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | passed with 70,284 cells as gates | bc7bce5 | `make gate-reset` |
 | Formal proofs | every job proves | 9 of 9 jobs pass | f7ec903 | `make formal` |
