@@ -352,8 +352,40 @@ m35  crc-control  aa_wts_crc.v:143    ``&&`` to ``||``      wts                 
 m36  crc-control  aa_ctl_regs.v:349   ``||`` to ``&&``      ctl                     killed by ctl
 m37  crc-data     aa_wts_crc.v:68     ``-`` to ``+``        wts                     passes wts, equivalent
 m38  crc-data     aa_wts_crc.v:83     ``1'b0`` to ``1'b1``  wts                     passes wts, equivalent
-m39  crc-data     aa_wts.v:363        ``&`` to ``|``        wts                     killed by wts
+m39  crc-data     aa_wts.v:420        ``&`` to ``|``        wts                     killed by wts
 ===  ===========  ==================  ====================  ======================  =====================
+
+The order rule of the bank space (a byte above the first of a constant taken
+only after its lower byte) moved m39 from line 363 to line 420 of
+``aa_wts.v``. ``mutate.py relocate`` found it by its unique old text, with its
+anchor unchanged, so it plants the same fault as before. The rule changed no
+line of ``aa_wts_swap.v`` or ``aa_wts_crc.v``, so no other row of the store
+bench moved. All seven rows of the store bench ran again on that design
+(``make mutants MUTANT_IDS="m02 m08 m12 m35 m37 m38 m39" MUTANT_PARALLEL=2
+MUTANT_JOBS=2``), in which the bench passed its baseline. No ccache was on
+the path, so every copy compiled the bench in full, and the run took 1,082 s.
+Each row got the verdict that the table records, and every killed row was
+killed by the store bench. The time is the runner's time of the row, copy and
+build included.
+
+===  ====================  ======
+Row  Result                Time
+===  ====================  ======
+m02  killed by wts         227s
+m08  killed by wts         215s
+m12  killed by wts         158s
+m35  killed by wts         187s
+m37  passes wts            362s
+m38  passes wts            351s
+m39  killed by wts         183s
+===  ====================  ======
+
+The miters of m37 and m38 hold two copies of ``aa_wts_crc`` and nothing else
+from the store, and the order rule did not change that file. Both proofs were
+run again anyway with ``dv/mutants/equiv.sh m37 m38`` (the script of ``make
+mutants-equiv``, limited to these rows). Yosys wrote each AIGER file of 752
+registers in 8 seconds, and ``dprove`` reported both miters equivalent within
+a second.
 
 Rows of the position pools
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

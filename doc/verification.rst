@@ -1606,6 +1606,12 @@ Cover point                               Bound to   Level  Condition
                                                             publishing edge of an otherwise clean pass
 ``cov_crc_walker_slip``                   aa_wts     any    an I2C bank byte takes the store cycle of a
                                                             walker read
+``cov_wts_order_refused``                 aa_wts     any    a byte above the first of a constant refused for
+                                                            its order while the bank rules would take it
+``cov_wts_torn_refused``                  aa_wts     any    as above, and the bank write just before it was
+                                                            the byte below, refused by a bank rule
+``cov_wts_multi_byte_commit``             aa_wts     any    the last byte of a multi-byte constant taken
+                                                            after its lower bytes in order
 ``cov_ctl_crc_snapshot_read_a``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_A``
 ``cov_ctl_crc_snapshot_read_b``           aa_ctl     any    a read of byte 1, 2, 3 or 4 of ``CRC_B``
 ``cov_l23_pos_clip_low``                  aa_l23     any    a valid cluster with du or dv clipped to -512
@@ -1655,6 +1661,34 @@ cov_out_u_carry                               68  ctl
 cov_out_v_carry                               44  ctl
 cov_out_empty_beside_pos_sat                  36  ctl
 ====================================  ==========  =================================
+
+The three points of the bank write order are bound to aa_wts, where a bank
+write is judged. ``cov_wts_torn_refused`` is the case that committed a value
+mixed from old lanes and new bytes before the order rule existed: a lower byte
+refused while a swap is armed, in the active bank or inside the blocked
+window, and the next byte written once the cause has gone. The aa_wts bench
+reaches all three in its order cases. One run of ``make run-wts COVERAGE=1``
+alone (``JOBS=2``) passed after 478,856 cycles, and its data file, read with
+the script of ``make coverage-report``, gives the counts below. The hits of
+the top-level tests have not been measured.
+
+====================================  ==========  =================================
+Cover point                           Hits        Test
+====================================  ==========  =================================
+cov_wts_order_refused                        434  wts
+cov_wts_torn_refused                          61  wts
+cov_wts_multi_byte_commit                    486  wts
+====================================  ==========  =================================
+
+The same run reached 59 of 59 lines and 62 of 62 branches of ``rtl/wts``,
+with the exclusions that the list already holds. The order rule added no
+procedural code and no conditional operator to the store. Its logic is
+continuous assignments and port connections, which carry no line or branch
+point, and ``u_chain_reg``, an instance of the common protection cell whose
+points are summed with those of every other instance. The one point that
+names a new line is the request select of aa_wts, which now spans the match
+bit, and both of its sides were hit. The three points above are therefore
+what shows the rule exercised.
 
 Coverage results
 ^^^^^^^^^^^^^^^^

@@ -425,6 +425,54 @@ module aa_cover_wts_crc (
   cov_crc_walker_slip : cover property (@(posedge clk) live && wts_req);
 endmodule
 
+// Write order of multi-byte bank constants
+module aa_cover_wts (
+    input logic                         clk,
+    input logic [                  2:0] rst_tree,
+    input logic                         bank_write,
+    input logic                         bank_refused,
+    input logic                         follow_hit,
+    input logic                         request_chain,
+    input logic                         request_bank,
+    input logic [`AA_BANK_OFFSET_W-1:0] write_offset,
+    input logic                         lane_hit
+);
+  // Count nothing before the trees have been in reset for two edges
+  wire live;
+
+  aa_cover_live u_live (
+      .clk     (clk),
+      .rst_tree(rst_tree),
+      .live    (live)
+  );
+
+  // Remember the last bank write and whether a bank rule refused it
+  logic last_refused;
+  logic last_bank;
+  logic [`AA_BANK_OFFSET_W-1:0] last_offset;
+  initial last_refused = 1'b0;
+  always @(posedge clk) begin
+    if (!live) begin
+      last_refused <= 1'b0;
+    end else if (bank_write) begin
+      last_refused <= bank_refused;
+      last_bank <= request_bank;
+      last_offset <= write_offset;
+    end
+  end
+
+  // Judge a byte above the first of a constant that the bank rules would take
+  wire later_byte = live && bank_write && follow_hit && !bank_refused;
+  wire below_refused = last_refused && last_bank == request_bank &&
+      last_offset + 1'b1 == write_offset;
+
+  cov_wts_order_refused : cover property (@(posedge clk) later_byte && !request_chain);
+  cov_wts_torn_refused :
+  cover property (@(posedge clk) later_byte && !request_chain && below_refused);
+  cov_wts_multi_byte_commit :
+  cover property (@(posedge clk) later_byte && request_chain && !lane_hit);
+endmodule
+
 // CRC register reads at the register file
 module aa_cover_ctl_regs (
     input logic                      clk,
@@ -460,3 +508,17 @@ bind aa_out aa_cover_out u_cover_out (.*);
 bind aa_out aa_cover_out_pos u_cover_out_pos (.*);
 bind aa_wts_crc aa_cover_wts_crc u_cover_wts_crc (.*);
 bind aa_ctl_regs aa_cover_ctl_regs u_cover_ctl_regs (.*);
+
+// Connect the OR of the holding lanes, because the lane count is defined only in builds
+// that include the store's own defines
+bind aa_wts aa_cover_wts u_cover_wts (
+    .clk          (clk),
+    .rst_tree     (rst_tree),
+    .bank_write   (bank_write),
+    .bank_refused (bank_refused),
+    .follow_hit   (follow_hit),
+    .request_chain(request_chain),
+    .request_bank (request_bank),
+    .write_offset (write_offset),
+    .lane_hit     (|hold_hit)
+);
