@@ -287,6 +287,17 @@ Specification
   write makes the target write the next device address to the register at
   the pointer, because the spike filter hides the short STOP. The
   specification states this, and the RTL has no guard against it (Aachen-MLP interface specification, I2C target).
+  In the bank space that byte can complete a constant whose lower byte the
+  write before it left, with the bits of the address, and a repeat of the
+  next transfer is then refused at that offset, so the host must write the
+  constant again from its first byte.
+* In the control space a register wider than a byte commits its last byte
+  with the holding lanes as they stand, so a write of its upper byte alone, a
+  reset between its bytes or the short STOP above can commit a value that
+  was never written whole (``ORBIT_LAST``, for example). The bank-space order
+  rule is not applied there, because no control-space byte is ever refused
+  and a host that writes each register lowest byte first never meets it
+  (Aachen-MLP interface specification, Register map).
 * An SDA held low through the end of reset is taken as a START, because the
   filters restart high (Aachen-MLP interface specification, Reset).
 * The largest error of the exponential stage, 2^-16.95 (``make run-exp``), is
