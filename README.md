@@ -40,9 +40,11 @@ Release 1.0 (af5a293) met every target of the requirements. The tree adds the
 first two later features, the CRC readback of the banks (`REVISION` 0x02) and
 the cluster-position head (`REVISION` 0x03), and at the reset values of their
 constants, with a release 1.0 bank image padded with zeros, neither changes a
-release 1.0 output word. On this tree every target below is met except the CI
-time, and the layouts of aa_seed and aa_l1 were not run again on it (see Known
-issues).
+release 1.0 output word. A multi-byte bank constant commits only from its own
+bytes written in order, so a swap or the blocked window between its bytes
+leaves it with its old value (Aachen-MLP interface specification, Bank space).
+On this tree every target below is met except the CI time, and the layouts of
+aa_seed and aa_l1 were not run again on it (see Known issues).
 
 ## Features
 
@@ -58,7 +60,7 @@ issues).
 | Hyperbolic CORDIC exponential with merged early iterations, CORDIC gain folded into the raw energy, one energy multiply | aa_exp |
 | Ordering, quality cut, header, temporal triple sampling of the output | aa_out |
 | Cluster-position head: the centroid U = sat(floor((ubar + du) / 8), 0, 63) and V likewise, a clip of du or dv in `LAYER_SAT` and `CNT_POS_SAT`, the head rows at new bank offsets up to 0x09E9, `REVISION` 0x03 | aa_l23, aa_out, aa_wts, aa_ctl |
-| Two triplicated banks of every constant, swap arming, ten-entry bank history | aa_wts |
+| Two triplicated banks of every constant, swap arming, ten-entry bank history, a constant taken only from its own bytes written in order | aa_wts |
 | I2C target from the end of reset, register file, 31 counters, fast commands, phase lock and relock | aa_ctl |
 | CRC-32 of both banks by a background walker in the store cycles that I2C leaves free, `CRC_A` and `CRC_B` with their FRESH bits and byte-0 snapshots, `REVISION` 0x02 | aa_wts, aa_ctl |
 | Three reset synchronizers of two chains each, voted for every reset tree | aa_top |
