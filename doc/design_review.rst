@@ -111,8 +111,8 @@ are named by their make target.
        bank write judged just before it was the byte below it, taken, so a
        constant holds its old value or a value written whole (aa_wts,
        ``u_chain_reg``).
-     - top_torn_swap, top_torn_window, top_swaps, the top_swap_window tests,
-       top_campaign, top_bank_i2c, wts
+     - top_torn_swap, top_torn_window, top_torn_prelock, top_torn_spike,
+       top_swaps, the top_swap_window tests, top_campaign, top_bank_i2c, wts
    * - 11
      - A single upset in the reset synchronizer reset all copies of every
        triplicated register without any correction being counted.

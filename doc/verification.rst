@@ -360,6 +360,18 @@ top_torn_window     the same with 0xA5 in lane 0 and bank A ``GAIN[33]``        
                     (offset 0x0042), inactive after the swap, written 0x3C,     between the bytes of a constant
                     0x05, the low byte judged in cycle 139 after the swap
                     strobe (refused, window) and the high byte in cycle 1867
+top_torn_prelock    before any strobe, bank B ``GAIN[0]`` high byte (0xA001)    an upper byte with no lower byte
+                    written alone, then ``CNT_REFUSED`` and ``STATUS``, then    since reset, an arm and a disarm
+                    ``GAIN[0]`` written 0xA7, 0x05 and ``GAIN[1]`` low byte     between the bytes of a constant
+                    0xE1 in one transfer, ``CTRL.ARM`` written 1 and then 0,
+                    the high byte 0x03 of ``GAIN[1]``, both constants read
+                    back, then the lock and 14 crossings
+top_torn_spike      bank B ``B1[2]`` (offset 0x060A) low byte 0x96 in one       a STOP and a START removed by the
+                    transfer whose STOP is followed by a START after 31 cycles  spike filter after a write, the
+                    of SDA high, so that the device address is written as its   device address bits completing a
+                    high byte 0x2C, then the same transfer with 0x71, the       constant
+                    constant read back, ``CNT_REFUSED`` and ``STATUS``, then
+                    the constant written whole and read back
 top_phase_copy\_    bit 0 of phase copy 0 flipped at phase 13 and again at      two upsets of one copy in
 boundary            phase 0 of the next crossing, twenty pairs in 40            consecutive cycles across a
                     crossings of the campaign with I2C traffic and no glitch    crossing boundary
@@ -2064,6 +2076,21 @@ commits a constant by forcing the store's write port, and on caecaa4 the
 multi-byte constants that it loads keep their old values. The builds
 ``AA_NO_EXP`` and ``AA_NO_SHAPE`` were not run.
 
+``top_torn_prelock`` and ``top_torn_spike`` were run on the default build with
+the RTL of 8e60e3e (``make run-top_torn_prelock``, ``make run-top_torn_spike``)
+and passed, in 39 s and 36 s of CPU time (74,089 and 67,434 cycles). Before
+the lock the high byte of bank B ``GAIN[0]`` was refused, ``CNT_REFUSED`` read
+1 and ``STATUS`` 0x40, and after the arm and the disarm ``GAIN[0]`` and
+``GAIN[1]`` read back 0x5A7 and 0x3E1. Four crossings were compared after the
+lock. In ``top_torn_spike`` the target pulled SDA in the R/W bit of the next
+device address, did not acknowledge the address, and ``B1[2]`` read 0x2C96.
+The repeated high byte was refused, ``CNT_REFUSED`` read 1 and ``STATUS``
+0x45, and the whole write read back 0x7196. Every acknowledge, read byte and
+output word matched the model. With the bus-free setting of the bus
+controller in place, ``top_torn_swap`` and ``top_torn_window`` passed again
+(40 s and 35 s). No other test was run with it, and the builds ``AA_NO_EXP``
+and ``AA_NO_SHAPE`` were not run.
+
 ``top_campaign_valid`` drew 2,000 pairs in nine rounds of its 232 bins on
 the RTL before the final merge: 240, 240, 241, 50, 17, 243, 243, 240, 244
 and 242 pairs for glitch points 0 to 9, 8 or 9 in every bin. It sent no
@@ -2655,6 +2682,11 @@ the swap window tests and ``top_reset_ports`` cannot run at another timing.
 The testbench accepts a read byte with the model's value at either end of the
 high SCL before it, as the interface specification allows (I2C target), so it
 cannot tell at which cycle of that stretch the design fetched the byte.
+
+Only ``top_torn_spike`` sends a STOP with less than the bus-free time, and it
+holds SDA high for 31 cycles after a write only. A STOP that the filter
+removes after a read or after a transfer to another device, and a bus-free
+time of exactly 32 cycles, are not tested.
 
 A full I2C read of the control space takes about 222,000 cycles. CI therefore
 runs ``top_reset_counters`` from seed 7 only, ``FULL=1`` adds seeds 3 and 11,

@@ -39,6 +39,10 @@ bit i2c_irregular = 0;
 // Acknowledges of the data bytes of the last write transfer, first byte first
 bit i2c_write_acks[$];
 
+// Bus-free time of the next STOP alone, when set. A value below 32 makes the
+// filter remove the STOP and the START after it.
+int i2c_next_bus_free = -1;
+
 // A read byte is fetched while SCL is high for the acknowledge bit before it,
 // so the model is read at that SCL rise and peeked again after the SCL fall, and
 // the byte must match one of the two. Counters count up within a few cycles of
@@ -65,6 +69,7 @@ function automatic void i2c_init();
   i2c_snapshot_lag = 1'b0;
   i2c_reads_between = 0;
   i2c_model_late = 0;
+  i2c_next_bus_free = -1;
 endfunction
 
 // Follow the registers that shape the link stimulus
@@ -182,7 +187,12 @@ task automatic i2c_stop();
   scl_drive = 1'b1;
   i2c_wait(i2c_time(I2C_SETUP));
   sda_drive = 1'b1;
-  i2c_wait(i2c_bus_free());
+  if (i2c_next_bus_free >= 0) begin
+    i2c_wait(i2c_next_bus_free);
+    i2c_next_bus_free = -1;
+  end else begin
+    i2c_wait(i2c_bus_free());
+  end
 endtask
 
 // Read the model for the next read byte at the SCL rise of the acknowledge

@@ -685,11 +685,155 @@ endtask
 `AA_TB_TEST(torn_swap, 1000000)
 `AA_TB_TEST(torn_window, 1000000)
 
+// Order of a bank constant before the first lock, and across a STOP and a
+// START that the spike filter removes
+
+// Bank B GAIN[0] and GAIN[1], and B1[2] of bank B
+localparam int TORN_GAIN0 = int'(`AA_BANK_B_BASE) + int'(`AA_OFS_GAIN);
+localparam int TORN_GAIN1 = TORN_GAIN0 + 2;
+localparam int TORN_BIAS = int'(`AA_BANK_B_BASE) + int'(`AA_OFS_L1R) + 5 * 2;
+
+// Longest SDA high between a STOP and a START that the filter still removes
+localparam int TORN_SPIKE_FREE = I2C_BUS_FREE - 2;
+
+// Case 3: before any strobe, the upper byte of GAIN[0] alone, then GAIN[0]
+// whole, then GAIN[1] with an arm and a disarm between its bytes
+task automatic test_torn_prelock();
+  bit [7:0] data[$] = '{8'hA7, 8'h05, 8'hE1};
+  bit taken[$] = '{1'b1, 1'b1, 1'b1};
+  payload_mode = PAY_SHOWER;
+  reader_check = 1;
+  torn_refused = 0;
+  auto_lock = 0;
+  wait (rst === 1'b0 && cyc > reset_fall + 1);
+  #4;
+
+  // Upper byte with no lower byte since reset
+  $display("[%0d] no strobe yet, GAIN[0] upper byte alone", cyc);
+  torn_byte(TORN_GAIN0 + 1, 8'h03, 1'b0);
+  torn_status(1'b0);
+
+  // GAIN[0] whole and the low byte of GAIN[1] in one transfer
+  $display("[%0d] GAIN[0] written whole, then GAIN[1] low byte", cyc);
+  i2c_write(TORN_GAIN0, data);
+  torn_acks("GAIN[0] whole and GAIN[1] low byte", taken);
+
+  // Arm and disarm before the high byte of GAIN[1]
+  $display("[%0d] arm, disarm, GAIN[1] high byte", cyc);
+  i2c_write_byte(`AA_ADDR_CTRL, 8'h01);
+  i2c_write_byte(`AA_ADDR_CTRL, 8'h00);
+  torn_byte(TORN_GAIN1 + 1, 8'h03, 1'b1);
+  torn_readback(TORN_GAIN0, 4, 32'h03E1_05A7);
+
+  // Lock and let crossings reach the scoreboard
+  $display("[%0d] first strobe", cyc);
+  auto_lock = 1;
+  wait_locked();
+  run_crossings(2);
+endtask
+
+// Send a write transfer's device address, whose START the target does not
+// see. Its first seven bits then end a data byte at the pointer, which the
+// target acknowledges during the R/W bit. The controller holds SDA low for
+// that bit itself, so the acknowledge is read from i2c_sda_oe in the middle of
+// its SCL high. The device address is not acknowledged, and a STOP ends the
+// transfer.
+task automatic torn_spike_address(output bit address_ack);
+  /*verilator no_inline_task*/
+  bit [7:0] address = {DEVICE_ADDR, 1'b0};
+  i2c_write_t entry;
+  longint rise;
+  bit pulled;
+  bit level;
+  entry.addr = i2c_pointer;
+  entry.data = {1'b0, DEVICE_ADDR};
+  entry.serial = i2c_sequence++;
+  i2c_write_acks.delete();
+  $display("[%0d] START after %0d cycles of SDA high, address bits written as %02h at %04h", cyc, TORN_SPIKE_FREE,
+           entry.data, entry.addr);
+  i2c_start();
+
+  // Queue the merged byte for the model at the rise of its eighth bit
+  for (int position = 7; position >= 1; position--) begin
+    if (position == 1) begin
+      i2c_queued = entry;
+      i2c_queue_armed = 1'b1;
+    end
+    i2c_write_bit(address[position], rise);
+  end
+
+  // Read the target's pull in the R/W bit, then the address acknowledge
+  fork
+    i2c_write_bit(address[0], rise);
+    begin
+      wait (scl_drive === 1'b1);
+      i2c_wait(I2C_HALF / 2);
+      pulled = i2c_sda_oe;
+    end
+  join
+  i2c_read_bit(level);
+  address_ack = ~level;
+  i2c_stop();
+
+  // Compare the merged byte's acknowledge with the model
+  if (!i2c_result_ready.exists(entry.serial)) begin
+    tb_error($sformatf("merged byte at %04h did not commit before its acknowledge", entry.addr));
+  end else if (pulled !== i2c_result_ack[entry.serial]) begin
+    tb_error($sformatf("merged byte %02h at %04h: acknowledge %0b, model %0b", entry.data, entry.addr, pulled,
+                       i2c_result_ack[entry.serial]));
+  end
+  if (!pulled) i2c_refused++;
+  i2c_write_acks.push_back(pulled);
+  i2c_result_ready.delete(entry.serial);
+  i2c_result_ack.delete(entry.serial);
+  i2c_pointer = (i2c_pointer + 1) & 16'hFFFF;
+  i2c_bytes++;
+endtask
+
+// Case 4: the low byte of B1[2] ended by a STOP that the filter removes, so
+// the next device address completes the constant as its high byte. The
+// repeated high byte no longer follows its low byte, and the constant then
+// takes a whole write.
+task automatic test_torn_spike();
+  bit taken[$] = '{1'b1};
+  bit both[$] = '{1'b1, 1'b1};
+  bit address_ack;
+  payload_mode = PAY_SHOWER;
+  reader_check = 1;
+  torn_refused = 0;
+  wait_locked();
+
+  // Low byte, STOP with a short bus-free time, then the next device address
+  $display("[%0d] B1[2] low byte, then a STOP and START %0d cycles apart", cyc, TORN_SPIKE_FREE);
+  i2c_next_bus_free = TORN_SPIKE_FREE;
+  torn_byte(TORN_BIAS, 8'h96, 1'b1);
+  torn_spike_address(address_ack);
+  torn_acks("address bits as B1[2] high byte", taken);
+  $display("[%0d] device address %s, the case expects no acknowledge", cyc,
+           address_ack ? "acknowledged" : "not acknowledged");
+  if (address_ack) tb_error("device address after the removed STOP was acknowledged");
+
+  // The same transfer again, whose high byte follows no low byte
+  $display("[%0d] B1[2] high byte again", cyc);
+  torn_byte(TORN_BIAS + 1, 8'h71, 1'b0);
+  torn_readback(TORN_BIAS, 2, {1'b0, DEVICE_ADDR, 8'h96});
+  torn_status(1'b0);
+
+  // Whole constant in order
+  $display("[%0d] B1[2] written whole", cyc);
+  write_constant(TORN_BIAS, 2, 16'h7196);
+  torn_acks("B1[2] whole", both);
+  torn_readback(TORN_BIAS, 2, 16'h7196);
+endtask
+
+`AA_TB_TEST(torn_prelock, 300000)
+`AA_TB_TEST(torn_spike, 300000)
+
 function automatic bit known_swap_test(string name);
   case (name)
     "swap_window_first", "swap_window_inside_first", "swap_window_middle", "swap_window_inside_last",
     "swap_window_last", "swap_window_after", "swap_window_relock", "swap_check_faults", "torn_swap",
-    "torn_window": return 1'b1;
+    "torn_window", "torn_prelock", "torn_spike": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction

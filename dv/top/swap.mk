@@ -25,3 +25,13 @@ TOP_TESTS += $(addprefix top_torn_,$(TORN_NAMES))
 .PHONY: $(addprefix run-top_torn_,$(TORN_NAMES))
 $(addprefix run-top_torn_,$(TORN_NAMES)): run-top_torn_%: $(TOP_BIN)
 	$(TOP_RUN) +test=torn_$*
+
+# The order of a bank constant before the first lock, with an arm and a disarm
+# between its bytes (torn_prelock), and across a STOP that the spike filter
+# removes, so that the next device address is written as its upper byte
+# (torn_spike)
+TORN_ORDER_NAMES := prelock spike
+TOP_TESTS += $(addprefix top_torn_,$(TORN_ORDER_NAMES))
+.PHONY: $(addprefix run-top_torn_,$(TORN_ORDER_NAMES))
+$(addprefix run-top_torn_,$(TORN_ORDER_NAMES)): run-top_torn_%: $(TOP_BIN)
+	$(TOP_RUN) +test=torn_$*
