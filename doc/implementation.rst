@@ -430,11 +430,11 @@ runs. Every other figure names the tree it ran on.
      - ``make run-top_full_occupancy``
    * - One upset and one glitch per crossing
      - no corrupted word in 200,000 crossings
-     - on the RTL with the position head (testbench and RTL of f7ec903):
+     - on the RTL of the bank write order (caecaa4, testbench of 6659dcf):
        200,000 crossings (8 seeds of 25,000), 0 corrupted words, 0 ``m_valid``
-       faults, 0 failed assertions, 197,634 corrections counted, each of the
-       700 scanned control registers upset in every seed, each of the 10 glitch
-       points about 2,500 times per seed
+       faults, 0 failed assertions, 197,464 corrections counted (12 minutes
+       wall, 3 runs at a time); on f7ec903, 197,634 corrections with each of
+       the 700 scanned control registers upset in every seed
      - ``make campaign``
    * - Every glitch point paired with an upset of another copy
      - no corrupted word
@@ -454,21 +454,26 @@ runs. Every other figure names the tree it ran on.
      - ``make upset-sweep``
    * - Clock
      - 560 MHz at the ASAP7 slow corner
-     - met before placement on bc7bce5 (the RTL with the position head): setup
-       +423.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an ideal
-       clock; reset trees buffered +581.1 ps setup and +293.3 ps hold; no net
+     - met before placement on caecaa4 (the RTL of the bank write order):
+       setup +469.6 ps, TNS 0, no failing endpoint, hold +71.9 ps with an
+       ideal clock, worst path ending in aa_wts +675.4 ps (request register to
+       a holding lane, through the order decode); reset trees buffered
+       +588.4 ps setup and +287.2 ps hold; on bc7bce5 +423.6 ps and
+       +581.1 ps; no net
        over a slew, capacitance or fanout limit once the reset trees are
        buffered
      - ``make synth`` (timing step ``make synth-report``)
    * - Size
      - none stated
-     - on bc7bce5: 2,184,383 cells, 156,040 flops, 235,711 um2, no latch
+     - on caecaa4: 2,175,214 cells, 156,093 flops, 234,422 um2; on bc7bce5
+       2,184,383 cells, 156,040 flops, 235,711 um2, no latch
        (synthesis step 42 minutes and 5.4 GB); the RTL with the CRC readback
        (9678623) had 2,156,444 cells and 153,336 flops
      - ``make synth``
    * - Protected registers
      - configuration and control state triplicated and voted
-     - on bc7bce5: 137 protected registers of 35,409 bits in 106,227 flops; 21
+     - on caecaa4: 138 protected registers of 35,425 bits in 106,275 flops
+       (bc7bce5: 137 of 35,409 bits in 106,227 flops); 21
        kept voters of 538 bits, among them the three reset tree voters over six
        kept synchronizer chains
      - ``make synth`` (count step ``make synth-count``)

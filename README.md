@@ -100,13 +100,13 @@ later commits change no RTL.
 | Bit-exact with the C model | every output word | 0 mismatches over 52,435 and 11,218 crossings and in every position test | f7ec903 | `make run-top_accuracy`, `make run-top_random`, `make run-top_pos_*` |
 | Position correction (not a target) | none | RMS residual of U and V 0.2442 and 0.2296 cell with the head, 0.2831 and 0.2821 with the plain centroid (9,583 clusters) | f7ec903 | `make run-top_pos_accuracy` |
 | Three clusters per crossing at full occupancy | no drops | 502 of 502 crossings carried three clusters | f7ec903 | `make run-top_full_occupancy` |
-| One upset and one glitch per crossing | no corrupted word in 200,000 crossings | 200,000 crossings, 0 corrupted words | f7ec903 | `make campaign` |
+| One upset and one glitch per crossing | no corrupted word in 200,000 crossings | 200,000 crossings, 0 corrupted words | caecaa4 (testbench of 6659dcf) | `make campaign` |
 | Every glitch point paired with an upset of another copy | no corrupted word | 2,000 crossings, 0 corrupted words | f7ec903 | `make run-top_campaign_valid` |
 | Every control flop flipped once | no corrupted word | 5,805 flips, 0 corrupted words | f7ec903 | `make run-top_upset_flops` |
 | Every bank bit flipped once | no corrupted word | 107,615 flips, 0 corrupted words | f7ec903 | `make upset-sweep` |
-| Clock | 560 MHz at the ASAP7 slow corner | met before placement, setup +423.6 ps, hold +71.9 ps | bc7bce5 | `make synth` (timing step `make synth-report`) |
-| Size | none stated | 2,184,383 cells, 156,040 flops, 235,711 um2 | bc7bce5 | `make synth` |
-| Protected registers | configuration and control state triplicated and voted | 137 registers of 35,409 bits in 106,227 flops | bc7bce5 | `make synth` (count step `make synth-count`) |
+| Clock | 560 MHz at the ASAP7 slow corner | met before placement, setup +469.6 ps, hold +71.9 ps | caecaa4 | `make synth` (timing step `make synth-report`) |
+| Size | none stated | 2,175,214 cells, 156,093 flops, 234,422 um2 | caecaa4 | `make synth` |
+| Protected registers | configuration and control state triplicated and voted | 138 registers of 35,425 bits in 106,275 flops | caecaa4 | `make synth` (count step `make synth-count`) |
 | Layout at 560 MHz | every unit routed, no DRC, no negative slack at WC and BC | all 11 units pass, worst WC setup +38.9 ps (aa_wts on caecaa4), worst hold +3.1 ps (aa_rx at WC) | one per unit | `make pnr`, `make pnr-report` |
 | Gate-level test | the netlist passes one top-level test | aa_feat, aa_l23 and aa_out as gates, 0 mismatches | bc7bce5 | `make gate-top GATE_UNIT=<units> GATE_WEIGHTS="random_s1 pm127"` |
 | Reset from X | control outputs and state known after reset | passed with 70,284 cells as gates | bc7bce5 | `make gate-reset` |
