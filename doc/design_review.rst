@@ -765,9 +765,9 @@ states in every case. Cases 64 to 66 are gaps of the specification text.
        constant. The Concurrent requests row states that the constant ends
        only when one of its bytes is refused, and that an arm, a disarm or a
        swap with no bank write between lets the next byte continue it.
-     - Not yet covered. Needs a top-level test before the lock that writes a
-       high byte alone and then a whole constant, and the arm and disarm
-       case in wts.
+     - top_torn_prelock (a byte above the first alone before the lock, then
+       the constant whole, and an arm and disarm between two bytes, compared
+       with the model), model self-test
    * - 65
      - GAIN[*i*] of bank B is written as two one-byte transfers, each with its
        own pointer, and SDA is high for fewer than 32 cycles between the STOP
@@ -790,10 +790,9 @@ states in every case. Cases 64 to 66 are gaps of the specification text.
        address is not acknowledged you must rewrite every constant that it
        touched from its first byte. The Register map sentence counts the
        merged byte as written.
-     - Not yet covered. Needs a top-level I2C test with a bus-free pulse of
-       fewer than 32 cycles after a one-byte write of a low byte, with the
-       merged byte, its acknowledge and the refused repeat checked against
-       the model.
+     - top_torn_spike (a STOP followed by a START after 31 cycles of SDA
+       high, the merged byte completing B1[2], the refused repeat and the
+       whole rewrite, compared with the model)
    * - 66
      - One copy of the register that follows the constant in progress
        (``u_chain_reg`` of aa_wts) is flipped. The RTL counts the
@@ -804,5 +803,5 @@ states in every case. Cases 64 to 66 are gaps of the specification text.
      - minor
      - The WTS row lists the register that follows the constant in progress
        beside the bank-write holding register.
-     - Not yet covered. Needs the wts upset test to flip each copy of
-       ``u_chain_reg`` with one WTS event expected.
+     - wts (every bit of ``u_chain_reg`` flipped between the bytes of a
+       constant, one WTS event each), top_upset_flops
