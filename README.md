@@ -88,8 +88,9 @@ missing and calls it. Outside CI you run `make campaign`, `make upset-sweep`,
 
 Each row gives the figure, the commit it ran on and the make target that
 measured it. The figures of the CI targets come from one `.ci/run` of a clean
-clone of f7ec903, the campaign and the sweep ran on the same commit, and the
-later commits change no RTL.
+clone of f7ec903 and the sweep ran on the same commit. The later RTL change,
+the write order of bank constants in aa_wts (caecaa4), was laid out,
+synthesized and run through the campaign, and its tests pass in CI.
 [doc/implementation.rst](doc/implementation.rst) gives every row in full
 (Measured results) and the layout of every unit (Layout, Results).
 
