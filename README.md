@@ -114,7 +114,7 @@ synthesized and run through the campaign, and its tests pass in CI.
 | Formal proofs | every job proves | 9 of 9 jobs pass | f7ec903 | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 871 of 871 lines, 342 of 342 branches, every cover point hit at least ten times | f7ec903 | `make coverage` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 42 rows: 38 killed, m04, m37 and m38 proved equivalent, m30 waived | f7ec903 | `make mutants`, `make mutants-equiv` |
-| CI time | at most 30 minutes on 8 cores and 150 core-minutes | not measured on an idle machine since the faster build; last idle figure 36 min 41 s and 280 core-minutes, missed | 1169192 | `.ci/run` |
+| CI time | at most 30 minutes on 8 cores and 150 core-minutes | missed: 30 min 1 s and 233 core-minutes on an otherwise idle machine, 97 tests passed | 554248a | `.ci/run` |
 
 The layout row covers every unit laid out on its own by `make pnr` from one
 config and SDC: aa_rx, aa_exp, aa_out and aa_ctl whole, and the seven units
@@ -132,6 +132,6 @@ weights, one neighbor row and one head output.
 its reason, and `dv/known_failing.txt` lists the tests that run and fail today
 (none). The most important are these:
 
-- CI missed its time limits on 1169192 (36 min 41 s and 280 core-minutes on an idle machine). The top-level bench now calls its shared tasks instead of inlining them, the upset injector writes through generated testbench code, and the control and store benches and their mutant rows are cheaper, but no `.ci/run` of this tree has been timed on an idle machine.
+- CI missed its time limits on 554248a (30 min 1 s and 233 core-minutes against 30 minutes and 150 core-minutes), on a machine with no other run beside it.
 - The whole netlist was never simulated at once, because it needs about 23 GB in Icarus and 60 GB in Verilator, so each gate run holds a few units as gates and aa_wts always runs as RTL.
 - The layouts of aa_seed (bf309da) and aa_l1 (acd8d5d) were not run again after the size checks, nor that of aa_l1 after the position head changed its MAC array.
